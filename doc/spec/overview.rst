@@ -1,0 +1,156 @@
+Data path overview
+==================
+
+Watershed-RDC runs on one clock (``clk``, 575 MHz, 1,739 ps) with one synchronous
+active-low reset (``rst_n``). Samples travel from unit to unit as stream words
+that carry their data, a per-lane erasure flag and a sideband word. The sample
+path has no backpressure: a word is presented for exactly one cycle with its
+``*_valid`` high, and every unit accepts it.
+
+Internal streams
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - producer to consumer
+     - lanes x width
+     - fields
+   * - ``fe_*``
+     - wrc_frontend to wrc_timing
+     - 4 x 8 (ADC code times 4, two fraction bits)
+     - ``fe_valid``, ``fe_data``, ``fe_erase``, ``fe_sb``
+   * - ``tr_*``
+     - wrc_timing to wrc_aligner
+     - 5 x 8, ``tr_count`` of 3, 4 or 5 valid lanes
+     - ``tr_valid``, ``tr_count``, ``tr_data``, ``tr_erase``, ``tr_sb``
+   * - ``al_*``
+     - wrc_aligner to wrc_equalizer
+     - 4 x 8
+     - ``al_valid``, ``al_data``, ``al_erase``, ``al_sb``
+   * - ``eq_*``
+     - wrc_equalizer to wrc_framer
+     - 4 x 8 equalized, 4 tentative decisions
+     - ``eq_valid``, ``eq_data``, ``eq_dec``, ``eq_sb``, ``eq_desc``
+   * - ``fr_*``
+     - wrc_framer to wrc_detector_bank
+     - 4 x 8 equalized, realigned
+     - ``fr_valid``, ``fr_data``, ``fr_sb``, ``fr_desc``
+
+Lane 0 holds the earliest sample of a word and sits in the least significant
+bits. Samples are two's complement. After the equalizer an erased sample is
+carried as the code -128 (``8'h80``), and valid samples saturate to plus or
+minus 127, so no separate erasure flag is needed downstream.
+
+Sideband word
+-------------
+
+Every stream word carries ``*_sb`` of ``WRC_SB_W`` bits (``rtl/wrc_defs.vh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - SOS
+     - 0
+     - first word of a sector (read gate seen high)
+   * - EOS
+     - 1
+     - before the framer, first word after the read gate fell; at the framer
+       output, the last word of the sector's stream
+   * - HEAD
+     - 2
+     - framer output word holding samples before codeword bit 0
+   * - CWS
+     - 3
+     - framer output word whose lane 0 holds codeword bit 0
+   * - CWE
+     - 4
+     - framer output word holding the last codeword bit (or, on an abort,
+       the last received bit)
+   * - TAIL
+     - 5
+     - framer output word holding only bits past the codeword
+   * - ABORT
+     - 6
+     - with CWE or EOS at the framer output, the read gate fell early
+   * - LAST
+     - 8:7
+     - with CWE, the lane of the last codeword (or last received) bit
+   * - SEQ
+     - 11:9
+     - sector sequence number, counts read-gate rises modulo 8
+   * - ZONE
+     - 13:12
+     - zone sampled at the read-gate rise
+   * - TAG
+     - 21:14
+     - sector tag sampled at the read-gate rise
+
+SEQ, ZONE and TAG are valid on every word of a sector. A unit acts on a sector
+boundary when the marker reaches it and never by counting cycles against
+another unit.
+
+Every sector produces at least one word on every stream up to the framer
+input, with SOS on its first word and EOS on its last, however early its read
+gate falls. A sector whose gate falls before the aligner starts accepting
+samples leaves the aligner as one word that carries both SOS and EOS with every
+lane erased. Between sectors the front end and the timing unit keep streaming,
+because the aligner takes a flush of samples after each gate fall. The framer
+reports one result for every SEQ it sees (hit without abort, sync miss, or
+abort), so that ``wrc_regs`` can settle every write-back record.
+
+Sector numbering and coefficient commits
+----------------------------------------
+
+``wrc_regs`` holds, for each of the four zones, a staging bank written by
+software and a live bank read by the units. Each adapting unit commits its
+fields of the live bank of the sector's zone when that sector's SOS word
+reaches it, and at the sector's end it hands its working values to
+``wrc_regs`` as a write-back record tagged with the sector's SEQ. The exact
+rules are in the register chapter.
+
+Sector descriptor
+-----------------
+
+The ``eq_desc`` and ``fr_desc`` buses (``WRC_DESC_W`` bits) are valid on the
+SOS word of their stream. They carry the GPR target the equalizer committed
+for the sector (g1 in bits 7:0 and g2 in bits 15:8, two's complement, six
+fraction bits), so that the detector always uses the target that shaped the
+sector's samples. The framer adds the codeword length in bits (31:16) and the
+detector start state (35:32), the last four bits of the alternate mark, with
+the most recent bit in bit 32.
+
+Equalized sample scale
+----------------------
+
+The equalizer targets the ideal sample ``32 * (a[k] + g1 * a[k-1] + g2 * a[k-2])``,
+where ``a[k]`` is +1 for bit 1 and -1 for bit 0. Every unit that forms an
+ideal level (the tentative detector, the timing and DC loops, the detector and
+the noise statistics) uses this scale.
+
+Feedback from the equalizer
+---------------------------
+
+The equalizer output ``eq_*`` carries, in each lane, the equalized sample and
+the tentative decision for the same bit position (``eq_dec[i]`` is 1 for bit
+1, whose ideal NRZ level is +1). The decision-directed timing detector, the
+DC loop and the framer all work from this stream, so no unit needs a private
+feedback bus from the equalizer.
+
+Configuration and status ports
+------------------------------
+
+A unit takes its global settings on inputs named ``cfg_<field>`` and its
+zone-banked settings on inputs named ``zone_<field>``, which hold all four
+zones side by side with zone 0 in the least significant bits. The unit latches
+the zone it needs when the sector's SOS word reaches it. A unit that writes
+back drives ``wb_valid`` for one cycle with ``wb_seq`` (the sector's SEQ) and
+its working values on ``wb_<field>``. Status events are one-cycle pulses named
+``evt_<name>``, which ``wrc_regs`` turns into sticky status bits, counters and
+interrupts. The framer reports each sector's outcome on ``res_valid``,
+``res_seq`` and ``res_code`` (0 for a sync hit completed without abort, 1 for a
+sync miss, 2 for an abort after codeword bit 0, 3 for an abort before it).
