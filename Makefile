@@ -3,8 +3,9 @@
 SHELL       := /bin/bash
 BUILD       ?= build
 TOP         ?= wrc_top
-RTL_F       := rtl/wrc_top.f
-SIM_F       := rtl/wrc_sim.f
+RTL_DIR     ?= rtl
+RTL_F       := $(RTL_DIR)/wrc_top.f
+SIM_F       := $(RTL_DIR)/wrc_sim.f
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
@@ -13,7 +14,7 @@ export TMPDIR := /tmp
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-	-Irtl -j $(JOBS) --build-jobs $(JOBS)
+	-I$(RTL_DIR) -j $(JOBS) --build-jobs $(JOBS)
 
 TESTS :=
 
@@ -26,10 +27,10 @@ include $(sort $(wildcard dv/mk/*.mk))
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl -F $(RTL_F) -F $(SIM_F) --top-module $(TOP) rtl/wrc_waivers.vlt
+	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) $(RTL_DIR)/wrc_waivers.vlt -F $(RTL_F) -F $(SIM_F) --top-module $(TOP)
 
 lint-slang:
-	$(SLANG) -Irtl -F $(RTL_F) -F $(SIM_F) --top $(TOP) -Weverything -Wno-unused-def
+	$(SLANG) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) --top $(TOP) -Weverything --suppress-warnings $(RTL_DIR)/wrc_defs.vh
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -1,5 +1,8 @@
 // shared widths and in-band field positions; include inside a module body
 
+// every module includes the whole set and uses only some of it
+/* verilator lint_off UNUSEDPARAM */
+
 // sample path
 localparam WRC_LANES      = 4;
 localparam WRC_LANE_W     = 2;
@@ -68,3 +71,4 @@ localparam WRC_DESC_STATE_LSB = 32;
 localparam WRC_DESC_W         = 36;
 localparam WRC_TARGET_W       = 8;
 localparam WRC_STATE_W        = 4;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,1 @@
+checkers/wrc_sova_engine_checker.sv
