@@ -1,0 +1,7 @@
+wrc_timing.v
+wrc_timing_zps.v
+wrc_nco.v
+wrc_farrow_coef.v
+wrc_farrow_lane.v
+wrc_timing_dd.v
+wrc_timing_loop.v

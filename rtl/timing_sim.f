@@ -1,0 +1,1 @@
+checkers/wrc_timing_checker.sv
