@@ -1,0 +1,444 @@
+Detector bank
+=============
+
+``wrc_detector_bank`` cuts each codeword of the ``fr_*`` stream into windows,
+runs them on four ``wrc_sova_engine`` instances, puts the LLRs back into bit
+order and sends them on ``m_axis_llr``. The line rate is four bits a cycle
+and the four engines together take 6.4 data bits a cycle, so the bank never
+stalls its input. Its parts are the window loader (``wrc_window_loader``),
+the per-engine input store and read sequencer (``wrc_detector_bank_lane``),
+the scheduler (``wrc_scheduler``), the table pool (``wrc_table_pool``, which
+holds the one ``wrc_sova_tables``), the reassembler (``wrc_reassembler``) and
+the line output (``wrc_llr_out``).
+
+Bits are numbered as in the framer chapter. Bit ``b`` of a sector is the
+sample in lane ``(b + 32) mod 4`` of the sector's ``fr_*`` word
+``floor((b + 32) / 4)``. ``y[b]`` is that sample, ``L`` the codeword length
+in ``fr_desc[31:16]`` and ``e`` the last bit sent by the framer (``L + 63``
+for a complete sector, the last received bit on an abort).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronous active-low reset
+   * - ``fr_valid``, ``fr_data``, ``fr_sb``, ``fr_desc``
+     - in
+     - 1, 32, 22, 36
+     - framer stream
+   * - ``zone_np_p1``, ``zone_np_p2``
+     - in
+     - 320 each
+     - ``np_p1`` and ``np_p2`` of the four zones, zone ``z`` in bits
+       ``80z + 79 : 80z``
+   * - ``zone_np_var``
+     - in
+     - 224
+     - ``np_var`` of the four zones, zone ``z`` in bits ``56z + 55 : 56z``
+   * - ``m_axis_llr_tvalid``, ``m_axis_llr_tready`` (in), ``m_axis_llr_tdata``,
+       ``m_axis_llr_tkeep``, ``m_axis_llr_tlast``, ``m_axis_llr_tuser``
+     - out
+     - 1, 1, 32, 4, 1, 16
+     - line LLR stream
+   * - ``m_axis_rllr_tvalid``, ``m_axis_rllr_tready`` (in),
+       ``m_axis_rllr_tdata``, ``m_axis_rllr_tkeep``, ``m_axis_rllr_tlast``,
+       ``m_axis_rllr_tuser``
+     - out
+     - 1, 1, 32, 4, 1, 16
+     - replay LLR stream, idle until replay windows are dispatched
+   * - ``ns_valid``
+     - out
+     - 1
+     - line-rate decisions for the noise statistics, one beat of four bits
+   * - ``ns_dec``, ``ns_keep``
+     - out
+     - 4, 4
+     - decisions of the beat's bits (1 for bit 1) and the lanes that hold bits
+   * - ``ns_first``, ``ns_last``, ``ns_tag``
+     - out
+     - 1, 1, 8
+     - first and last beat of a codeword, sector tag
+   * - ``evt_llr_overflow``
+     - out
+     - 1
+     - a codeword lost beats in the line FIFO
+   * - ``evt_llr_drop``, ``evt_llr_drop_tag``
+     - out
+     - 1, 8
+     - a codeword was dropped whole, with its tag
+   * - ``evt_pool_exhausted``, ``evt_pool_tag``
+     - out
+     - 1, 8
+     - a sector found no free table set and was dropped, with its tag
+
+The ``ns_*`` beats are the line beats before the line FIFO, so they are never
+dropped and carry no backpressure. The replay stream leaves the reassembler's
+replay context in the line stream's format, with the length-error flag zero.
+No replay window is dispatched yet, so ``m_axis_rllr_tvalid`` stays low, and
+the extrinsic input is not connected to this unit.
+
+Windows
+-------
+
+Window ``w`` of a codeword carries the data bits ``512w`` to ``D_w - 1``,
+where ``D_w = min(512w + 512, L_e)`` and ``L_e`` is the number of codeword bits
+received: ``L``, or ``e + 1`` when the sector aborted with ``e < L - 1``. A
+codeword has ``ceil(L_e / 512)`` windows. Window 0 starts at bit 0 from the
+known state, and every later window starts with a 64-bit warm-up. Each window
+ends with a 64-bit tail, rounded up to an even number of bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - window 0
+     - window ``w`` >= 1
+   * - first bit ``P0``
+     - 0
+     - ``512w - 64``
+   * - end ``P1`` (first bit not sent)
+     - ``D_0 + 64``, plus 1 if odd
+     - ``D_w + 64``, plus 1 if odd
+   * - pairs
+     - ``(P1 - P0) / 2``, 288 when full
+     - ``(P1 - P0) / 2``, 320 when full
+   * - start state
+     - known, ``fr_desc[35:32]``
+     - all states equal
+   * - history ``{y[P0-1], y[P0-2]}``
+     - ``{y[-1], y[-2]}`` from the head
+     - two erased samples
+
+The tail of a window other than the last is the first 64 bits of the next
+window's data. The last window takes its tail from the framer's tail bits, so
+a codeword whose length is not a multiple of 512 ends with a short window.
+
+Pair ``n`` of window ``w`` holds bits ``p = P0 + 2n`` and ``p + 1``, and the
+engine receives
+
+* ``in_first`` on pair 0 and ``in_last`` on the last pair,
+* ``in_known`` high and ``in_state = fr_desc[35:32]`` with ``in_first`` of
+  window 0, and ``in_known`` low for every other window,
+* ``in_history`` as in the table, with ``in_first``,
+* ``in_sample = {y'[p+1], y'[p]}``, where ``y'[b] = y[b]`` for ``b <= e`` and
+  ``y'[b] = -128`` for ``b > e``,
+* ``in_prior = 0``,
+* ``in_emit[j] = 1`` exactly when ``512w <= p + j < D_w``,
+* ``in_table``, the table set of the sector, sampled with ``in_first``.
+
+The LLR and the decision of codeword bit ``b`` are the engine outputs for
+``b`` in window ``floor(b / 512)``. Every codeword bit below ``L_e`` is
+therefore emitted by exactly one window.
+
+.. list-table:: Examples
+   :header-rows: 1
+
+   * - sector
+     - window 0 (bits sent, data)
+     - window 1 (bits sent, data)
+   * - ``L`` = 1,000, complete
+     - 0 to 575, data 0 to 511
+     - 448 to 1,063, data 512 to 999
+   * - ``L`` = 36,864, abort at ``e`` = 470
+     - 0 to 535, data 0 to 470, bits 471 to 535 erased
+     - cancelled
+   * - ``L`` = 36,864, abort at ``e`` = 520
+     - 0 to 575, data 0 to 511, bits 521 to 575 erased
+     - 448 to 585, data 512 to 520, bits 521 to 585 erased
+   * - ``L`` = 1,000, abort at ``e`` = 1,020
+     - 0 to 575, data 0 to 511
+     - 448 to 1,063, data 512 to 999, bits 1,021 to 1,063 erased
+
+Aborts
+~~~~~~
+
+An abort is signalled by ABORT on the sector's last word. Every open window
+then ends at ``e``: bits past ``e`` enter the engine as erased samples, which
+add no metric, and at least 64 of them close the window so its soft output
+drains as after a normal tail. When ``e < L - 1`` the window that holds bit
+``e`` becomes the codeword's last window. A window whose first data bit
+``512w`` is past ``e`` holds no data bits and is cancelled. Such a window was
+opened on its first warm-up word, so cancelling it releases its input half
+and its output reservation. When ``e >= L - 1`` the codeword is complete and
+only the tail is cut short. In both cases the last beat of the packet carries
+the abort flag.
+
+A sector that the framer drops before bit 0 sends no ``fr_*`` words and gives
+no packet.
+
+Window loading and scheduling
+-----------------------------
+
+Each engine has an input store of two halves, each holding one window of 160
+words of four samples (``wrc_ram_1r1w``, 320 x 32). The loader writes every
+``fr_*`` word of a window into its half as it arrives. A window is opened on
+the word that holds its bit ``P0`` (the CWS word for window 0) and is written
+up to the word that holds ``P1 - 1`` or to the sector's last word. The two
+windows that share the 128 overlap bits are open together, and the overlap
+words are written into both engines in the same cycle. The two samples before
+bit 0 are kept from the last head word as the history of window 0.
+
+A window is committed when the word holding its first data bit has been
+written. From then on it holds data and can no longer be cancelled, and its
+place in the codeword order is fixed. A later window is ready to start when it
+is committed, which leaves its first read 16 words behind the write. Window 0
+is read from bit 0, so it is ready once the word of bit 32 has been written,
+eight words ahead. Either window is also ready when the sector's last word has
+been written. In every case its table set must be derived before it starts.
+An engine reads two samples a cycle and its input arrives at up to four
+samples a cycle, so the read never overtakes the write once it started eight
+words behind.
+
+The scheduler follows four rules.
+
+1. A line-rate window always has an input half to go to, and it starts within
+   320 cycles of its first sample.
+2. A replay window is dispatched only when its samples and priors are fully
+   loaded, so an extrinsic stall never stops an engine.
+3. Every window reserves its output space in the reassembler before it is
+   opened, so output backpressure never stops an engine.
+4. An engine that is free and has no line-rate window due takes the next
+   replay window, in codeword order.
+
+A line window is placed when it opens, on the lowest-numbered engine that
+meets all of the following:
+
+* it does not hold the other open line window, because both would be written
+  in the same cycle;
+* both of its halves are free, or it runs a window and its other half is
+  free;
+* its line output buffer holds fewer than two reserved windows.
+
+An engine with both halves free is preferred to one that is running. With
+line traffic alone at most three windows are in use at once, so a free engine
+always exists, and a checker asserts that every line window finds a half.
+When a window has to queue behind a running one it starts the cycle after
+that window's last pair, which is at most 320 cycles later. The halves of an
+engine run in the order in which they were placed.
+
+An engine starts its next window in the cycle after the previous window's last
+pair when that window is ready. The engine's ``in_tag`` carries the set index,
+the erasure flags of the pair, a mark on the pair that holds the window's last
+data bit and the context, so nothing else has to be delayed to match the
+engine. The table sets are read from one port, so at most one engine starts a
+window in any cycle and the lowest-numbered engine wins. An engine that loses
+waits one cycle.
+
+Replay windows use the same halves and the same dispatch. They take only an
+engine that is idle and has no line window placed on it, and they are
+dispatched in codeword order. Replay is not connected yet, and no replay window
+is ever placed.
+
+Table pool
+----------
+
+Every sector gets its own table set when its SOS word reaches the bank. The
+zone is taken from the SOS word's ZONE field, the noise-predictor fields of
+that zone are latched from ``zone_np_*`` and the target from ``fr_desc``. The
+one ``wrc_sova_tables`` derives a set in 37 cycles, fewer than the 56 cycles
+between codeword starts, and the set is written into the pool in the cycle of
+``done``. Windows carry the index of their set, and an engine reads the set in
+the cycle before its first pair.
+
+A set is freed once its sector's last word has arrived and the last window
+that uses it has left the engine (``out_last``). The pool holds 16 sets,
+enough for the following worst case.
+
+* Codeword starts are at least 56 cycles apart. The shortest sector is a 1-bit
+  codeword after an abort, followed by the 64-bit gate-low gap, the 96-bit
+  preamble and the two 32-bit marks, which is 225 bit times.
+* The last window of a sector has its first sample at least 16 words before
+  the sector's last word, starts within 320 cycles of that sample (rule 1),
+  reads at most 320 pairs and leaves the engine 40 cycles after its last pair.
+  Its set is therefore free at most 320 - 16 + 320 + 40 = 664 cycles after the
+  sector's last word.
+* In those 664 cycles at most 12 more sectors start, so 13 line sectors hold
+  sets at once. Two more are kept for the replays that will share the pool.
+
+Sets are not shared between sectors of the same zone. Software can commit a
+new zone bank at every sector start and write-back changes it after every
+complete sector, so sharing would lower the typical use but not the bound.
+
+If no set is free at a sector's SOS word, or the previous sector's set is
+still being derived, the sector is dropped. It opens no windows and gives no
+packet, and ``evt_pool_exhausted`` pulses with the sector's tag on
+``evt_pool_tag``. A stream that keeps the sector format cannot cause this. A
+checker assertion flags a pool with every set in use.
+
+Reassembly
+----------
+
+Each engine writes its LLRs, decisions and erasure flags in beats of four bits
+into its own buffer of 256 beats for each context (line and replay), which
+holds two full windows. The reassembler keeps the order of committed windows for each
+context and drains the buffers in that order, one beat a cycle. The line
+context is never stalled. The replay context follows its stream's
+backpressure, which only holds replay dispatch because every window has its
+buffer space reserved before it is placed.
+
+A beat is written when both of its pairs have come out of the engine, or when
+the window's last data bit is in its first pair. The window's flags (last
+window of the codeword, abort) are taken when its last pair is read, which is
+before its last data bit leaves the engine because the 32 tail pairs are
+fewer than the engine's 37 cycles. Every bit position of a codeword is
+therefore emitted exactly once and in order, and the ``ns_*`` output carries
+the decisions of the same beats.
+
+Line LLR stream
+---------------
+
+A packet carries one codeword, ``ceil(L_e / 4)`` beats when nothing was
+dropped. Beat ``k`` holds bits ``4k`` to ``4k + 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``tdata[8i+7:8i]``
+     - LLR of bit ``4k + i``, sign-extended from 6 bits, zero in lanes that
+       hold no codeword bit
+   * - ``tkeep``
+     - ``4'b1111``, except on the last beat, where lane ``i`` is set when
+       ``4k + i < L_e``
+   * - ``tlast``
+     - last beat of the packet
+   * - ``tuser[7:0]``
+     - sector tag (``fr_sb`` TAG), on every beat
+   * - ``tuser[11:8]``
+     - lane ``i`` set when ``y[4k + i]`` is -128 and the lane holds a bit
+   * - ``tuser[12]``
+     - last beat only, the sector aborted
+   * - ``tuser[13]``
+     - last beat only, beats of this codeword were dropped
+   * - ``tuser[15:14]``
+     - zero
+
+Line FIFO and overflow
+~~~~~~~~~~~~~~~~~~~~~~
+
+The line FIFO holds 1,024 beats in ``wrc_ram_1r1w``. Its occupancy ``N``
+counts every beat written and not yet transferred on ``m_axis_llr``,
+including the beat on the port. A beat is tested against ``N`` at the start
+of its cycle, so a transfer in the same cycle frees its entry only for the
+next one.
+
+* The first beat of a codeword is written if ``N < 1,023``, or ``N < 1,024``
+  when it is also the last beat. Otherwise the codeword is dropped whole: none
+  of its beats is written, ``evt_llr_overflow`` and ``evt_llr_drop`` pulse,
+  and ``evt_llr_drop_tag`` holds its tag.
+* A later data beat is written if ``N < 1,023`` and no beat of the codeword
+  was dropped before. Otherwise it is dropped, and the first such drop pulses
+  ``evt_llr_overflow``.
+* The closing beat of a codeword whose first beat was written is always
+  written, because a data beat keeps one entry free. It carries ``tlast`` and,
+  if any beat was dropped, the overflow flag.
+
+Every packet on ``m_axis_llr`` is therefore one codeword with one tag, and
+overflow is never silent: the packet is flagged or its tag is reported.
+``wrc_regs`` keeps the events as sticky status. ``m_axis_llr_tvalid`` never
+falls without a transfer, and the beat is stable while it is stalled.
+
+Latency
+-------
+
+The figures are cycles from the cycle in which the ``fr_*`` word that holds a
+bit is presented to the cycle in which the beat that holds the bit is first
+presented on ``m_axis_llr``, with a ready sink and an empty line FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - window 0
+     - later windows
+   * - first pair entering the engine
+     - 42 after the SOS word, set derivation included
+     - 21 after the first warm-up word
+   * - window fill, from the bit's word to its pair entering the engine
+     - at most 162
+     - at most 165
+   * - wait for an engine, replay traffic only
+     - at most 320
+     - at most 320
+   * - engine, ``in_*`` to ``out_*``
+     - 37
+     - 37
+   * - reassembly and line FIFO
+     - 7
+     - 7
+   * - total, line traffic alone
+     - at most 206
+     - at most 209
+   * - total, with replay traffic
+     - at most 526
+     - at most 529
+
+Count the words of a later window from its first warm-up word, so that word
+``m`` holds window bits ``4m`` to ``4m + 3`` and the data are in words 16 to
+143. When no word of the window was late, the beat of word ``m`` is presented
+``66 + 2m`` cycles after the first warm-up word, which is ``66 + m`` cycles
+after word ``m`` itself, at most 209. In window 0 the beat of bits ``4m`` to
+``4m + 3`` comes ``79 + m`` cycles after the word of bit ``4m + 3``, at most
+206. A window whose start waits for the table port adds that wait.
+
+The units ahead of the bank state their own latencies in their chapters. The
+ADC-to-LLR latency stays within the 700 cycles of the requirements, also with
+replay traffic, as long as they add less than 171 cycles together.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - pulses
+   * - ``evt_llr_overflow``
+     - once for each codeword that loses beats in the line FIFO
+   * - ``evt_llr_drop``
+     - once for each codeword dropped whole, with ``evt_llr_drop_tag``
+   * - ``evt_pool_exhausted``
+     - once for each sector dropped for want of a table set, with
+       ``evt_pool_tag``
+
+Reset
+-----
+
+``rst_n`` clears every window, the order queues, the buffers, the table pool
+and the line FIFO. A sector in progress at the reset is not completed: beats
+already transferred stay without ``tlast`` and the rest is discarded. While
+``rst_n`` is low ``m_axis_llr_tvalid`` and ``m_axis_rllr_tvalid`` are low.
+The first ``fr_*`` word after the reset is taken as a sector start only if it
+carries SOS, and the first beat can be transferred in the first cycle after
+the release.
+
+Configuration fields
+--------------------
+
+The bank has no configuration fields of its own. It reads ``np_p1``,
+``np_p2`` and ``np_var`` of the zone banks, which the NP-SOVA engine chapter
+lists.
+
+Checkers
+--------
+
+Bound checkers assert the AXI4-Stream rules on ``m_axis_llr`` (``tvalid``
+holds until the transfer and the beat is stable while stalled), that no FIFO,
+buffer or order queue is written when full, that the closing beat of an
+admitted codeword is always written, that every line packet counts its bits
+from 0 upwards without a gap or repeat and ends at ``L_e``, that an engine
+never reads a word that has not been written, that every engine receives a
+pair on every cycle of an open window, that every line window finds a half and
+starts within 320 cycles of its first sample, that at most one window starts
+in a cycle, that no buffer holds more than two reserved windows, and that the
+table pool never has every set in use.

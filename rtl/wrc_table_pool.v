@@ -1,0 +1,182 @@
+module wrc_table_pool #(
+    parameter ENGINES = 4,
+    parameter SETS    = 16,
+    parameter SET_W   = 4,
+    parameter TABLE_W = 1152
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // zone coefficients
+    input wire [319:0] zone_np_p1,
+    input wire [319:0] zone_np_p2,
+    input wire [223:0] zone_np_var,
+
+    // one set per sector
+    output wire             alloc_ok,
+    output reg  [SET_W-1:0] alloc_set,
+    input  wire             take_valid,
+    input  wire [SET_W-1:0] take_set,
+    input  wire [      1:0] take_zone,
+    input  wire [      7:0] take_g1,
+    input  wire [      7:0] take_g2,
+    input  wire             close_valid,
+    input  wire [SET_W-1:0] close_set,
+
+    // windows that use a set
+    input wire                     ref_add_valid,
+    input wire [        SET_W-1:0] ref_add_set,
+    input wire                     ref_cancel_valid,
+    input wire [        SET_W-1:0] ref_cancel_set,
+    input wire [      ENGINES-1:0] ref_done_valid,
+    input wire [ENGINES*SET_W-1:0] ref_done_set,
+
+    // reads at window start
+    output wire [   SETS-1:0] set_ready,
+    input  wire               table_read,
+    input  wire [  SET_W-1:0] table_set,
+    output wire [TABLE_W-1:0] table_data
+);
+
+  localparam REF_W = 4;
+  localparam COEF_W = 80;
+  localparam VAR_W = 56;
+
+  reg     [      SETS-1:0] used_reg;
+  reg     [      SETS-1:0] open_reg;
+  reg     [      SETS-1:0] ready_reg;
+  reg     [SETS*REF_W-1:0] refs_reg;
+  reg     [     SET_W-1:0] deriving_set_reg;
+
+  wire                     derive_done;
+  wire    [   TABLE_W-1:0] derived;
+  wire                     derive_busy;
+
+  // lowest free set
+  integer                  candidate;
+  reg                      free_found;
+  always @(*) begin
+    free_found = 1'b0;
+    alloc_set  = {SET_W{1'b0}};
+    for (candidate = SETS - 1; candidate >= 0; candidate = candidate - 1) begin
+      if (!used_reg[candidate]) begin
+        free_found = 1'b1;
+        alloc_set  = candidate[SET_W-1:0];
+      end
+    end
+  end
+
+  // the derivation of the previous sector must have finished
+  assign alloc_ok = free_found & !derive_busy & !take_valid;
+
+  // window references per set
+  integer set;
+  integer engine;
+  reg [SETS*REF_W-1:0] refs_next;
+  reg [REF_W-1:0] refs;
+  always @(*) begin
+    refs_next = refs_reg;
+    for (set = 0; set < SETS; set = set + 1) begin
+      refs = refs_reg[set*REF_W+:REF_W];
+      if (ref_add_valid & (ref_add_set == set[SET_W-1:0])) begin
+        refs = refs + 1'b1;
+      end
+      if (ref_cancel_valid & (ref_cancel_set == set[SET_W-1:0])) begin
+        refs = refs - 1'b1;
+      end
+      for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+        if (ref_done_valid[engine] & (ref_done_set[engine*SET_W+:SET_W] == set[SET_W-1:0])) begin
+          refs = refs - 1'b1;
+        end
+      end
+      refs_next[set*REF_W+:REF_W] = refs;
+    end
+  end
+
+  // a set is free once its sector ended and no window uses it
+  integer slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {SETS{1'b0}};
+      open_reg <= {SETS{1'b0}};
+      ready_reg <= {SETS{1'b0}};
+      refs_reg <= {(SETS * REF_W) {1'b0}};
+      deriving_set_reg <= {SET_W{1'b0}};
+    end else begin
+      refs_reg <= refs_next;
+      for (slot = 0; slot < SETS; slot = slot + 1) begin
+        if (close_valid & (close_set == slot[SET_W-1:0])) begin
+          open_reg[slot] <= 1'b0;
+        end
+        if (used_reg[slot] & !open_reg[slot] & ready_reg[slot] &
+            (refs_reg[slot*REF_W+:REF_W] == {REF_W{1'b0}})) begin
+          used_reg[slot]  <= 1'b0;
+          ready_reg[slot] <= 1'b0;
+        end
+        if (take_valid & (take_set == slot[SET_W-1:0])) begin
+          used_reg[slot]  <= 1'b1;
+          open_reg[slot]  <= 1'b1;
+          ready_reg[slot] <= 1'b0;
+        end
+      end
+
+      if (take_valid) begin
+        deriving_set_reg <= take_set;
+      end
+      if (derive_done) begin
+        ready_reg[deriving_set_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // coefficients of the sector's zone
+  reg [COEF_W-1:0] np_p1;
+  reg [COEF_W-1:0] np_p2;
+  reg [VAR_W-1:0] np_var;
+  integer zone;
+  always @(*) begin
+    np_p1  = zone_np_p1[0+:COEF_W];
+    np_p2  = zone_np_p2[0+:COEF_W];
+    np_var = zone_np_var[0+:VAR_W];
+    for (zone = 1; zone < 4; zone = zone + 1) begin
+      if (take_zone == zone[1:0]) begin
+        np_p1  = zone_np_p1[zone*COEF_W+:COEF_W];
+        np_p2  = zone_np_p2[zone*COEF_W+:COEF_W];
+        np_var = zone_np_var[zone*VAR_W+:VAR_W];
+      end
+    end
+  end
+
+  wrc_sova_tables #(
+      .TABLE_W(TABLE_W)
+  ) u_tables (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (take_valid),
+      .busy     (derive_busy),
+      .done     (derive_done),
+      .np_p1    (np_p1),
+      .np_p2    (np_p2),
+      .np_var   (np_var),
+      .target_g1(take_g1),
+      .target_g2(take_g2),
+      .table_set(derived)
+  );
+
+  wrc_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH(TABLE_W)
+  ) u_sets (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (derive_done),
+      .wr_addr(deriving_set_reg),
+      .wr_data(derived),
+      .rd_en  (table_read),
+      .rd_addr(table_set),
+      .rd_data(table_data)
+  );
+
+  assign set_ready = ready_reg;
+
+endmodule
