@@ -43,7 +43,7 @@ def candidates(files, klass):
             if SKIP.match(line) or "<=" not in line and "=" not in line and "if" not in line:
                 continue
             code = line.split("//")[0]
-            if not any(old in code for old, _ in OPERATORS):
+            if mutate(code) is None:
                 continue
             is_control = bool(CONTROL_WORDS.search(code))
             if (klass == "control") == is_control:
@@ -51,10 +51,21 @@ def candidates(files, klass):
     return rows
 
 
+ASSIGN = re.compile(r"^\s*[\w\[\]:.+\-*{}, ]+?\s*(<=|=)(?!=)")
+
+
+def mutable_start(code):
+    # the assignment operator itself is never mutated
+    match = ASSIGN.match(code)
+    return match.end() if match else 0
+
+
 def mutate(code):
+    start = mutable_start(code)
     for old, new in OPERATORS:
-        if old in code:
-            return old, new
+        position = code.find(old, start)
+        if position >= 0:
+            return old, new, position
     return None
 
 
@@ -86,8 +97,7 @@ def main():
             path, number = item.rsplit(":", 1)
             line = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
             code = line.split("//")[0]
-            old, new = mutate(code)
-            start = code.index(old)
+            old, new, start = mutate(code)
             old_text = code.strip()
             new_text = (code[:start] + new + code[start + len(old):]).strip()
             rows.append(f"M{next_id:02d}\t{args.unit}\t{klass}\t{path}\t{number}\t{old_text}\t{new_text}\t{args.test}\n")

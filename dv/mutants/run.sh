@@ -25,7 +25,7 @@ while IFS=$'\t' read -r id unit klass file line old new test; do
   timeout "${MUTANT_TIMEOUT:-900}" make -s "test-$test" RTL_DIR="$work/rtl" BUILD="$work/build" >"$log" 2>&1
   rc=$?
   # a kill needs a simulation that was built and then failed
-  if ! grep -q "Verilator: Built from" "$log" || grep -qE "^make.*\.(o|cpp)\] Error" "$log"; then
+  if ! grep -rqs "Verilator: Built from" "$log" "$work/build" || grep -qE "^make.*\.(o|cpp)\] Error" "$log"; then
     echo "NOBUILD  $id $file:$line (did not build, not a kill)"
     broken=$((broken + 1))
   elif [ "$rc" -eq 124 ]; then
