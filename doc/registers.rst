@@ -1,0 +1,428 @@
+The registers are reached through the APB4 slave ``s_apb_*``. Addresses are
+byte addresses on the 12-bit ``paddr``, every register is one aligned 32-bit
+word, and the block answers with zero wait states. The address space is split
+into four regions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - content
+     - access
+   * - ``0x000`` to ``0x0FF``
+     - global control and settings
+     - per register
+   * - ``0x100`` to ``0x1FF``
+     - status, interrupts and counters
+     - per register
+   * - ``0x400 + 0x100 * z``
+     - staging bank of zone ``z`` (``z`` = 0 to 3)
+     - read/write
+   * - ``0x800 + 0x100 * z``
+     - live bank of zone ``z``
+     - read-only
+
+The C header ``sw/wrc_regs.h`` carries every address, reset value, field shift
+and field mask of this section under the same names, prefixed with ``WRC_``
+(``WRC_ZONE_`` for the offsets inside a zone bank).
+
+APB access
+~~~~~~~~~~
+
+A transfer takes a setup phase and an access phase, and ``s_apb_pready`` is
+high in the access phase. The register is read at the end of the setup phase,
+so the data returned is the value the register held in the setup cycle. A
+write takes effect at the end of the access phase, and the new value can be
+read by the next transfer. ``s_apb_pstrb`` selects the bytes that a write
+changes, and ``s_apb_pprot`` is ignored.
+
+``s_apb_pslverr`` is raised with ``s_apb_pready`` for an address that is not
+listed in the tables below, for an address whose two low bits are not zero,
+and for a write to a read-only register. Such an access changes nothing, and
+a refused read returns zero. Bits that hold no field read as zero and ignore
+writes.
+
+While ``rst_n`` is low, ``s_apb_pready`` is low and every register returns to
+its reset value. A transfer whose setup phase falls in the first cycle after
+the release completes without a wait state. A transfer that is held in its
+access phase through the release completes one cycle late, because its setup
+was not seen, and a write then takes effect.
+
+.. list-table:: access types
+   :header-rows: 1
+
+   * - type
+     - read
+     - write
+   * - RW
+     - value
+     - sets the selected bytes
+   * - RO
+     - value
+     - refused with ``s_apb_pslverr``
+   * - W1C
+     - value
+     - a 1 clears the bit, a 0 leaves it
+   * - W1S
+     - value
+     - a 1 sets the bit, a 0 leaves it
+   * - WO
+     - zero
+     - a 1 starts an action, a 0 does nothing
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+The fields drive the ``cfg_<field>`` inputs of the units, whose chapters of the
+specification give their meaning (Front end, Timing recovery, Aligner and
+Framer, each under Configuration fields). A field name in parentheses is the
+``cfg_`` port it drives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - ``0x000``
+     - ID
+     - RO
+     - ``0x57524301``
+     - ``31:8`` DEVICE, ``7:0`` VERSION
+   * - ``0x004``
+     - SCRATCH
+     - RW
+     - ``0x00000000``
+     - ``31:0`` VALUE
+   * - ``0x008``
+     - CTRL
+     - RW
+     - ``0x00000000``
+     - ``0`` WB_FE, ``1`` WB_TR, ``2`` WB_EQ, ``3`` WB_NS
+   * - ``0x00C``
+     - ZONE_UPDATE
+     - W1S
+     - ``0x00000000``
+     - ``3:0`` PENDING
+   * - ``0x010``
+     - ZONE_GEN
+     - RO
+     - ``0x00000000``
+     - ``7:0`` GEN0, ``15:8`` GEN1, ``23:16`` GEN2, ``31:24`` GEN3
+   * - ``0x020``
+     - FE_CTRL
+     - RW
+     - ``0x00000014``
+     - ``7:0`` PRE_WORDS (``pre_words``), ``8`` DC_FREEZE (``dc_freeze``),
+       ``9`` AGC_FREEZE (``agc_freeze``)
+   * - ``0x024``
+     - AL_SKIP
+     - RW
+     - ``0x00000040``
+     - ``7:0`` SKIP (``al_skip``)
+   * - ``0x030``
+     - TR_CTRL
+     - RW
+     - ``0x00000071``
+     - ``1:0`` ZPS_SKIP (``zps_skip``), ``4`` FREQ_PRESET (``freq_preset``),
+       ``5`` FREQ_REFINE (``freq_refine``), ``6`` TRK_EN (``trk_en``)
+   * - ``0x034``
+     - TR_ACQ
+     - RW
+     - ``0x00020A5E``
+     - ``7:0`` BITS (``acq_bits``), ``12:8`` GEAR (``acq_gear``),
+       ``18:16`` COMP (``acq_comp``)
+   * - ``0x038``
+     - TR_TRK_GEAR
+     - RW
+     - ``0x00000200``
+     - ``11:0`` GEAR (``trk_gear``)
+   * - ``0x040``
+     - FR_PRIMARY_MARK
+     - RW
+     - ``0xA3C59E0F``
+     - ``31:0`` MARK (``primary_mark``)
+   * - ``0x044``
+     - FR_ALTERNATE_MARK
+     - RW
+     - ``0x4D2BF1C6``
+     - ``31:0`` MARK (``alternate_mark``)
+   * - ``0x048``
+     - FR_THRESHOLD
+     - RW
+     - ``0x00000303``
+     - ``5:0`` PRIMARY (``primary_threshold``), ``13:8`` ALTERNATE
+       (``alternate_threshold``)
+   * - ``0x04C``
+     - FR_SEARCH_WINDOW
+     - RW
+     - ``0x000000A0``
+     - ``11:0`` WINDOW (``search_window``)
+   * - ``0x050``
+     - FR_CODEWORD_LENGTH
+     - RW
+     - ``0x00009000``
+     - ``15:0`` LENGTH (``codeword_length``)
+
+ID holds the device code ``0x575243`` and the register map version, 1. CTRL
+enables the write-back of each adapting unit: the front end (WB_FE), timing
+recovery (WB_TR), the equalizer (WB_EQ) and the noise statistics (WB_NS). A
+record of a unit whose bit is 0 is discarded. Writing 1 to bit ``z`` of
+ZONE_UPDATE requests the copy of staging bank ``z`` into live bank ``z`` at
+the next sector of zone ``z``. The bit reads as 1 until that copy is made, and
+writing 0 does not withdraw a request. GEN\ ``z`` counts the copies into live
+bank ``z`` modulo 256.
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - ``0x100``
+     - IRQ_RAW
+     - W1C
+     - ``0x00000000``
+     - ``16:0`` one bit per source
+   * - ``0x104``
+     - IRQ_MASK
+     - RW
+     - ``0x00000000``
+     - ``16:0`` one bit per source
+   * - ``0x108``
+     - IRQ_STATUS
+     - RO
+     - ``0x00000000``
+     - ``16:0`` IRQ_RAW and IRQ_MASK
+   * - ``0x10C``
+     - LAST_RESULT
+     - RO
+     - ``0x00000000``
+     - ``2:0`` SEQ, ``5:4`` CODE, ``8`` VALID
+   * - ``0x110``
+     - DROP_TAGS
+     - RO
+     - ``0x00000000``
+     - ``7:0`` LLR_TAG, ``15:8`` POOL_TAG
+   * - ``0x114``
+     - COUNT_CLEAR
+     - WO
+     - ``0x00000000``
+     - ``0`` SECTOR, ``1`` SYNC_MISS, ``2`` ABORT, ``3`` LLR_OVERFLOW,
+       ``4`` AL_OVERFLOW
+   * - ``0x120``
+     - SECTOR_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x124``
+     - SYNC_MISS_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x128``
+     - ABORT_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x12C``
+     - LLR_OVERFLOW_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x130``
+     - AL_OVERFLOW_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+
+A source sets its IRQ_RAW bit at the end of the cycle in which its event
+occurs, and the bit stays set until software writes 1 to it. An event in the
+same cycle as the clearing write leaves the bit set. ``irq`` is high while any
+bit of IRQ_STATUS is set, from the cycle after the bit was set or unmasked,
+and it is low during reset.
+
+.. list-table:: interrupt sources
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - SECTOR
+     - the framer reports the result of a sector, whatever its code
+   * - 1
+     - SYNC_MISS
+     - a result with code 1 (no mark in the search window)
+   * - 2
+     - ABORT
+     - a result with code 2 (the read gate fell after codeword bit 0)
+   * - 3
+     - ABORT_EARLY
+     - a result with code 3 (the read gate fell before codeword bit 0)
+   * - 4
+     - ALTERNATE
+     - the framer took an alternate-mark hit
+   * - 5
+     - AL_OVERFLOW
+     - the aligner dropped a group of samples
+   * - 6
+     - LLR_OVERFLOW
+     - a codeword lost beats in the line FIFO, or was dropped whole
+   * - 7
+     - LLR_DROP
+     - a codeword was dropped whole; its tag is in DROP_TAGS.LLR_TAG
+   * - 8
+     - POOL_EXHAUSTED
+     - the detector bank found no free table set and dropped a sector; its
+       tag is in DROP_TAGS.POOL_TAG
+   * - 9
+     - ADC_GAP
+     - ``adc_valid`` was low while ``read_gate`` was high
+   * - 10
+     - EQ_SATURATION
+     - an equalizer output sample saturated
+   * - 11
+     - EXT_DROP
+     - an extrinsic packet named a sector that cannot be replayed and was
+       dropped
+   * - 12
+     - EXT_LENGTH
+     - an extrinsic packet was short or long
+   * - 13
+     - WB_OVERRUN
+     - a write-back record was discarded before its sector result arrived
+   * - 14
+     - SEQ_OVERRUN
+     - a sector started with the SEQ of a sector that had no result yet
+   * - 15
+     - FREQ_SAT
+     - the timing loop integrator saturated
+   * - 16
+     - PHASE_SAT
+     - the timing loop phase saturated
+
+LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
+set by the first result after reset. DROP_TAGS keeps the tag of the latest
+codeword dropped whole and of the latest sector dropped by the detector bank.
+
+The counters are 32 bits wide and wrap. SECTOR_COUNT counts sector starts,
+SYNC_MISS_COUNT results with code 1, ABORT_COUNT results with code 2 or 3,
+LLR_OVERFLOW_COUNT codewords that lost beats or were dropped whole, and
+AL_OVERFLOW_COUNT aligner drops. Writing 1 to a bit of COUNT_CLEAR sets that
+counter to zero, and an event in the same cycle as the clear is counted, so
+the counter reads 1.
+
+Zone banks
+~~~~~~~~~~
+
+Each zone has a staging bank that software writes and a live bank that the
+units read. The two banks of a zone have the same layout, given below as
+offsets from the bank's base. A staging write never changes a live bank. The
+fields reach the units on the ``zone_<field>`` inputs named in parentheses,
+which hold the live fields of the four zones side by side, zone 0 in the low
+bits. Their meaning is in the unit chapters of the specification (Front end,
+Timing recovery, Equalizer and NP-SOVA engine, each under Configuration
+fields). The last column names the unit whose write-back record can change the
+field in the live bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+     - written back
+   * - ``0x00``
+     - VGA_INIT
+     - ``0x00000040``
+     - ``6:0`` VGA (``vga_init``)
+     - front end
+   * - ``0x04``
+     - OFFSET_INIT
+     - ``0x00000000``
+     - ``6:0`` OFFSET (``offset_init``)
+     - front end
+   * - ``0x08``
+     - DC_FINE
+     - ``0x00000000``
+     - ``15:0`` DC (``dc_fine``)
+     - front end
+   * - ``0x0C``
+     - ASYM
+     - ``0x00000000``
+     - ``7:0`` ASYM (``asym``)
+     - no
+   * - ``0x10``
+     - AGC_REF
+     - ``0x00004000``
+     - ``15:0`` REF (``agc_ref``)
+     - no
+   * - ``0x14``
+     - LOOP_SHIFT
+     - ``0x0A0E0906``
+     - ``4:0`` DC_PRE (``dc_pre_shift``), ``12:8`` DC_DD (``dc_dd_shift``),
+       ``20:16`` AGC_PRE (``agc_pre_shift``), ``28:24`` AGC_DD
+       (``agc_dd_shift``)
+     - no
+   * - ``0x20``
+     - FREQ_INIT
+     - ``0x00000000``
+     - ``15:0`` FREQ (``freq_init``)
+     - timing recovery
+   * - ``0x24``
+     - ACQ_SHIFT
+     - ``0x00000403``
+     - ``4:0`` KP1 (``acq_kp1``), ``12:8`` KP2 (``acq_kp2``), ``20:16`` KI1
+       (``acq_ki1``), ``28:24`` KI2 (``acq_ki2``)
+     - no
+   * - ``0x28``
+     - TRK_KP
+     - ``0x010C010A``
+     - ``8:0`` KP1 (``trk_kp1``), ``24:16`` KP2 (``trk_kp2``)
+     - no
+   * - ``0x2C``
+     - TRK_KI
+     - ``0x01130110``
+     - ``8:0`` KI1 (``trk_ki1``), ``24:16`` KI2 (``trk_ki2``)
+     - no
+   * - ``0x40 + 4 * j``
+     - TAP\ ``j``, ``j`` = 0 to 15
+     - ``0x00000400`` for ``j`` = 8, else ``0x00000000``
+     - ``11:0`` TAP (``taps``, tap ``j``)
+     - equalizer
+   * - ``0x80``
+     - TARGET
+     - ``0x00000040``
+     - ``7:0`` G1 (``g1``), ``15:8`` G2 (``g2``)
+     - equalizer
+   * - ``0xA0 + 4 * c``
+     - NP_PRED\ ``c``, ``c`` = 0 to 7
+     - ``0x00000000``
+     - ``9:0`` P1 (``np_p1``, pattern ``c``), ``25:16`` P2 (``np_p2``,
+       pattern ``c``)
+     - noise statistics
+   * - ``0xC0 + 4 * k``
+     - NP_VAR\ ``k``, ``k`` = 0 to 1
+     - ``0x38383838``
+     - ``8 * i + 6 : 8 * i`` VAR (``np_var``, pattern ``4k + i``),
+       ``i`` = 0 to 3
+     - noise statistics
+
+Signed fields are stored as two's complement in their own width. A field
+written with a wider value keeps its low bits, and it reads back without sign
+extension.
+
+The copy of a staging bank into its live bank and the write-back records, with
+the outcome of every access that meets them, are specified in the chapter
+Register banks and write-back. Software should write a staging bank only while
+its ZONE_UPDATE bit reads 0, because a copy can fall between two writes of a
+pending update.

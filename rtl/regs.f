@@ -1,0 +1,2 @@
+wrc_regs.v
+wrc_regs_zones.v

@@ -1,0 +1,2 @@
+checkers/wrc_regs_checker.sv
+checkers/wrc_ram_checker.sv

@@ -1,0 +1,270 @@
+#ifndef WRC_REGS_H
+#define WRC_REGS_H
+
+/* byte addresses on the APB port; field masks are already shifted */
+
+/* global control and settings */
+#define WRC_ID                              0x000u
+#define WRC_ID_RESET                        0x57524301u
+#define WRC_ID_DEVICE_SHIFT                 8
+#define WRC_ID_DEVICE_MASK                  0xffffff00u
+#define WRC_ID_VERSION_SHIFT                0
+#define WRC_ID_VERSION_MASK                 0x000000ffu
+
+#define WRC_SCRATCH                         0x004u
+#define WRC_SCRATCH_RESET                   0x00000000u
+#define WRC_SCRATCH_VALUE_SHIFT             0
+#define WRC_SCRATCH_VALUE_MASK              0xffffffffu
+
+#define WRC_CTRL                            0x008u
+#define WRC_CTRL_RESET                      0x00000000u
+#define WRC_CTRL_WB_FE_SHIFT                0
+#define WRC_CTRL_WB_FE_MASK                 0x00000001u
+#define WRC_CTRL_WB_TR_SHIFT                1
+#define WRC_CTRL_WB_TR_MASK                 0x00000002u
+#define WRC_CTRL_WB_EQ_SHIFT                2
+#define WRC_CTRL_WB_EQ_MASK                 0x00000004u
+#define WRC_CTRL_WB_NS_SHIFT                3
+#define WRC_CTRL_WB_NS_MASK                 0x00000008u
+
+#define WRC_ZONE_UPDATE                     0x00cu
+#define WRC_ZONE_UPDATE_RESET               0x00000000u
+#define WRC_ZONE_UPDATE_PENDING_SHIFT       0
+#define WRC_ZONE_UPDATE_PENDING_MASK        0x0000000fu
+
+#define WRC_ZONE_GEN                        0x010u
+#define WRC_ZONE_GEN_RESET                  0x00000000u
+#define WRC_ZONE_GEN_GEN_SHIFT(z)           (8 * (z))
+#define WRC_ZONE_GEN_GEN_MASK(z)            (0xffu << (8 * (z)))
+
+#define WRC_FE_CTRL                         0x020u
+#define WRC_FE_CTRL_RESET                   0x00000014u
+#define WRC_FE_CTRL_PRE_WORDS_SHIFT         0
+#define WRC_FE_CTRL_PRE_WORDS_MASK          0x000000ffu
+#define WRC_FE_CTRL_DC_FREEZE_SHIFT         8
+#define WRC_FE_CTRL_DC_FREEZE_MASK          0x00000100u
+#define WRC_FE_CTRL_AGC_FREEZE_SHIFT        9
+#define WRC_FE_CTRL_AGC_FREEZE_MASK         0x00000200u
+
+#define WRC_AL_SKIP                         0x024u
+#define WRC_AL_SKIP_RESET                   0x00000040u
+#define WRC_AL_SKIP_SKIP_SHIFT              0
+#define WRC_AL_SKIP_SKIP_MASK               0x000000ffu
+
+#define WRC_FR_PRIMARY_MARK                 0x040u
+#define WRC_FR_PRIMARY_MARK_RESET           0xa3c59e0fu
+#define WRC_FR_PRIMARY_MARK_MARK_SHIFT      0
+#define WRC_FR_PRIMARY_MARK_MARK_MASK       0xffffffffu
+
+#define WRC_FR_ALTERNATE_MARK               0x044u
+#define WRC_FR_ALTERNATE_MARK_RESET         0x4d2bf1c6u
+#define WRC_FR_ALTERNATE_MARK_MARK_SHIFT    0
+#define WRC_FR_ALTERNATE_MARK_MARK_MASK     0xffffffffu
+
+#define WRC_FR_THRESHOLD                    0x048u
+#define WRC_FR_THRESHOLD_RESET              0x00000303u
+#define WRC_FR_THRESHOLD_PRIMARY_SHIFT      0
+#define WRC_FR_THRESHOLD_PRIMARY_MASK       0x0000003fu
+#define WRC_FR_THRESHOLD_ALTERNATE_SHIFT    8
+#define WRC_FR_THRESHOLD_ALTERNATE_MASK     0x00003f00u
+
+#define WRC_FR_SEARCH_WINDOW                0x04cu
+#define WRC_FR_SEARCH_WINDOW_RESET          0x000000a0u
+#define WRC_FR_SEARCH_WINDOW_WINDOW_SHIFT   0
+#define WRC_FR_SEARCH_WINDOW_WINDOW_MASK    0x00000fffu
+
+#define WRC_FR_CODEWORD_LENGTH              0x050u
+#define WRC_FR_CODEWORD_LENGTH_RESET        0x00009000u
+#define WRC_FR_CODEWORD_LENGTH_LENGTH_SHIFT 0
+#define WRC_FR_CODEWORD_LENGTH_LENGTH_MASK  0x0000ffffu
+
+#define WRC_TR_CTRL                         0x030u
+#define WRC_TR_CTRL_RESET                   0x00000071u
+#define WRC_TR_CTRL_ZPS_SKIP_SHIFT          0
+#define WRC_TR_CTRL_ZPS_SKIP_MASK           0x00000003u
+#define WRC_TR_CTRL_FREQ_PRESET_SHIFT       4
+#define WRC_TR_CTRL_FREQ_PRESET_MASK        0x00000010u
+#define WRC_TR_CTRL_FREQ_REFINE_SHIFT       5
+#define WRC_TR_CTRL_FREQ_REFINE_MASK        0x00000020u
+#define WRC_TR_CTRL_TRK_EN_SHIFT            6
+#define WRC_TR_CTRL_TRK_EN_MASK             0x00000040u
+
+#define WRC_TR_ACQ                          0x034u
+#define WRC_TR_ACQ_RESET                    0x00020a5eu
+#define WRC_TR_ACQ_BITS_SHIFT               0
+#define WRC_TR_ACQ_BITS_MASK                0x000000ffu
+#define WRC_TR_ACQ_GEAR_SHIFT               8
+#define WRC_TR_ACQ_GEAR_MASK                0x00001f00u
+#define WRC_TR_ACQ_COMP_SHIFT               16
+#define WRC_TR_ACQ_COMP_MASK                0x00070000u
+
+#define WRC_TR_TRK_GEAR                     0x038u
+#define WRC_TR_TRK_GEAR_RESET               0x00000200u
+#define WRC_TR_TRK_GEAR_GEAR_SHIFT          0
+#define WRC_TR_TRK_GEAR_GEAR_MASK           0x00000fffu
+
+/* status, interrupts and counters */
+#define WRC_IRQ_RAW                         0x100u
+#define WRC_IRQ_RAW_RESET                   0x00000000u
+#define WRC_IRQ_MASK                        0x104u
+#define WRC_IRQ_MASK_RESET                  0x00000000u
+#define WRC_IRQ_STATUS                      0x108u
+#define WRC_IRQ_STATUS_RESET                0x00000000u
+
+/* interrupt sources, the same bit in IRQ_RAW, IRQ_MASK and IRQ_STATUS */
+#define WRC_IRQ_SECTOR                      0x00000001u
+#define WRC_IRQ_SYNC_MISS                   0x00000002u
+#define WRC_IRQ_ABORT                       0x00000004u
+#define WRC_IRQ_ABORT_EARLY                 0x00000008u
+#define WRC_IRQ_ALTERNATE                   0x00000010u
+#define WRC_IRQ_AL_OVERFLOW                 0x00000020u
+#define WRC_IRQ_LLR_OVERFLOW                0x00000040u
+#define WRC_IRQ_LLR_DROP                    0x00000080u
+#define WRC_IRQ_POOL_EXHAUSTED              0x00000100u
+#define WRC_IRQ_ADC_GAP                     0x00000200u
+#define WRC_IRQ_EQ_SATURATION               0x00000400u
+#define WRC_IRQ_EXT_DROP                    0x00000800u
+#define WRC_IRQ_EXT_LENGTH                  0x00001000u
+#define WRC_IRQ_WB_OVERRUN                  0x00002000u
+#define WRC_IRQ_SEQ_OVERRUN                 0x00004000u
+#define WRC_IRQ_FREQ_SAT                    0x00008000u
+#define WRC_IRQ_PHASE_SAT                   0x00010000u
+#define WRC_IRQ_ALL                         0x0001ffffu
+
+#define WRC_LAST_RESULT                     0x10cu
+#define WRC_LAST_RESULT_RESET               0x00000000u
+#define WRC_LAST_RESULT_SEQ_SHIFT           0
+#define WRC_LAST_RESULT_SEQ_MASK            0x00000007u
+#define WRC_LAST_RESULT_CODE_SHIFT          4
+#define WRC_LAST_RESULT_CODE_MASK           0x00000030u
+#define WRC_LAST_RESULT_VALID_SHIFT         8
+#define WRC_LAST_RESULT_VALID_MASK          0x00000100u
+
+#define WRC_DROP_TAGS                       0x110u
+#define WRC_DROP_TAGS_RESET                 0x00000000u
+#define WRC_DROP_TAGS_LLR_TAG_SHIFT         0
+#define WRC_DROP_TAGS_LLR_TAG_MASK          0x000000ffu
+#define WRC_DROP_TAGS_POOL_TAG_SHIFT        8
+#define WRC_DROP_TAGS_POOL_TAG_MASK         0x0000ff00u
+
+#define WRC_COUNT_CLEAR                     0x114u
+#define WRC_COUNT_CLEAR_RESET               0x00000000u
+#define WRC_COUNT_CLEAR_SECTOR              0x00000001u
+#define WRC_COUNT_CLEAR_SYNC_MISS           0x00000002u
+#define WRC_COUNT_CLEAR_ABORT               0x00000004u
+#define WRC_COUNT_CLEAR_LLR_OVERFLOW        0x00000008u
+#define WRC_COUNT_CLEAR_AL_OVERFLOW         0x00000010u
+#define WRC_COUNT_CLEAR_ALL                 0x0000001fu
+
+#define WRC_SECTOR_COUNT                    0x120u
+#define WRC_SECTOR_COUNT_RESET              0x00000000u
+#define WRC_SYNC_MISS_COUNT                 0x124u
+#define WRC_SYNC_MISS_COUNT_RESET           0x00000000u
+#define WRC_ABORT_COUNT                     0x128u
+#define WRC_ABORT_COUNT_RESET               0x00000000u
+#define WRC_LLR_OVERFLOW_COUNT              0x12cu
+#define WRC_LLR_OVERFLOW_COUNT_RESET        0x00000000u
+#define WRC_AL_OVERFLOW_COUNT               0x130u
+#define WRC_AL_OVERFLOW_COUNT_RESET         0x00000000u
+
+/* zone banks: staging is read/write, live is read-only */
+#define WRC_ZONES                           4
+#define WRC_STAGING(z)                      (0x400u + 0x100u * (z))
+#define WRC_LIVE(z)                         (0x800u + 0x100u * (z))
+
+/* register offsets inside a zone bank */
+#define WRC_ZONE_VGA_INIT                   0x00u
+#define WRC_ZONE_VGA_INIT_RESET             0x00000040u
+#define WRC_ZONE_VGA_INIT_VGA_SHIFT         0
+#define WRC_ZONE_VGA_INIT_VGA_MASK          0x0000007fu
+
+#define WRC_ZONE_OFFSET_INIT                0x04u
+#define WRC_ZONE_OFFSET_INIT_RESET          0x00000000u
+#define WRC_ZONE_OFFSET_INIT_OFFSET_SHIFT   0
+#define WRC_ZONE_OFFSET_INIT_OFFSET_MASK    0x0000007fu
+
+#define WRC_ZONE_DC_FINE                    0x08u
+#define WRC_ZONE_DC_FINE_RESET              0x00000000u
+#define WRC_ZONE_DC_FINE_DC_SHIFT           0
+#define WRC_ZONE_DC_FINE_DC_MASK            0x0000ffffu
+
+#define WRC_ZONE_ASYM                       0x0cu
+#define WRC_ZONE_ASYM_RESET                 0x00000000u
+#define WRC_ZONE_ASYM_ASYM_SHIFT            0
+#define WRC_ZONE_ASYM_ASYM_MASK             0x000000ffu
+
+#define WRC_ZONE_AGC_REF                    0x10u
+#define WRC_ZONE_AGC_REF_RESET              0x00004000u
+#define WRC_ZONE_AGC_REF_REF_SHIFT          0
+#define WRC_ZONE_AGC_REF_REF_MASK           0x0000ffffu
+
+#define WRC_ZONE_LOOP_SHIFT                 0x14u
+#define WRC_ZONE_LOOP_SHIFT_RESET           0x0a0e0906u
+#define WRC_ZONE_LOOP_SHIFT_DC_PRE_SHIFT    0
+#define WRC_ZONE_LOOP_SHIFT_DC_PRE_MASK     0x0000001fu
+#define WRC_ZONE_LOOP_SHIFT_DC_DD_SHIFT     8
+#define WRC_ZONE_LOOP_SHIFT_DC_DD_MASK      0x00001f00u
+#define WRC_ZONE_LOOP_SHIFT_AGC_PRE_SHIFT   16
+#define WRC_ZONE_LOOP_SHIFT_AGC_PRE_MASK    0x001f0000u
+#define WRC_ZONE_LOOP_SHIFT_AGC_DD_SHIFT    24
+#define WRC_ZONE_LOOP_SHIFT_AGC_DD_MASK     0x1f000000u
+
+#define WRC_ZONE_FREQ_INIT                  0x20u
+#define WRC_ZONE_FREQ_INIT_RESET            0x00000000u
+#define WRC_ZONE_FREQ_INIT_FREQ_SHIFT       0
+#define WRC_ZONE_FREQ_INIT_FREQ_MASK        0x0000ffffu
+
+#define WRC_ZONE_ACQ_SHIFT                  0x24u
+#define WRC_ZONE_ACQ_SHIFT_RESET            0x00000403u
+#define WRC_ZONE_ACQ_SHIFT_KP1_SHIFT        0
+#define WRC_ZONE_ACQ_SHIFT_KP1_MASK         0x0000001fu
+#define WRC_ZONE_ACQ_SHIFT_KP2_SHIFT        8
+#define WRC_ZONE_ACQ_SHIFT_KP2_MASK         0x00001f00u
+#define WRC_ZONE_ACQ_SHIFT_KI1_SHIFT        16
+#define WRC_ZONE_ACQ_SHIFT_KI1_MASK         0x001f0000u
+#define WRC_ZONE_ACQ_SHIFT_KI2_SHIFT        24
+#define WRC_ZONE_ACQ_SHIFT_KI2_MASK         0x1f000000u
+
+/* tracking gains {m, s}: m in bits 8:5 and s in bits 4:0 of each field */
+#define WRC_ZONE_TRK_KP                     0x28u
+#define WRC_ZONE_TRK_KP_RESET               0x010c010au
+#define WRC_ZONE_TRK_KP_KP1_SHIFT           0
+#define WRC_ZONE_TRK_KP_KP1_MASK            0x000001ffu
+#define WRC_ZONE_TRK_KP_KP2_SHIFT           16
+#define WRC_ZONE_TRK_KP_KP2_MASK            0x01ff0000u
+
+#define WRC_ZONE_TRK_KI                     0x2cu
+#define WRC_ZONE_TRK_KI_RESET               0x01130110u
+#define WRC_ZONE_TRK_KI_KI1_SHIFT           0
+#define WRC_ZONE_TRK_KI_KI1_MASK            0x000001ffu
+#define WRC_ZONE_TRK_KI_KI2_SHIFT           16
+#define WRC_ZONE_TRK_KI_KI2_MASK            0x01ff0000u
+
+#define WRC_ZONE_TAPS                       16
+#define WRC_ZONE_TAP(j)                     (0x40u + 4u * (j))
+#define WRC_ZONE_TAP_RESET(j)               ((j) == 8 ? 0x00000400u : 0x00000000u)
+#define WRC_ZONE_TAP_TAP_SHIFT              0
+#define WRC_ZONE_TAP_TAP_MASK               0x00000fffu
+
+#define WRC_ZONE_TARGET                     0x80u
+#define WRC_ZONE_TARGET_RESET               0x00000040u
+#define WRC_ZONE_TARGET_G1_SHIFT            0
+#define WRC_ZONE_TARGET_G1_MASK             0x000000ffu
+#define WRC_ZONE_TARGET_G2_SHIFT            8
+#define WRC_ZONE_TARGET_G2_MASK             0x0000ff00u
+
+#define WRC_ZONE_PATTERNS                   8
+#define WRC_ZONE_NP_PRED(c)                 (0xa0u + 4u * (c))
+#define WRC_ZONE_NP_PRED_RESET              0x00000000u
+#define WRC_ZONE_NP_PRED_P1_SHIFT           0
+#define WRC_ZONE_NP_PRED_P1_MASK            0x000003ffu
+#define WRC_ZONE_NP_PRED_P2_SHIFT           16
+#define WRC_ZONE_NP_PRED_P2_MASK            0x03ff0000u
+
+/* four variances a word: pattern c in word c / 4, byte c % 4 */
+#define WRC_ZONE_NP_VAR(k)                  (0xc0u + 4u * (k))
+#define WRC_ZONE_NP_VAR_RESET               0x38383838u
+#define WRC_ZONE_NP_VAR_VAR_SHIFT(c)        (8 * ((c) % 4))
+#define WRC_ZONE_NP_VAR_VAR_MASK(c)         (0x7fu << (8 * ((c) % 4)))
+
+#endif
