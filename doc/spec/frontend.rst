@@ -1,0 +1,420 @@
+Front end
+=========
+
+``wrc_frontend`` takes four ADC samples a cycle, marks the sector boundaries,
+removes the DC and baseline wander, corrects the quadratic MR asymmetry and
+closes the AGC and DC loops through the AFE. It runs at the fixed ADC rate and
+never stalls. Its output is the ``fe_*`` stream to the timing unit, in which
+each sample is the corrected value in quarter ADC LSB (two fraction bits),
+saturated to 8-bit two's complement.
+
+All arithmetic is on integers. In this chapter ``>>>`` is an arithmetic shift
+right, which rounds toward minus infinity (floor), ``round(v, n)`` is
+``(v + 2^(n-1)) >>> n`` (round half up) and ``sat(v, lo, hi)`` clamps ``v`` to
+``[lo, hi]``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock and synchronous active-low reset
+   * - ``adc_valid``
+     - in
+     - 1
+     - ``adc_data`` holds four samples
+   * - ``adc_data``
+     - in
+     - 24
+     - lane ``i`` in bits ``6i+5:6i``, two's complement, lane 0 the earliest
+   * - ``read_gate``
+     - in
+     - 1
+     - sector read gate
+   * - ``sector_tag``, ``sector_zone``
+     - in
+     - 8, 2
+     - sampled in the cycle ``read_gate`` is first seen high
+   * - ``afe_vga_code``
+     - out
+     - 7
+     - VGA code, unsigned
+   * - ``afe_offset_code``
+     - out
+     - 7
+     - offset code, two's complement
+   * - ``fe_valid``, ``fe_data``, ``fe_erase``, ``fe_sb``
+     - out
+     - 1, 32, 4, 22
+     - output stream, lane ``i`` in ``fe_data[8i+7:8i]``
+   * - ``eq_valid``, ``eq_data``, ``eq_dec``, ``eq_sb``, ``eq_desc``
+     - in
+     - 1, 32, 4, 22, 36
+     - equalizer output, used by the decision-directed loops
+   * - ``cfg_*``, ``zone_*``
+     - in
+     -
+     - settings, see `Configuration fields`_
+   * - ``sos_pulse``, ``sos_zone``, ``sos_seq``
+     - out
+     - 1, 2, 3
+     - sector start, to ``wrc_regs``
+   * - ``wb_valid``, ``wb_seq``, ``wb_vga``, ``wb_offset``, ``wb_dc_fine``
+     - out
+     - 1, 3, 7, 7, 16
+     - write-back record at the sector end
+   * - ``evt_adc_gap``
+     - out
+     - 1
+     - one-cycle event, see `Status events`_
+
+Pipeline
+--------
+
+A word is named after the cycle ``c`` in which its samples are on
+``adc_data``. It moves through fixed stages, one per cycle, and leaves on the
+``fe_*`` outputs in cycle ``c + 13``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - content
+   * - S1
+     - ``c + 1``
+     - input register, sector marking, gap erasure
+   * - S2 to S9
+     - ``c + 2`` to ``c + 9``
+     - asperity delay line (eight words)
+   * - S10
+     - ``c + 10``
+     - DC-corrected sample ``y``
+   * - S11
+     - ``c + 11``
+     - ``y`` and ``y^2``
+   * - S12
+     - ``c + 12``
+     - ``y`` and ``a * y^2``
+   * - S13
+     - ``c + 13``
+     - output register (``fe_*``)
+
+The eight-word delay line sits between the input register and the first
+correction. A thermal-asperity detector that looks at S1 can therefore take up
+to seven cycles to raise its flag and still mark the word before it reaches
+S10, where the correction is applied, and before any loop sees it.
+
+Sector marking
+--------------
+
+The front end samples ``read_gate`` every cycle. A word is emitted
+(``fe_valid`` high in its S13 cycle) when ``adc_valid`` or ``read_gate`` is
+high in its cycle ``c``, or when it carries EOS. The flags of word ``c`` are:
+
+* SOS when ``read_gate`` is high in cycle ``c`` and was low in cycle ``c - 1``,
+* EOS when ``read_gate`` is low in cycle ``c`` and was high in cycle ``c - 1``.
+
+After reset the gate counts as low in the previous cycle, so a gate that is
+already high at the release starts a sector. Words keep streaming between
+sectors, because the timing unit and the aligner need samples after the fall.
+
+The front end owns the 3-bit sequence counter. It is reset to 0, and each SOS
+word takes the counter value as its SEQ and increments the counter (modulo 8),
+so the first sector after reset has SEQ 0. ``sector_tag`` and
+``sector_zone`` are sampled in the SOS cycle. Every word carries the SEQ, ZONE
+and TAG of the latest SOS, including the EOS word and the words between
+sectors. Before the first sector these fields are zero. The other sideband
+bits are zero.
+
+``sos_pulse`` is high for one cycle while the SOS word is in S1, with
+``sos_zone`` and ``sos_seq`` of that sector.
+
+A word whose ``adc_valid`` is low is emitted with every lane 0 and every
+``fe_erase`` bit set, provided it is emitted at all. Every other word has
+``fe_erase`` clear.
+
+Sample correction
+-----------------
+
+Let ``x`` be the 6-bit ADC code of a lane. The DC-corrected sample is
+
+``y = sat(4x - corr(c + 9), -256, 255)``
+
+where ``corr`` is the fine correction register described under the DC loop.
+The asymmetry correction then gives
+
+``p = a * y * y``,
+``fe_data = sat(y + round(p, 15), -128, 127)``
+
+with ``a`` the 8-bit signed asymmetry coefficient of the sector (the value is
+``a / 2^15``). ``y * y`` is at most 65,536 and ``p`` fits 25 bits, so neither
+overflows. Lanes of an erased word leave as 0 and take no correction.
+
+The coefficient ``a`` is 0 after reset. It is loaded from ``zone_asym`` of the
+word's zone in the cycle the SOS word is in S11, and the SOS word and every
+later word use the new value.
+
+DC loop
+-------
+
+The DC loop keeps one state, ``F``, the estimated DC of the ADC samples in
+quarter LSB with ten fraction bits (18-bit two's complement, saturated to
+``[-131072, 131071]``). The AFE offset code follows the integer part of
+``F``, and the digital correction removes what the code has not yet removed:
+
+``afe_offset_code(t) = sat(round(F(t-1), 10), -64, 63)``
+
+``corr(t) = round(F(t-1) - 1024 * afe_offset_code(t-17), 10)``
+
+Here ``F(t)`` and ``afe_offset_code(t)`` are the register values during cycle
+``t``. Word ``c`` is quantized with the offset code of cycle ``c - 8`` (the
+AFE latency) and corrected in S10 with ``corr(c + 9)``, which subtracts the
+same code, so a change of the code is exactly compensated when it reaches the
+samples.
+
+The error comes from one of two sources.
+
+* Preamble error, from a word on the ``fe_*`` outputs:
+  ``e = fe_data[0] + fe_data[1] + fe_data[2] + fe_data[3]``. Four samples span
+  one period of the 2T preamble, so the sum is four times the DC whatever the
+  sampling phase.
+* Decision-directed error, from an ``eq_*`` word, over its lanes whose
+  ``eq_data`` is not -128: ``e = sum(d[i])`` with
+  ``d[i] = 2 * eq_data[i] - L[i]`` and
+  ``L[i] = 64 * a[i] + g1 * a[i-1] + g2 * a[i-2]``. ``a[i]`` is +1 when
+  ``eq_dec[i]`` is 1 and -1 otherwise, ``a[-1]`` and ``a[-2]`` are the
+  decisions of lanes 3 and 2 of the previous ``eq_*`` word with ``eq_valid``
+  (decision 0 after reset), and ``g1``, ``g2`` are the 8-bit codes of
+  ``eq_desc`` of the latest valid ``eq_*`` SOS word, the current one included
+  (0 after reset).
+  ``L`` is twice the ideal level of the overview chapter, so ``d`` is exact.
+
+With shift ``s`` the update is ``F = sat(F + ((e * 2^10) >>> s))``, using the
+preamble shift ``dc_pre_shift`` or the decision-directed shift
+``dc_dd_shift``.
+
+AGC loop
+--------
+
+The AGC state ``G`` is the VGA code with ten fraction bits (17-bit unsigned,
+saturated to ``[0, 131071]``):
+
+``afe_vga_code(t) = sat(round(G(t-1), 10), 0, 127)``
+
+There is no digital gain. The errors are positive when the gain is too low.
+
+* Preamble error: ``e = agc_ref - ((fe_data[0] - fe_data[2])^2 +
+  (fe_data[1] - fe_data[3])^2)``. For a 2T preamble of amplitude ``A`` the
+  bracket is ``4 A^2`` whatever the sampling phase and DC.
+* Decision-directed error, over the same lanes as the DC error:
+  ``e = -sum(sign(L[i]) * d[i])``, where ``sign`` is -1, 0 or +1.
+
+The update is ``G = sat(G + ((e * 2^10) >>> s))`` with ``agc_pre_shift`` or
+``agc_dd_shift``.
+
+Loop timing and order of updates
+--------------------------------
+
+A word on the ``fe_*`` outputs in cycle ``t`` yields a preamble error that is
+applied at the end of cycle ``t + 2`` (``F(t + 3)``, ``G(t + 3)``), and the new
+AFE codes are driven from cycle ``t + 4``. An ``eq_*`` word on the inputs in
+cycle ``t`` yields a decision-directed error that is applied at the end of
+cycle ``t + 3``. Loop delays measured on the sample stream are therefore eight
+cycles for the digital DC path (error word out to the first output word
+corrected by it) and 25 cycles for the AGC (four to the code, eight in the AFE,
+13 through the front end). The decision-directed loops add the latency of
+the timing unit, the aligner backlog and the equalizer, about 60 cycles in the
+worst case, and their default shifts are set for that delay.
+
+The loops are open from a sector's SOS to its EOS, as seen in S2. In every
+cycle ``u`` the state is updated by the first rule that applies:
+
+#. Reset: ``F = 0``, ``G = 65536`` (code 64, unity gain), loops closed.
+#. The SOS word is in S2 (commit): ``F = 1024 * offset_init + dc_fine`` and
+   ``G = 1024 * vga_init`` from the zone of the sector. The shifts,
+   ``agc_ref`` and the sector SEQ are latched, and the loops open.
+#. The EOS word is in S2 (write-back): ``F`` and ``G`` hold, the write-back
+   record is formed from them and the loops close.
+#. The loops are closed: ``F`` and ``G`` hold.
+#. A preamble error is pending: it is applied.
+#. Otherwise a decision-directed error is pending: it is applied.
+
+A preamble error is pending in cycle ``u`` when its word (on the outputs in
+``u - 2``) had ``fe_valid`` high, no erased lane, the SEQ latched at the
+commit, and a sector word index below ``cfg_pre_words``. The index counts the
+emitted words of the sector on the outputs, starting at 0 on the SOS word and
+saturating at 255. A
+decision-directed error is pending in cycle ``u`` when its word (on the inputs
+in ``u - 3``) had ``eq_valid`` high and the latched SEQ. A pending error that
+is not applied is discarded. ``cfg_dc_freeze`` and ``cfg_agc_freeze`` in
+cycle ``u`` hold ``F`` and ``G`` respectively in place of rules 5 and 6, and
+do not affect commit or write-back.
+
+A decision-directed error of a sector arrives long after its word left S2.
+The last errors of a sector therefore come after the write-back and are
+discarded, and the SEQ check keeps errors of one sector out of the next.
+
+Write-back
+----------
+
+In the cycle ``u`` in which the EOS word is in S2, the record below is
+formed, and it is presented with ``wb_valid`` high for one cycle in ``u + 1``.
+The next sector commits ``n - 1`` cycles after ``wb_valid``, where ``n`` is
+the number of cycles the read gate stayed low (at least 16 in the reference
+format), so a sector in the same zone starts from this record when
+``wrc_regs`` has stored it by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``wb_seq``
+     - SEQ latched at the commit
+   * - ``wb_vga``
+     - ``sat(round(G(u), 10), 0, 127)``
+   * - ``wb_offset``
+     - ``o = sat(round(F(u), 10), -64, 63)``
+   * - ``wb_dc_fine``
+     - ``sat(F(u) - 1024 * o, -32768, 32767)``
+
+Committing the record again gives back the same ``F`` unless ``wb_dc_fine``
+saturated.
+
+Configuration fields
+--------------------
+
+Zone fields are sampled from the zone of the sector (``sector_zone`` at the
+SOS), ``asym`` when the SOS word is in S11 and the others when it is in S2.
+Each ``zone_<field>`` port holds the four zones side by side, zone 0 in the
+least significant bits. Global fields are read every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - signed
+     - scope
+     - reset
+     - written back
+     - meaning
+   * - ``vga_init``
+     - 7
+     - no
+     - zone
+     - 64
+     - yes (``wb_vga``)
+     - VGA code at the sector start
+   * - ``offset_init``
+     - 7
+     - yes
+     - zone
+     - 0
+     - yes (``wb_offset``)
+     - offset code at the sector start
+   * - ``dc_fine``
+     - 16
+     - yes
+     - zone
+     - 0
+     - yes (``wb_dc_fine``)
+     - digital DC beyond the offset code, quarter LSB with ten fraction bits
+   * - ``asym``
+     - 8
+     - yes
+     - zone
+     - 0
+     - no
+     - asymmetry coefficient ``a / 2^15``
+   * - ``agc_ref``
+     - 16
+     - no
+     - zone
+     - 16384
+     - no
+     - preamble power target ``4 A^2`` (``A`` = 64 quarter LSB by default)
+   * - ``dc_pre_shift``
+     - 5
+     - no
+     - zone
+     - 6
+     - no
+     - preamble DC gain shift
+   * - ``dc_dd_shift``
+     - 5
+     - no
+     - zone
+     - 9
+     - no
+     - decision-directed DC gain shift
+   * - ``agc_pre_shift``
+     - 5
+     - no
+     - zone
+     - 14
+     - no
+     - preamble AGC gain shift
+   * - ``agc_dd_shift``
+     - 5
+     - no
+     - zone
+     - 10
+     - no
+     - decision-directed AGC gain shift
+   * - ``pre_words``
+     - 8
+     - no
+     - global
+     - 20
+     - no
+     - words from the SOS that use the preamble errors
+   * - ``dc_freeze``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - hold ``F``
+   * - ``agc_freeze``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - hold ``G``
+
+The default preamble shifts give a loop gain of about 1/16 for the DC
+(``4 * 2^-6`` per word at eight cycles of delay) and about 1/23 for the AGC at
+the reference amplitude (``dP/dG`` is ``P * ln 2 / 16`` per code).
+
+Status events
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - pulse
+   * - ``evt_adc_gap``
+     - in the cycle a word with ``adc_valid`` low and ``read_gate`` high is in
+       S1
+
+Reset
+-----
+
+Reset clears every valid, marker and event output, the sequence counter, the
+sector fields, the loop states as listed above, the offset code history and
+``a``. The AFE codes are 64 and 0 from the cycle after the first clock edge
+with ``rst_n`` low, and the offset code history counts as 0. The first
+word accepted after the release is the one on ``adc_data`` in the first cycle
+with ``rst_n`` high, and it leaves in S13 13 cycles later.

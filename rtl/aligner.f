@@ -1,0 +1,1 @@
+wrc_aligner.v

@@ -1,0 +1,1 @@
+checkers/wrc_aligner_checker.sv

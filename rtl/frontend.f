@@ -1,0 +1,2 @@
+wrc_frontend_loop.v
+wrc_frontend.v

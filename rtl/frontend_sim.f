@@ -1,0 +1,1 @@
+checkers/wrc_frontend_checker.sv
