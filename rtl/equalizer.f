@@ -1,0 +1,3 @@
+wrc_equalizer.v
+wrc_equalizer_fir.v
+wrc_tentative_slicer.v

@@ -1,0 +1,1 @@
+checkers/wrc_equalizer_checker.sv

@@ -1,0 +1,1 @@
+checkers/wrc_framer_checker.sv
