@@ -18,7 +18,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial 
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test targets synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants clean
 
 all: lint elab test
 
@@ -42,3 +42,6 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	@bash dv/mutants/run.sh

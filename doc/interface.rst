@@ -122,6 +122,31 @@ hold codeword bits. ``tlast`` marks the last beat.
      - reserved
      - zero
 
+Extrinsic stream
+----------------
+
+An extrinsic packet names its sector in ``tuser[7:0]`` of its first beat. No
+sector is held for replay in this release, so every packet names a sector
+that is not buffered. Every beat is accepted and dropped, and the first beat
+of each packet raises the EXT_DROP status bit. No replay packet is ever sent
+on ``m_axis_rllr``.
+
+The consumer of ``m_axis_rllr`` must not make its ``tready`` wait for the end
+of an ``s_axis_ext`` packet. Acceptance of priors waits on replay dispatch,
+which waits on space for the replay output, so such a consumer can deadlock
+the two streams once replays are sent.
+
+Requests that meet
+------------------
+
+A register write that meets a zone-bank copy or a write-back record, an
+update request in a sector-start cycle and a read of a live bank as it
+changes resolve as the collision table of the register chapter states
+(Register banks and write-back, Collisions). Two extrinsic packets that name
+one tag are both dropped today, in their order of arrival. A replay cannot
+meet a new sector's slot allocation, because no slot is allocated in this
+release.
+
 Reset
 -----
 

@@ -56,4 +56,445 @@ module wrc_top (
 
 `include "wrc_defs.vh"
 
+    // sample path streams
+    wire                            fe_valid;
+    wire [WRC_LANES*WRC_FE_W-1:0]   fe_data;
+    wire [WRC_LANES-1:0]            fe_erase;
+    wire [WRC_SB_W-1:0]             fe_sb;
+
+    wire                            tr_valid;
+    wire [WRC_COUNT_W-1:0]          tr_count;
+    wire [WRC_TR_LANES*WRC_TR_W-1:0] tr_data;
+    wire [WRC_TR_LANES-1:0]         tr_erase;
+    wire [WRC_SB_W-1:0]             tr_sb;
+
+    wire                            al_valid;
+    wire [WRC_LANES*WRC_TR_W-1:0]   al_data;
+    wire [WRC_LANES-1:0]            al_erase;
+    wire [WRC_SB_W-1:0]             al_sb;
+
+    wire                            eq_valid;
+    wire [WRC_LANES*WRC_EQ_W-1:0]   eq_data;
+    wire [WRC_LANES-1:0]            eq_dec;
+    wire [WRC_SB_W-1:0]             eq_sb;
+    wire [WRC_DESC_W-1:0]           eq_desc;
+
+    wire                            fr_valid;
+    wire [WRC_LANES*WRC_EQ_W-1:0]   fr_data;
+    wire [WRC_SB_W-1:0]             fr_sb;
+    wire [WRC_DESC_W-1:0]           fr_desc;
+
+    // settings, write-back and events
+    wire [7:0] cfg_acq_bits;
+    wire [2:0] cfg_acq_comp;
+    wire [4:0] cfg_acq_gear;
+    wire cfg_agc_freeze;
+    wire [7:0] cfg_al_skip;
+    wire [31:0] cfg_alternate_mark;
+    wire [5:0] cfg_alternate_threshold;
+    wire [15:0] cfg_codeword_length;
+    wire cfg_dc_freeze;
+    wire cfg_freq_preset;
+    wire cfg_freq_refine;
+    wire [7:0] cfg_pre_words;
+    wire [31:0] cfg_primary_mark;
+    wire [5:0] cfg_primary_threshold;
+    wire [11:0] cfg_search_window;
+    wire cfg_trk_en;
+    wire [11:0] cfg_trk_gear;
+    wire [1:0] cfg_zps_skip;
+    wire [43:0] eq_error;
+    wire evt_abort;
+    wire evt_abort_early;
+    wire evt_adc_gap;
+    wire evt_al_overflow;
+    wire evt_alternate;
+    wire evt_eq_saturation;
+    wire evt_ext_drop;
+    wire evt_ext_length;
+    wire evt_freq_sat;
+    wire evt_llr_drop;
+    wire [7:0] evt_llr_drop_tag;
+    wire evt_llr_overflow;
+    wire evt_phase_sat;
+    wire evt_pool_exhausted;
+    wire [7:0] evt_pool_tag;
+    wire evt_sync_miss;
+    wire [3:0] ns_dec;
+    wire ns_first;
+    wire [3:0] ns_keep;
+    wire ns_last;
+    wire [7:0] ns_tag;
+    wire ns_valid;
+    wire [1:0] res_code;
+    wire [2:0] res_seq;
+    wire res_valid;
+    wire sos_pulse;
+    wire [2:0] sos_seq;
+    wire [1:0] sos_zone;
+    wire [14:0] tr_index;
+    wire [39:0] tr_mu;
+    wire [7:0] wb_eq_g1;
+    wire [7:0] wb_eq_g2;
+    wire [2:0] wb_eq_seq;
+    wire [191:0] wb_eq_taps;
+    wire wb_eq_valid;
+    wire [15:0] wb_fe_dc_fine;
+    wire [6:0] wb_fe_offset;
+    wire [2:0] wb_fe_seq;
+    wire wb_fe_valid;
+    wire [6:0] wb_fe_vga;
+    wire [79:0] wb_ns_p1;
+    wire [79:0] wb_ns_p2;
+    wire [2:0] wb_ns_seq;
+    wire wb_ns_valid;
+    wire [55:0] wb_ns_var;
+    wire [15:0] wb_tr_freq;
+    wire [2:0] wb_tr_seq;
+    wire wb_tr_valid;
+    wire [19:0] zone_acq_ki1;
+    wire [19:0] zone_acq_ki2;
+    wire [19:0] zone_acq_kp1;
+    wire [19:0] zone_acq_kp2;
+    wire [19:0] zone_agc_dd_shift;
+    wire [19:0] zone_agc_pre_shift;
+    wire [63:0] zone_agc_ref;
+    wire [31:0] zone_asym;
+    wire [19:0] zone_dc_dd_shift;
+    wire [63:0] zone_dc_fine;
+    wire [19:0] zone_dc_pre_shift;
+    wire [63:0] zone_freq_init;
+    wire [31:0] zone_g1;
+    wire [31:0] zone_g2;
+    wire [319:0] zone_np_p1;
+    wire [319:0] zone_np_p2;
+    wire [223:0] zone_np_var;
+    wire [27:0] zone_offset_init;
+    wire [767:0] zone_taps;
+    wire [35:0] zone_trk_ki1;
+    wire [35:0] zone_trk_ki2;
+    wire [35:0] zone_trk_kp1;
+    wire [35:0] zone_trk_kp2;
+    wire [27:0] zone_vga_init;
+
+    wrc_frontend u_frontend (
+        .clk(clk),
+        .rst_n(rst_n),
+        .adc_valid(adc_valid),
+        .adc_data(adc_data),
+        .read_gate(read_gate),
+        .sector_tag(sector_tag),
+        .sector_zone(sector_zone),
+        .afe_vga_code(afe_vga_code),
+        .afe_offset_code(afe_offset_code),
+        .fe_valid(fe_valid),
+        .fe_data(fe_data),
+        .fe_erase(fe_erase),
+        .fe_sb(fe_sb),
+        .eq_valid(eq_valid),
+        .eq_data(eq_data),
+        .eq_dec(eq_dec),
+        .eq_sb(eq_sb),
+        .eq_desc(eq_desc),
+        .cfg_dc_freeze(cfg_dc_freeze),
+        .cfg_agc_freeze(cfg_agc_freeze),
+        .cfg_pre_words(cfg_pre_words),
+        .zone_vga_init(zone_vga_init),
+        .zone_offset_init(zone_offset_init),
+        .zone_dc_fine(zone_dc_fine),
+        .zone_asym(zone_asym),
+        .zone_agc_ref(zone_agc_ref),
+        .zone_dc_pre_shift(zone_dc_pre_shift),
+        .zone_dc_dd_shift(zone_dc_dd_shift),
+        .zone_agc_pre_shift(zone_agc_pre_shift),
+        .zone_agc_dd_shift(zone_agc_dd_shift),
+        .sos_pulse(sos_pulse),
+        .sos_zone(sos_zone),
+        .sos_seq(sos_seq),
+        .wb_valid(wb_fe_valid),
+        .wb_seq(wb_fe_seq),
+        .wb_vga(wb_fe_vga),
+        .wb_offset(wb_fe_offset),
+        .wb_dc_fine(wb_fe_dc_fine),
+        .evt_adc_gap(evt_adc_gap)
+    );
+
+    wrc_timing u_timing (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fe_valid(fe_valid),
+        .fe_data(fe_data),
+        .fe_erase(fe_erase),
+        .fe_sb(fe_sb),
+        .eq_valid(eq_valid),
+        .eq_data(eq_data),
+        .eq_dec(eq_dec),
+        .eq_sb(eq_sb),
+        .eq_desc(eq_desc),
+        .freeze(1'b0),
+        .tr_valid(tr_valid),
+        .tr_count(tr_count),
+        .tr_data(tr_data),
+        .tr_erase(tr_erase),
+        .tr_sb(tr_sb),
+        .tr_index(tr_index),
+        .tr_mu(tr_mu),
+        .cfg_zps_skip(cfg_zps_skip),
+        .cfg_freq_preset(cfg_freq_preset),
+        .cfg_freq_refine(cfg_freq_refine),
+        .cfg_acq_bits(cfg_acq_bits),
+        .cfg_acq_gear(cfg_acq_gear),
+        .cfg_acq_comp(cfg_acq_comp),
+        .cfg_trk_en(cfg_trk_en),
+        .cfg_trk_gear(cfg_trk_gear),
+        .zone_freq_init(zone_freq_init),
+        .zone_acq_kp1(zone_acq_kp1),
+        .zone_acq_kp2(zone_acq_kp2),
+        .zone_acq_ki1(zone_acq_ki1),
+        .zone_acq_ki2(zone_acq_ki2),
+        .zone_trk_kp1(zone_trk_kp1),
+        .zone_trk_kp2(zone_trk_kp2),
+        .zone_trk_ki1(zone_trk_ki1),
+        .zone_trk_ki2(zone_trk_ki2),
+        .wb_valid(wb_tr_valid),
+        .wb_seq(wb_tr_seq),
+        .wb_freq(wb_tr_freq),
+        .evt_freq_sat(evt_freq_sat),
+        .evt_phase_sat(evt_phase_sat)
+    );
+
+    wrc_aligner u_aligner (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tr_valid(tr_valid),
+        .tr_count(tr_count),
+        .tr_data(tr_data),
+        .tr_erase(tr_erase),
+        .tr_sb(tr_sb),
+        .al_valid(al_valid),
+        .al_data(al_data),
+        .al_erase(al_erase),
+        .al_sb(al_sb),
+        .cfg_al_skip(cfg_al_skip),
+        .evt_overflow(evt_al_overflow)
+    );
+
+    wrc_equalizer u_equalizer (
+        .clk(clk),
+        .rst_n(rst_n),
+        .al_valid(al_valid),
+        .al_data(al_data),
+        .al_erase(al_erase),
+        .al_sb(al_sb),
+        .eq_valid(eq_valid),
+        .eq_data(eq_data),
+        .eq_dec(eq_dec),
+        .eq_error(eq_error),
+        .eq_sb(eq_sb),
+        .eq_desc(eq_desc),
+        .zone_taps(zone_taps),
+        .zone_g1(zone_g1),
+        .zone_g2(zone_g2),
+        .freeze(1'b1),
+        .wb_valid(wb_eq_valid),
+        .wb_seq(wb_eq_seq),
+        .wb_taps(wb_eq_taps),
+        .wb_g1(wb_eq_g1),
+        .wb_g2(wb_eq_g2),
+        .evt_saturation(evt_eq_saturation)
+    );
+
+    wrc_framer u_framer (
+        .clk(clk),
+        .rst_n(rst_n),
+        .eq_valid(eq_valid),
+        .eq_data(eq_data),
+        .eq_dec(eq_dec),
+        .eq_sb(eq_sb),
+        .eq_desc(eq_desc),
+        .fr_valid(fr_valid),
+        .fr_data(fr_data),
+        .fr_sb(fr_sb),
+        .fr_desc(fr_desc),
+        .cfg_primary_mark(cfg_primary_mark),
+        .cfg_alternate_mark(cfg_alternate_mark),
+        .cfg_primary_threshold(cfg_primary_threshold),
+        .cfg_alternate_threshold(cfg_alternate_threshold),
+        .cfg_search_window(cfg_search_window),
+        .cfg_codeword_length(cfg_codeword_length),
+        .res_valid(res_valid),
+        .res_seq(res_seq),
+        .res_code(res_code),
+        .evt_sync_miss(evt_sync_miss),
+        .evt_abort(evt_abort),
+        .evt_abort_early(evt_abort_early),
+        .evt_alternate(evt_alternate)
+    );
+
+    wrc_detector_bank u_detector_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fr_valid(fr_valid),
+        .fr_data(fr_data),
+        .fr_sb(fr_sb),
+        .fr_desc(fr_desc),
+        .zone_np_p1(zone_np_p1),
+        .zone_np_p2(zone_np_p2),
+        .zone_np_var(zone_np_var),
+        .m_axis_llr_tvalid(m_axis_llr_tvalid),
+        .m_axis_llr_tready(m_axis_llr_tready),
+        .m_axis_llr_tdata(m_axis_llr_tdata),
+        .m_axis_llr_tkeep(m_axis_llr_tkeep),
+        .m_axis_llr_tlast(m_axis_llr_tlast),
+        .m_axis_llr_tuser(m_axis_llr_tuser),
+        .m_axis_rllr_tvalid(m_axis_rllr_tvalid),
+        .m_axis_rllr_tready(m_axis_rllr_tready),
+        .m_axis_rllr_tdata(m_axis_rllr_tdata),
+        .m_axis_rllr_tkeep(m_axis_rllr_tkeep),
+        .m_axis_rllr_tlast(m_axis_rllr_tlast),
+        .m_axis_rllr_tuser(m_axis_rllr_tuser),
+        .ns_valid(ns_valid),
+        .ns_dec(ns_dec),
+        .ns_keep(ns_keep),
+        .ns_first(ns_first),
+        .ns_last(ns_last),
+        .ns_tag(ns_tag),
+        .evt_llr_overflow(evt_llr_overflow),
+        .evt_llr_drop(evt_llr_drop),
+        .evt_llr_drop_tag(evt_llr_drop_tag),
+        .evt_pool_exhausted(evt_pool_exhausted),
+        .evt_pool_tag(evt_pool_tag)
+    );
+
+    wrc_ext_in u_ext_in (
+        .clk(clk),
+        .rst_n(rst_n),
+        .s_axis_ext_tvalid(s_axis_ext_tvalid),
+        .s_axis_ext_tready(s_axis_ext_tready),
+        .s_axis_ext_tdata(s_axis_ext_tdata),
+        .s_axis_ext_tkeep(s_axis_ext_tkeep),
+        .s_axis_ext_tlast(s_axis_ext_tlast),
+        .s_axis_ext_tuser(s_axis_ext_tuser),
+        .evt_ext_drop(evt_ext_drop)
+    );
+
+    wrc_regs u_regs (
+        .clk(clk),
+        .rst_n(rst_n),
+        .s_apb_paddr(s_apb_paddr),
+        .s_apb_psel(s_apb_psel),
+        .s_apb_penable(s_apb_penable),
+        .s_apb_pwrite(s_apb_pwrite),
+        .s_apb_pwdata(s_apb_pwdata),
+        .s_apb_pstrb(s_apb_pstrb),
+        .s_apb_pprot(s_apb_pprot),
+        .s_apb_pready(s_apb_pready),
+        .s_apb_prdata(s_apb_prdata),
+        .s_apb_pslverr(s_apb_pslverr),
+        .irq(irq),
+        .sos_pulse(sos_pulse),
+        .sos_zone(sos_zone),
+        .sos_seq(sos_seq),
+        .res_valid(res_valid),
+        .res_seq(res_seq),
+        .res_code(res_code),
+        .cfg_pre_words(cfg_pre_words),
+        .cfg_dc_freeze(cfg_dc_freeze),
+        .cfg_agc_freeze(cfg_agc_freeze),
+        .cfg_al_skip(cfg_al_skip),
+        .cfg_primary_mark(cfg_primary_mark),
+        .cfg_alternate_mark(cfg_alternate_mark),
+        .cfg_primary_threshold(cfg_primary_threshold),
+        .cfg_alternate_threshold(cfg_alternate_threshold),
+        .cfg_search_window(cfg_search_window),
+        .cfg_codeword_length(cfg_codeword_length),
+        .cfg_zps_skip(cfg_zps_skip),
+        .cfg_freq_preset(cfg_freq_preset),
+        .cfg_freq_refine(cfg_freq_refine),
+        .cfg_trk_en(cfg_trk_en),
+        .cfg_acq_bits(cfg_acq_bits),
+        .cfg_acq_gear(cfg_acq_gear),
+        .cfg_acq_comp(cfg_acq_comp),
+        .cfg_trk_gear(cfg_trk_gear),
+        .zone_vga_init(zone_vga_init),
+        .zone_offset_init(zone_offset_init),
+        .zone_dc_fine(zone_dc_fine),
+        .zone_freq_init(zone_freq_init),
+        .zone_taps(zone_taps),
+        .zone_g1(zone_g1),
+        .zone_g2(zone_g2),
+        .zone_np_p1(zone_np_p1),
+        .zone_np_p2(zone_np_p2),
+        .zone_np_var(zone_np_var),
+        .zone_asym(zone_asym),
+        .zone_agc_ref(zone_agc_ref),
+        .zone_dc_pre_shift(zone_dc_pre_shift),
+        .zone_dc_dd_shift(zone_dc_dd_shift),
+        .zone_agc_pre_shift(zone_agc_pre_shift),
+        .zone_agc_dd_shift(zone_agc_dd_shift),
+        .zone_acq_kp1(zone_acq_kp1),
+        .zone_acq_kp2(zone_acq_kp2),
+        .zone_acq_ki1(zone_acq_ki1),
+        .zone_acq_ki2(zone_acq_ki2),
+        .zone_trk_kp1(zone_trk_kp1),
+        .zone_trk_kp2(zone_trk_kp2),
+        .zone_trk_ki1(zone_trk_ki1),
+        .zone_trk_ki2(zone_trk_ki2),
+        .wb_fe_valid(wb_fe_valid),
+        .wb_fe_seq(wb_fe_seq),
+        .wb_fe_vga(wb_fe_vga),
+        .wb_fe_offset(wb_fe_offset),
+        .wb_fe_dc_fine(wb_fe_dc_fine),
+        .wb_tr_valid(wb_tr_valid),
+        .wb_tr_seq(wb_tr_seq),
+        .wb_tr_freq(wb_tr_freq),
+        .wb_eq_valid(wb_eq_valid),
+        .wb_eq_seq(wb_eq_seq),
+        .wb_eq_taps(wb_eq_taps),
+        .wb_eq_g1(wb_eq_g1),
+        .wb_eq_g2(wb_eq_g2),
+        .wb_ns_valid(wb_ns_valid),
+        .wb_ns_seq(wb_ns_seq),
+        .wb_ns_p1(wb_ns_p1),
+        .wb_ns_p2(wb_ns_p2),
+        .wb_ns_var(wb_ns_var),
+        .evt_adc_gap(evt_adc_gap),
+        .evt_freq_sat(evt_freq_sat),
+        .evt_phase_sat(evt_phase_sat),
+        .evt_al_overflow(evt_al_overflow),
+        .evt_eq_saturation(evt_eq_saturation),
+        .evt_alternate(evt_alternate),
+        .evt_llr_overflow(evt_llr_overflow),
+        .evt_llr_drop(evt_llr_drop),
+        .evt_llr_drop_tag(evt_llr_drop_tag),
+        .evt_pool_exhausted(evt_pool_exhausted),
+        .evt_pool_tag(evt_pool_tag),
+        .evt_ext_drop(evt_ext_drop),
+        .evt_ext_length(evt_ext_length)
+    );
+
+    // noise statistics is not built: its write-back is held inactive
+    assign wb_ns_valid        = 1'b0;
+    assign wb_ns_seq          = {WRC_SEQ_W{1'b0}};
+    assign wb_ns_p1           = {80{1'b0}};
+    assign wb_ns_p2           = {80{1'b0}};
+    assign wb_ns_var          = {56{1'b0}};
+    assign evt_ext_length     = 1'b0;
+
+    // outputs kept for later units and for the testbench probes
+    wire unused_ok;
+    assign unused_ok = &{1'b0,
+                         eq_error,
+                         evt_abort,
+                         evt_abort_early,
+                         evt_sync_miss,
+                         ns_valid,
+                         ns_dec,
+                         ns_keep,
+                         ns_first,
+                         ns_last,
+                         ns_tag,
+                         tr_index,
+                         tr_mu};
+
 endmodule

@@ -1,0 +1,9 @@
+-F macros.f
+-F regs_sim.f
+-F frontend_sim.f
+-F timing_sim.f
+-F aligner_sim.f
+-F equalizer_sim.f
+-F framer_sim.f
+-F sova_sim.f
+-F detector_sim.f
