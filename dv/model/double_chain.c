@@ -1,0 +1,887 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "afe.h"
+#include "double_model.h"
+
+#define RING 256
+#define RING_MASK (RING - 1)
+#define MAX_GROUP 5
+#define HEAD_BITS 32
+#define TAIL_BITS 64
+#define SECTOR_QUEUE 64
+#define INSTANT_QUEUE 65536
+#define ALIGNER_CAP 256
+#define FLUSH_SAMPLES 12
+
+typedef struct {
+  int valid;
+  double data[MAX_GROUP];
+  int erase[MAX_GROUP];
+  int count;
+  int sos;
+  int eos;
+  int seq;
+  int zone;
+  int tag;
+} word_t;
+
+typedef struct {
+  double data;
+  int erase;
+  int seq;
+  int tag;
+  int first;
+  int last;
+} entry_t;
+
+typedef struct {
+  int valid;
+  double data[4];
+  int erase[4];
+  int dec[4];
+  int sos;
+  int eos;
+  int seq;
+  int tag;
+  int g1;
+  int g2;
+} eq_word_t;
+
+/* decision history of the eq stream, as seen by one loop */
+typedef struct {
+  int a1;
+  int a2;
+  double y1;
+  int erase1;
+  double level1;
+  int g1;
+  int g2;
+} eq_history_t;
+
+struct wrc_dchain {
+  wrc_dchain_cfg_t cfg;
+  wrc_afe_t afe;
+  int64_t cycle;
+
+  /* front end, arrays by absolute cycle */
+  int gate_before;
+  int seq_counter;
+  int cur_seq;
+  int cur_zone;
+  int cur_tag;
+  word_t adc[RING];
+  double corr[RING];
+  int offset_code[RING];
+  int vga_code[RING];
+  double f_reg;
+  double g_reg;
+  int loops_open;
+  int loop_seq;
+  int out_index;
+  int out_seq;
+  word_t fe_out[RING];
+  int fe_out_index[RING];
+  eq_history_t fe_hist;
+
+  /* timing, arrays by word index */
+  word_t fe_word[RING];
+  double time0[RING];
+  double period[RING];
+  int64_t words_in;
+  double phi;
+  int q;
+  int count_n;
+  double integ[RING];
+  double lei_into[RING];
+  double corr_p[RING];
+  int mode[RING];
+  double y_of[RING][MAX_GROUP];
+  int label_of[RING][MAX_GROUP];
+  int erase_of[RING][MAX_GROUP];
+  int use_of[RING][MAX_GROUP];
+  int n_of[RING];
+  double h_taken[RING];
+  double h_acc;
+  int trk_before[RING];
+  int open;
+  int64_t sos_cycle;
+  int64_t load_cycle;
+  int64_t refine_cycle;
+  int zps_skip;
+  int trk_count;
+  int timing_seq;
+  int gear_kp[2];
+  int gear_ki[2];
+  int trk_kp[2][2];
+  int trk_ki[2][2];
+  double zps_i[3];
+  double zps_q[3];
+  double psi_load;
+  int q_load;
+  double i_est;
+  double i_refine;
+  int load_ok;
+  int refine_ok;
+  eq_history_t trk_hist;
+  word_t tr_out[RING];
+
+  /* aligner */
+  entry_t ring[ALIGNER_CAP];
+  int64_t written;
+  int64_t read_words;
+  int al_state;
+  int64_t al_count;
+  int al_flush_due;
+  int al_seq;
+  int al_tag;
+  int64_t al_sector_start;
+  entry_t pending[RING][MAX_GROUP + 4];
+  int pending_count[RING];
+  word_t al_out[RING];
+
+  /* equalizer */
+  double x_hist[24];
+  int x_erase[24];
+  int eq_pos;
+  int eq_d1;
+  int eq_d2;
+  int eq_taps_g1;
+  int eq_taps_g2;
+  eq_word_t eq_out[RING];
+
+  /* framer and detector */
+  int fr_open;
+  int fr_pos;
+  uint32_t fr_window;
+  int fr_c0;
+  int fr_seq;
+  int fr_tag;
+  int fr_g1;
+  int fr_g2;
+  int fr_length;
+  double *fr_y;
+  uint8_t *fr_erase;
+  wrc_dchain_sector_t sectors[SECTOR_QUEUE];
+  int sector_head;
+  int sector_tail;
+  wrc_dchain_instant_t *instant;
+  int instant_head;
+  int instant_tail;
+};
+
+static int clampi(int v, int lo, int hi) { return v < lo ? lo : v > hi ? hi : v; }
+static double clampd(double v, double lo, double hi) { return v < lo ? lo : v > hi ? hi : v; }
+static double wrap_turn(double t) { return t - floor(t + 0.5); }
+static double pow2(int e) { return ldexp(1.0, e); }
+static int round_code(double v) { return (int)floor(v + 0.5); }
+
+void wrc_dchain_defaults(wrc_dchain_cfg_t *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->vga_init = 64;
+  cfg->agc_ref = 16384;
+  cfg->dc_pre_shift = 6;
+  cfg->dc_dd_shift = 9;
+  cfg->agc_pre_shift = 14;
+  cfg->agc_dd_shift = 10;
+  cfg->pre_words = 20;
+  cfg->acq_kp[0] = 3;
+  cfg->acq_kp[1] = 4;
+  cfg->trk_kp[0][0] = 8;
+  cfg->trk_kp[0][1] = 10;
+  cfg->trk_kp[1][0] = 8;
+  cfg->trk_kp[1][1] = 12;
+  cfg->trk_ki[0][0] = 8;
+  cfg->trk_ki[0][1] = 16;
+  cfg->trk_ki[1][0] = 8;
+  cfg->trk_ki[1][1] = 19;
+  cfg->zps_skip = 1;
+  cfg->freq_preset = 1;
+  cfg->freq_refine = 1;
+  cfg->acq_bits = 94;
+  cfg->acq_gear = 10;
+  cfg->acq_comp = 2;
+  cfg->trk_en = 1;
+  cfg->trk_gear = 512;
+  cfg->al_skip = 64;
+  cfg->taps[8] = 1024;
+  cfg->g1 = 64;
+  cfg->primary_mark = 0xA3C59E0Fu;
+  cfg->alternate_mark = 0x4D2BF1C6u;
+  cfg->primary_threshold = 3;
+  cfg->alternate_threshold = 3;
+  cfg->search_window = 160;
+  cfg->codeword_length = 36864;
+  for (int c = 0; c < WRC_DM_PATTERNS; c++) cfg->np_var[c] = 56;
+}
+
+wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
+  wrc_dchain_t *ch = calloc(1, sizeof(*ch));
+  ch->cfg = *cfg;
+  wrc_afe_cfg_t afe_cfg;
+  wrc_afe_defaults(&afe_cfg);
+  afe_cfg.lsb_per_unit = lsb_per_unit;
+  wrc_afe_init(&ch->afe, &afe_cfg);
+  ch->g_reg = 64.0;
+  for (int i = 0; i < RING; i++) ch->vga_code[i] = 64;
+  ch->count_n = 255;
+  ch->sos_cycle = -1000;
+  ch->load_cycle = -1;
+  ch->refine_cycle = -1;
+  ch->instant = calloc(INSTANT_QUEUE, sizeof(wrc_dchain_instant_t));
+  int length = clampi(cfg->codeword_length, 512, 36864);
+  ch->fr_length = length;
+  ch->fr_y = calloc((size_t)(length + HEAD_BITS + TAIL_BITS + 8), sizeof(double));
+  ch->fr_erase = calloc((size_t)(length + HEAD_BITS + TAIL_BITS + 8), 1);
+  return ch;
+}
+
+void wrc_dchain_sector_free(wrc_dchain_sector_t *sector) {
+  free(sector->llr);
+  free(sector->decision);
+  sector->llr = NULL;
+  sector->decision = NULL;
+}
+
+void wrc_dchain_free(wrc_dchain_t *ch) {
+  if (!ch) return;
+  while (ch->sector_head != ch->sector_tail) {
+    wrc_dchain_sector_free(&ch->sectors[ch->sector_head]);
+    ch->sector_head = (ch->sector_head + 1) % SECTOR_QUEUE;
+  }
+  free(ch->instant);
+  free(ch->fr_y);
+  free(ch->fr_erase);
+  free(ch);
+}
+
+void wrc_dchain_codes(const wrc_dchain_t *ch, int *vga, int *offset) {
+  *vga = ch->vga_code[(ch->cycle - 1) & RING_MASK];
+  *offset = ch->offset_code[(ch->cycle - 1) & RING_MASK];
+}
+
+int wrc_dchain_pop_sector(wrc_dchain_t *ch, wrc_dchain_sector_t *out) {
+  if (ch->sector_head == ch->sector_tail) return 0;
+  *out = ch->sectors[ch->sector_head];
+  ch->sector_head = (ch->sector_head + 1) % SECTOR_QUEUE;
+  return 1;
+}
+
+int wrc_dchain_pop_instant(wrc_dchain_t *ch, wrc_dchain_instant_t *out) {
+  if (ch->instant_head == ch->instant_tail) return 0;
+  *out = ch->instant[ch->instant_head];
+  ch->instant_head = (ch->instant_head + 1) % INSTANT_QUEUE;
+  return 1;
+}
+
+/* eq word errors: dc sum, agc and tracking, with the history of the loop */
+static void eq_errors(eq_history_t *h, const eq_word_t *w, double *dc, double *agc, double *trk) {
+  *dc = 0.0;
+  *agc = 0.0;
+  *trk = 0.0;
+  if (w->sos) {
+    h->g1 = w->g1;
+    h->g2 = w->g2;
+  }
+  for (int i = 0; i < 4; i++) {
+    int a0 = w->dec[i] ? 1 : -1;
+    double level = 64.0 * a0 + h->g1 * h->a1 + h->g2 * h->a2;
+    double y = w->data[i];
+    if (!w->erase[i]) {
+      double d = 2.0 * y - level;
+      *dc += d;
+      *agc -= (level > 0 ? 1.0 : level < 0 ? -1.0 : 0.0) * d;
+      if (!h->erase1) *trk += y * h->level1 - h->y1 * level;
+    }
+    h->a2 = h->a1;
+    h->a1 = a0;
+    h->y1 = y;
+    h->erase1 = w->erase[i];
+    h->level1 = level;
+  }
+}
+
+/* front end for the adc word of cycle u and the fe word leaving in u */
+static void front_end(wrc_dchain_t *ch, int64_t u, const wrc_channel_cycle_t *in) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int slot = (int)(u & RING_MASK);
+
+  /* codes of this cycle from the loop state of the previous one */
+  ch->offset_code[slot] = clampi(round_code(ch->f_reg), -64, 63);
+  ch->vga_code[slot] = clampi(round_code(ch->g_reg), 0, 127);
+  int old = u >= 17 ? ch->offset_code[(u - 17) & RING_MASK] : 0;
+  ch->corr[slot] = ch->f_reg - old;
+
+  int codes[4];
+  wrc_afe_convert(&ch->afe, u, in->analog, codes);
+  wrc_afe_drive(&ch->afe, u, ch->vga_code[slot], ch->offset_code[slot]);
+
+  word_t *w = &ch->adc[slot];
+  memset(w, 0, sizeof(*w));
+  w->valid = 1;
+  w->sos = in->gate && !ch->gate_before;
+  w->eos = !in->gate && ch->gate_before;
+  ch->gate_before = in->gate;
+  if (w->sos) {
+    ch->cur_seq = ch->seq_counter;
+    ch->seq_counter = (ch->seq_counter + 1) & 7;
+    ch->cur_tag = in->tag;
+    ch->cur_zone = in->zone;
+  }
+  w->seq = ch->cur_seq;
+  w->tag = ch->cur_tag;
+  w->zone = ch->cur_zone;
+  for (int i = 0; i < 4; i++) w->data[i] = codes[i];
+  ch->time0[slot] = in->time[0];
+  ch->period[slot] = in->time[1] - in->time[0];
+
+  /* output word c = u - 13, corrected with corr(c + 9) */
+  word_t *out = &ch->fe_out[slot];
+  memset(out, 0, sizeof(*out));
+  if (u >= 13) {
+    const word_t *src = &ch->adc[(u - 13) & RING_MASK];
+    *out = *src;
+    double c9 = ch->corr[(u - 4) & RING_MASK];
+    for (int i = 0; i < 4; i++) {
+      double y = 4.0 * src->data[i] - c9;
+      out->data[i] = y + cfg->asym * y * y / 32768.0;
+    }
+    if (out->sos) {
+      ch->out_index = 0;
+      ch->out_seq = out->seq;
+    } else if (ch->out_index < 255) {
+      ch->out_index++;
+    }
+    ch->fe_out_index[slot] = ch->out_index;
+  }
+
+  /* loop update of cycle u from the S2 word, the fe word of u - 2 and the eq word of u - 3 */
+  const word_t *s2 = u >= 2 ? &ch->adc[(u - 2) & RING_MASK] : NULL;
+  const word_t *pre = u >= 15 ? &ch->fe_out[(u - 2) & RING_MASK] : NULL;
+  const eq_word_t *dd = &ch->eq_out[(u - 3) & RING_MASK];
+  double dc_err = 0.0;
+  double agc_err = 0.0;
+  double trk_err = 0.0;
+  int dd_valid = u >= 3 && dd->valid;
+  if (dd_valid) eq_errors(&ch->fe_hist, dd, &dc_err, &agc_err, &trk_err);
+
+  if (s2 && s2->sos) {
+    ch->f_reg = cfg->offset_init + cfg->dc_fine / 1024.0;
+    ch->g_reg = cfg->vga_init;
+    ch->loop_seq = s2->seq;
+    ch->loops_open = 1;
+  } else if (s2 && s2->eos) {
+    ch->loops_open = 0;
+  } else if (!ch->loops_open) {
+  } else if (pre && pre->valid && pre->seq == ch->loop_seq &&
+             ch->fe_out_index[(u - 2) & RING_MASK] < cfg->pre_words) {
+    double e = pre->data[0] + pre->data[1] + pre->data[2] + pre->data[3];
+    double d02 = pre->data[0] - pre->data[2];
+    double d13 = pre->data[1] - pre->data[3];
+    double p = cfg->agc_ref - (d02 * d02 + d13 * d13);
+    ch->f_reg += e * pow2(-cfg->dc_pre_shift);
+    ch->g_reg += p * pow2(-cfg->agc_pre_shift);
+  } else if (dd_valid && dd->seq == ch->loop_seq) {
+    ch->f_reg += dc_err * pow2(-cfg->dc_dd_shift);
+    ch->g_reg += agc_err * pow2(-cfg->agc_dd_shift);
+  }
+  ch->f_reg = clampd(ch->f_reg, -128.0, 128.0);
+  ch->g_reg = clampd(ch->g_reg, 0.0, 128.0);
+}
+
+static double sample_at(const wrc_dchain_t *ch, int64_t pos, int *erase) {
+  int64_t word = pos >> 2;
+  if (pos < 0 || word < ch->words_in - RING + 4 || word >= ch->words_in) return 0.0;
+  const word_t *w = &ch->fe_word[word & RING_MASK];
+  *erase |= w->erase[pos & 3];
+  return w->data[pos & 3];
+}
+
+static void zps_window(wrc_dchain_t *ch, int which, const word_t *w, int first) {
+  if (first) {
+    ch->zps_i[which] = 0.0;
+    ch->zps_q[which] = 0.0;
+  }
+  ch->zps_i[which] += w->data[0] - w->data[2];
+  ch->zps_q[which] += w->data[3] - w->data[1];
+}
+
+static double angle(double i, double q) { return atan2(q, i) / (2.0 * M_PI); }
+
+/* the loop error of nco cycle k, in samples (p) and samples per bit (i) */
+static void loop_error(wrc_dchain_t *ch, int64_t k, double *lep, double *lei) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int slot = (int)(k & RING_MASK);
+  *lep = 0.0;
+  *lei = 0.0;
+  if (k < 0) return;
+  if (ch->mode[slot] == 1) {
+    double e = 0.0;
+    int n = ch->n_of[slot];
+    int prev_acq = k >= 1 && ch->mode[(k - 1) & RING_MASK] == 1;
+    const int prev_slot = (int)((k - 1) & RING_MASK);
+    int pn = ch->n_of[prev_slot];
+    for (int j = 0; j < n; j++) {
+      if (!ch->use_of[slot][j]) continue;
+      double y0 = ch->y_of[slot][j];
+      int p0 = ch->label_of[slot][j];
+      int e0 = ch->erase_of[slot][j];
+      double y1;
+      int p1;
+      int e1;
+      if (j == 0) {
+        if (!prev_acq || pn == 0) continue;
+        y1 = ch->y_of[prev_slot][pn - 1];
+        p1 = ch->label_of[prev_slot][pn - 1];
+        e1 = ch->erase_of[prev_slot][pn - 1];
+      } else {
+        y1 = ch->y_of[slot][j - 1];
+        p1 = ch->label_of[slot][j - 1];
+        e1 = ch->erase_of[slot][j - 1];
+      }
+      if (e0 || e1) continue;
+      e += y0 * p1 - y1 * p0;
+    }
+    int second = k >= ch->load_cycle + cfg->acq_gear;
+    int kp = ch->gear_kp[second];
+    int ki = ch->gear_ki[second];
+    *lep = kp ? e * pow2(17 - kp - 24) : 0.0;
+    *lei = ki ? e * pow2(17 - ki - 28) : 0.0;
+  } else if (ch->mode[slot] == 2) {
+    double h = ch->h_taken[slot];
+    int second = ch->trk_before[slot] >= cfg->trk_gear;
+    const int *kp = ch->trk_kp[second];
+    const int *ki = ch->trk_ki[second];
+    *lep = kp[0] ? h * kp[0] * pow2(12 - kp[1] - 24) : 0.0;
+    *lei = ki[0] ? h * ki[0] * pow2(12 - ki[1] - 28) : 0.0;
+  }
+}
+
+/* a preset replaces I[m]; I[m + 1] was formed from the old value and follows it */
+static void preset(wrc_dchain_t *ch, int64_t m, double value) {
+  ch->integ[m & RING_MASK] = value;
+  ch->integ[(m + 1) & RING_MASK] =
+      clampd(value + ch->lei_into[(m + 1) & RING_MASK], -1.0 / 32.0, 1.0 / 32.0);
+}
+
+/* one step: fe word arrives, nco of the word 12 earlier */
+static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int64_t k = ch->words_in++;
+  ch->fe_word[k & RING_MASK] = *in;
+  /* adc cycle of this word, for true times */
+  int64_t adc_cycle = u - 13;
+
+  /* zero-phase start windows, ahead of the delay line */
+  if (in->sos) {
+    ch->sos_cycle = k;
+    ch->zps_skip = cfg->zps_skip;
+    ch->load_ok = 0;
+    ch->refine_ok = 0;
+  }
+  int64_t a = ch->sos_cycle + ch->zps_skip;
+  for (int which = 0; which < 3; which++) {
+    int64_t start = a + (which == 0 ? 0 : which == 1 ? 4 : 16);
+    if (k >= start && k < start + 4) zps_window(ch, which, in, k == start);
+  }
+  if (k == a + 7) {
+    double za = angle(ch->zps_i[0], ch->zps_q[0]);
+    double zb = angle(ch->zps_i[1], ch->zps_q[1]);
+    double d = wrap_turn(zb - za);
+    double zr = za + d / 2.0;
+    double turns = -zr - floor(-zr);
+    double v = 4.0 * turns - 0.5;
+    ch->psi_load = v - floor(v);
+    ch->q_load = (int)(((-(int)floor(v)) % 4 + 4) % 4);
+    ch->i_est = clampd(wrap_turn(za - zb) / 4.0, -1.0 / 32.0, 1.0 / 32.0);
+    ch->load_ok = 1;
+  }
+  if (k == a + 19) {
+    double za = angle(ch->zps_i[0], ch->zps_q[0]);
+    double zc = angle(ch->zps_i[2], ch->zps_q[2]);
+    ch->i_refine = clampd(wrap_turn(za - zc) / 16.0, -1.0 / 32.0, 1.0 / 32.0);
+    ch->refine_ok = 1;
+  }
+
+  /* nco of cycle m */
+  int64_t m = k - 12;
+  if (m < 0) return;
+  int slot = (int)(m & RING_MASK);
+  const word_t *wm = &ch->fe_word[slot];
+  int64_t adc_m = adc_cycle - 12;
+
+  if (wm->sos) {
+    ch->open = 1;
+    ch->count_n = 0;
+    ch->integ[(m + 2) & RING_MASK] = cfg->freq_init * pow2(-20);
+    ch->timing_seq = wm->seq;
+    ch->gear_kp[0] = cfg->acq_kp[0];
+    ch->gear_kp[1] = cfg->acq_kp[1];
+    ch->gear_ki[0] = cfg->acq_ki[0];
+    ch->gear_ki[1] = cfg->acq_ki[1];
+    memcpy(ch->trk_kp, cfg->trk_kp, sizeof(ch->trk_kp));
+    memcpy(ch->trk_ki, cfg->trk_ki, sizeof(ch->trk_ki));
+    ch->load_cycle = m + cfg->zps_skip + 4;
+    ch->refine_cycle = m + cfg->zps_skip + 16;
+    ch->trk_count = 0;
+  }
+  int commit_pending_2 = wm->sos;
+  if (wm->eos) ch->open = 0;
+
+  int mode = 0;
+  if (ch->open) {
+    if (m < ch->load_cycle)
+      mode = 0;
+    else if (ch->count_n < cfg->acq_bits)
+      mode = 1;
+    else
+      mode = 2;
+  }
+  if (wm->eos) mode = 0;
+  ch->trk_before[slot] = ch->trk_count;
+  if (mode == 2) ch->trk_count++;
+  if (mode == 2 && !cfg->trk_en) mode = 0;
+  ch->mode[slot] = mode;
+
+  double psi = ch->phi + ch->corr_p[slot];
+  int q = ch->q;
+  if (ch->open && m == ch->load_cycle && ch->load_ok) {
+    psi = ch->psi_load;
+    q = ch->q_load;
+    if (cfg->freq_preset) preset(ch, m, ch->i_est);
+  }
+  if (ch->open && m == ch->refine_cycle && ch->refine_ok && cfg->freq_refine)
+    preset(ch, m, ch->i_refine);
+  double w = 1.0 + ch->integ[slot];
+  double x[6];
+  for (int j = 0; j < 6; j++) x[j] = psi + j * w;
+  int n = 3 + (x[3] < 4.0) + (x[4] < 4.0);
+
+  word_t *tr = &ch->tr_out[(u + 4) & RING_MASK];
+  memset(tr, 0, sizeof(*tr));
+  tr->valid = 1;
+  tr->count = n;
+  tr->sos = wm->sos;
+  tr->eos = wm->eos;
+  tr->seq = wm->seq;
+  tr->tag = wm->tag;
+  tr->zone = wm->zone;
+  ch->n_of[slot] = n;
+  for (int j = 0; j < n; j++) {
+    double b = floor(x[j]);
+    double mu = x[j] - b;
+    int64_t base = 4 * m + (int64_t)b;
+    int erase = 0;
+    double t0 = sample_at(ch, base - 1, &erase);
+    double t1 = sample_at(ch, base, &erase);
+    double t2 = sample_at(ch, base + 1, &erase);
+    double t3 = sample_at(ch, base + 2, &erase);
+    double c1 = (-2.0 * t0 - 3.0 * t1 + 6.0 * t2 - t3) / 6.0;
+    double c2 = (t0 - 2.0 * t1 + t2) / 2.0;
+    double c3 = (-t0 + 3.0 * t1 - 3.0 * t2 + t3) / 6.0;
+    double y = t1 + mu * (c1 + mu * (c2 + mu * c3));
+    tr->data[j] = y;
+    tr->erase[j] = erase;
+    ch->y_of[slot][j] = y;
+    ch->erase_of[slot][j] = erase;
+    ch->label_of[slot][j] = ((q + j) & 3) < 2 ? 1 : -1;
+    ch->use_of[slot][j] = ch->count_n + j < cfg->acq_bits;
+    if (ch->open && adc_m >= 0) {
+      wrc_dchain_instant_t *rec = &ch->instant[ch->instant_tail];
+      rec->seq = ch->timing_seq;
+      rec->index = ch->count_n + j;
+      rec->time = ch->time0[adc_m & RING_MASK] + x[j] * ch->period[adc_m & RING_MASK];
+      int next = (ch->instant_tail + 1) % INSTANT_QUEUE;
+      if (next != ch->instant_head) ch->instant_tail = next;
+    }
+  }
+  ch->phi = x[n] - 4.0;
+  ch->q = (q + n) & 3;
+  ch->count_n = ch->count_n + n > 255 ? 255 : ch->count_n + n;
+
+  /* tracking accumulator of cycle m - 3 */
+  if (m >= 3) ch->h_taken[(m - 3) & RING_MASK] = ch->h_acc;
+  ch->h_acc = 0.0;
+
+  /* loop filter: error of cycle m - 5 sets p[m + 1] and I[m + 2] */
+  double lep;
+  double lei;
+  loop_error(ch, m - 5, &lep, &lei);
+  double comp = 0.0;
+  if (m - 5 >= 0 && ch->mode[(m - 5) & RING_MASK] == 1 && cfg->acq_comp) {
+    double recent = 0.0;
+    for (int i = 1; i <= 4; i++) recent += ch->corr_p[(m - 5 + i) & RING_MASK];
+    comp = (ch->corr_p[slot] + recent) * pow2(-cfg->acq_comp);
+  }
+  ch->corr_p[(m + 1) & RING_MASK] = clampd(lep - comp, -0.5, 0.5);
+  ch->lei_into[(m + 2) & RING_MASK] = lei;
+  double next_i = ch->integ[(m + 1) & RING_MASK] + lei;
+  if (!commit_pending_2) ch->integ[(m + 2) & RING_MASK] = clampd(next_i, -1.0 / 32.0, 1.0 / 32.0);
+}
+
+/* tracking error of the eq word of cycle u - 3, added at the end of u */
+static void timing_eq(wrc_dchain_t *ch, int64_t u) {
+  if (u < 3) return;
+  const eq_word_t *w = &ch->eq_out[(u - 3) & RING_MASK];
+  if (!w->valid) return;
+  double dc;
+  double agc;
+  double trk;
+  eq_errors(&ch->trk_hist, w, &dc, &agc, &trk);
+  if (w->seq == ch->timing_seq) ch->h_acc += trk;
+}
+
+static void ring_write(wrc_dchain_t *ch, int64_t when, const entry_t *entry) {
+  int slot = (int)(when & RING_MASK);
+  ch->pending[slot][ch->pending_count[slot]++] = *entry;
+}
+
+/* closes the aligner's sector with padding after `samples` accepted entries of this write */
+static void al_close(wrc_dchain_t *ch, int64_t when, int samples) {
+  int64_t entries = ch->al_sector_start;
+  int w = (int)(entries % 4);
+  int pad = (4 - w) % 4;
+  if (pad == 0 && samples == 0) pad = 4;
+  entry_t e;
+  memset(&e, 0, sizeof(e));
+  e.erase = 1;
+  e.seq = ch->al_seq;
+  e.tag = ch->al_tag;
+  for (int i = 0; i < pad; i++) {
+    e.first = entries == 0 && i == 0;
+    e.last = i == pad - 1;
+    ring_write(ch, when, &e);
+  }
+  if (pad == 0) {
+    int slot = (int)(when & RING_MASK);
+    ch->pending[slot][ch->pending_count[slot] - 1].last = 1;
+  }
+  ch->al_sector_start = 0;
+  ch->al_state = 0;
+}
+
+static void al_accept(wrc_dchain_t *ch, int64_t when, const word_t *g, int from, int count) {
+  for (int i = from; i < from + count; i++) {
+    entry_t e;
+    memset(&e, 0, sizeof(e));
+    e.data = g->data[i];
+    e.erase = g->erase[i];
+    e.seq = ch->al_seq;
+    e.tag = ch->al_tag;
+    e.first = ch->al_sector_start == 0;
+    ch->al_sector_start++;
+    ring_write(ch, when, &e);
+  }
+}
+
+static void aligner(wrc_dchain_t *ch, int64_t t) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int k_skip = cfg->al_skip < 5 ? 5 : cfg->al_skip;
+
+  /* read before this cycle's writes */
+  ch->al_out[(t + 1) & RING_MASK].valid = 0;
+  int64_t backlog = ch->written - 4 * ch->read_words;
+  if (backlog >= 4) {
+    word_t *out = &ch->al_out[(t + 1) & RING_MASK];
+    memset(out, 0, sizeof(*out));
+    out->valid = 1;
+    for (int i = 0; i < 4; i++) {
+      const entry_t *e = &ch->ring[(4 * ch->read_words + i) % ALIGNER_CAP];
+      out->data[i] = e->data;
+      out->erase[i] = e->erase;
+      out->sos |= e->first;
+      out->eos |= e->last;
+      out->seq = e->seq;
+      out->tag = e->tag;
+    }
+    ch->read_words++;
+  }
+
+  /* writes of the group from two cycles ago */
+  int slot = (int)(t & RING_MASK);
+  for (int i = 0; i < ch->pending_count[slot]; i++)
+    ch->ring[(ch->written++) % ALIGNER_CAP] = ch->pending[slot][i];
+  ch->pending_count[slot] = 0;
+
+  word_t *g = &ch->tr_out[t & RING_MASK];
+  if (!g->valid) return;
+  g->valid = 0;
+  int64_t when = t + 2;
+  if (g->sos) {
+    if (ch->al_state != 0) al_close(ch, when, 0);
+    ch->al_state = 1;
+    ch->al_count = 0;
+    ch->al_seq = g->seq;
+    ch->al_tag = g->tag;
+    ch->al_sector_start = 0;
+  }
+  if (g->eos && ch->al_state == 1 && !g->sos) {
+    if (ch->al_count <= k_skip) {
+      entry_t e;
+      memset(&e, 0, sizeof(e));
+      e.erase = 1;
+      e.seq = ch->al_seq;
+      e.tag = ch->al_tag;
+      for (int i = 0; i < 4; i++) {
+        e.first = i == 0;
+        e.last = i == 3;
+        ring_write(ch, when, &e);
+      }
+      ch->al_state = 0;
+    } else {
+      ch->al_state = 2;
+      ch->al_flush_due = FLUSH_SAMPLES;
+    }
+  }
+  if (ch->al_state == 2) {
+    int take = g->count < ch->al_flush_due ? g->count : ch->al_flush_due;
+    al_accept(ch, when, g, 0, take);
+    ch->al_flush_due -= take;
+    if (ch->al_flush_due == 0) al_close(ch, when, take);
+  } else if (ch->al_state == 1) {
+    int from = 0;
+    while (from < g->count && ch->al_count + from < k_skip) from++;
+    al_accept(ch, when, g, from, g->count - from);
+  }
+  ch->al_count += g->count;
+}
+
+static void equalizer(wrc_dchain_t *ch, int64_t t) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  eq_word_t *out = &ch->eq_out[(t + 6) & RING_MASK];
+  memset(out, 0, sizeof(*out));
+  word_t *in = &ch->al_out[t & RING_MASK];
+  if (!in->valid) return;
+  if (in->sos) {
+    ch->eq_pos = 0;
+    for (int i = 0; i < 24; i++) {
+      ch->x_hist[i] = 0.0;
+      ch->x_erase[i] = 0;
+    }
+    ch->eq_d1 = 0;
+    ch->eq_d2 = 0;
+    ch->eq_taps_g1 = cfg->g1;
+    ch->eq_taps_g2 = cfg->g2;
+  }
+  out->valid = 1;
+  out->sos = in->sos;
+  out->eos = in->eos;
+  out->seq = in->seq;
+  out->tag = in->tag;
+  out->g1 = ch->eq_taps_g1;
+  out->g2 = ch->eq_taps_g2;
+  for (int i = 0; i < 4; i++) {
+    int n = ch->eq_pos;
+    /* history index 0 is the newest input position */
+    memmove(&ch->x_hist[1], &ch->x_hist[0], 23 * sizeof(double));
+    memmove(&ch->x_erase[1], &ch->x_erase[0], 23 * sizeof(int));
+    ch->x_hist[0] = in->erase[i] ? 0.0 : in->data[i];
+    ch->x_erase[0] = in->erase[i];
+    int m = n;
+    double y = 0.0;
+    int erased = m < 8 || ch->x_erase[8];
+    if (!erased) {
+      for (int j = 0; j < WRC_DM_TAPS; j++) y += cfg->taps[j] / 1024.0 * ch->x_hist[j];
+    }
+    int d = 0;
+    if (!erased) {
+      int s1 = 2 * ch->eq_d1 - 1;
+      int s2 = 2 * ch->eq_d2 - 1;
+      d = 2.0 * y - s1 * ch->eq_taps_g1 - s2 * ch->eq_taps_g2 >= 0.0;
+    }
+    ch->eq_d2 = ch->eq_d1;
+    ch->eq_d1 = d;
+    out->data[i] = y;
+    out->erase[i] = erased;
+    out->dec[i] = d;
+    ch->eq_pos++;
+  }
+}
+
+static void decode_sector(wrc_dchain_t *ch, int last_bit) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int length = ch->fr_length;
+  int next = (ch->sector_tail + 1) % SECTOR_QUEUE;
+  if (next == ch->sector_head) return;
+  wrc_dchain_sector_t *out = &ch->sectors[ch->sector_tail];
+  memset(out, 0, sizeof(*out));
+  out->tag = ch->fr_tag;
+  out->seq = ch->fr_seq;
+  out->length = length;
+  out->aborted = last_bit < length + TAIL_BITS - 1;
+  out->llr = calloc((size_t)length, sizeof(double));
+  out->decision = calloc((size_t)length, 1);
+  for (int b = last_bit + 1; b < length + TAIL_BITS; b++) ch->fr_erase[b + HEAD_BITS] = 1;
+  wrc_dsova_cfg_t det;
+  wrc_dsova_default(&det, ch->fr_g1 / 64.0, ch->fr_g2 / 64.0, 128.0);
+  for (int c = 0; c < WRC_DM_PATTERNS; c++) {
+    det.p1[c] = cfg->np_p1[c] / 256.0;
+    det.p2[c] = cfg->np_p2[c] / 256.0;
+    det.variance[c] = pow(2.0, cfg->np_var[c] / 8.0);
+  }
+  wrc_dsova_codeword(&det, ch->fr_y + HEAD_BITS, ch->fr_erase + HEAD_BITS, NULL, length,
+                     (int)(cfg->alternate_mark & 15), out->llr, out->decision);
+  ch->sector_tail = next;
+}
+
+static void framer(wrc_dchain_t *ch, int64_t t) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  const eq_word_t *w = &ch->eq_out[t & RING_MASK];
+  if (!w->valid) return;
+  int length = ch->fr_length;
+  int window = cfg->search_window < 32 ? 32 : cfg->search_window;
+  if (w->sos) {
+    ch->fr_open = 1;
+    ch->fr_pos = 0;
+    ch->fr_window = 0;
+    ch->fr_c0 = -1;
+    ch->fr_seq = w->seq;
+    ch->fr_tag = w->tag;
+    ch->fr_g1 = w->g1;
+    ch->fr_g2 = w->g2;
+    for (int b = 0; b < length + HEAD_BITS + TAIL_BITS; b++) ch->fr_erase[b] = 1;
+  }
+  if (!ch->fr_open) return;
+  for (int i = 0; i < 4; i++) {
+    int p = ch->fr_pos++;
+    ch->fr_window = ch->fr_window << 1 | (uint32_t)w->dec[i];
+    if (ch->fr_c0 < 0 && p >= 31 && p <= window - 1) {
+      int primary = __builtin_popcount(ch->fr_window ^ cfg->primary_mark) <= cfg->primary_threshold;
+      int alternate =
+          __builtin_popcount(ch->fr_window ^ cfg->alternate_mark) <= cfg->alternate_threshold;
+      if (primary)
+        ch->fr_c0 = p + 33;
+      else if (alternate)
+        ch->fr_c0 = p + 1;
+    }
+    if (ch->fr_c0 >= 0) {
+      int b = p - ch->fr_c0;
+      if (b >= -HEAD_BITS && b < length + TAIL_BITS) {
+        ch->fr_y[b + HEAD_BITS] = w->data[i];
+        ch->fr_erase[b + HEAD_BITS] = (uint8_t)w->erase[i];
+      }
+      if (b == length + TAIL_BITS - 1) {
+        decode_sector(ch, b);
+        ch->fr_open = 0;
+        return;
+      }
+    }
+  }
+  if (w->eos) {
+    int last = ch->fr_pos - 1 - ch->fr_c0;
+    if (ch->fr_c0 >= 0 && last >= 0) decode_sector(ch, last);
+    ch->fr_open = 0;
+  }
+}
+
+void wrc_dchain_cycle(wrc_dchain_t *ch, const wrc_channel_cycle_t *in) {
+  int64_t u = ch->cycle;
+  front_end(ch, u, in);
+  if (u >= 13) timing_step(ch, u, &ch->fe_out[u & RING_MASK]);
+  timing_eq(ch, u);
+  aligner(ch, u);
+  equalizer(ch, u);
+  framer(ch, u);
+  ch->cycle++;
+}

@@ -1,0 +1,479 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "afe.h"
+#include "channel.h"
+#include "wrc_model.h"
+
+#define CASE_LINE 512
+#define SCRIPT_MAX 1024
+
+enum { SCRIPT_WRITE, SCRIPT_POLL, SCRIPT_RACE };
+
+typedef struct {
+  int kind;
+  int addr;
+  uint32_t data;
+  int sector;
+  int at;
+} script_t;
+
+typedef struct {
+  wrc_channel_cfg_t channel_cfg;
+  wrc_afe_cfg_t afe_cfg;
+  wrc_channel_t *channel;
+  wrc_afe_t afe;
+  wrc_channel_cycle_t last;
+  int codes[4];
+  int64_t run_cycles;
+  int adc_gaps;             /* words per thousand delivered with adc_valid low */
+  uint64_t gap_draws;
+  script_t script[SCRIPT_MAX];
+  int script_count;
+  char error[256];
+} dpi_state_t;
+
+static dpi_state_t state;
+
+static int set_channel_field(wrc_channel_cfg_t *cfg, const char *key, double value) {
+  if (!strcmp(key, "seed")) {
+    cfg->seed = (uint64_t)value;
+  } else if (!strcmp(key, "pw50")) {
+    cfg->pw50 = value;
+  } else if (!strcmp(key, "offset")) {
+    cfg->offset = value;
+  } else if (!strcmp(key, "phase")) {
+    cfg->phase = value;
+  } else if (!strcmp(key, "snr_db")) {
+    cfg->use_snr = 1;
+    cfg->snr_db = value;
+  } else if (!strcmp(key, "jitter_share")) {
+    cfg->jitter_share = value;
+  } else if (!strcmp(key, "white_sigma")) {
+    cfg->use_snr = 0;
+    cfg->white_sigma = value;
+  } else if (!strcmp(key, "jitter_sigma")) {
+    cfg->use_snr = 0;
+    cfg->jitter_sigma = value;
+  } else if (!strcmp(key, "dc_offset")) {
+    cfg->dc_offset = value;
+  } else if (!strcmp(key, "asymmetry")) {
+    cfg->asymmetry = value;
+  } else if (!strcmp(key, "wander_amplitude")) {
+    cfg->wander_amplitude = value;
+  } else if (!strcmp(key, "wander_period")) {
+    cfg->wander_period = value;
+  } else if (!strcmp(key, "wander_phase")) {
+    cfg->wander_phase = value;
+  } else if (!strcmp(key, "coupling_corner")) {
+    cfg->coupling_corner = value;
+  } else if (!strcmp(key, "lead_bits")) {
+    cfg->lead_bits = (int)value;
+  } else if (!strcmp(key, "scramble_sideband")) {
+    cfg->scramble_sideband = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+static int set_afe_field(wrc_afe_cfg_t *cfg, const char *key, double value) {
+  if (!strcmp(key, "lsb_per_unit")) {
+    cfg->lsb_per_unit = value;
+  } else if (!strcmp(key, "reset_vga")) {
+    cfg->reset_vga = (int)value;
+  } else if (!strcmp(key, "reset_offset")) {
+    cfg->reset_offset = (int)value;
+  } else if (!strcmp(key, "latency")) {
+    cfg->latency = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+static int set_sector_field(wrc_sector_cfg_t *sec, const char *key, double value) {
+  if (!strcmp(key, "tag")) {
+    sec->tag = (int)value;
+  } else if (!strcmp(key, "zone")) {
+    sec->zone = (int)value;
+  } else if (!strcmp(key, "cw_len")) {
+    sec->cw_len = (int)value;
+  } else if (!strcmp(key, "gap_bits")) {
+    sec->gap_bits = (int)value;
+  } else if (!strcmp(key, "preamble_bits")) {
+    sec->preamble_bits = (int)value;
+  } else if (!strcmp(key, "primary_mark")) {
+    sec->primary_mark = (uint32_t)(int64_t)value;
+  } else if (!strcmp(key, "alternate_mark")) {
+    sec->alternate_mark = (uint32_t)(int64_t)value;
+  } else if (!strcmp(key, "primary_errors")) {
+    sec->primary_errors = (int)value;
+  } else if (!strcmp(key, "alternate_errors")) {
+    sec->alternate_errors = (int)value;
+  } else if (!strcmp(key, "drop_bit")) {
+    sec->drop_bit = (int32_t)value;
+  } else if (!strcmp(key, "data_seed")) {
+    sec->data_seed = (uint64_t)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+static int set_asperity_field(wrc_asperity_t *ta, const char *key, double value) {
+  if (!strcmp(key, "bit")) {
+    ta->bit = (int64_t)value;
+  } else if (!strcmp(key, "amplitude")) {
+    ta->amplitude = value;
+  } else if (!strcmp(key, "rise")) {
+    ta->rise = value;
+  } else if (!strcmp(key, "decay")) {
+    ta->decay = value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+void vsp_channel_defaults(void) {
+  wrc_channel_free(state.channel);
+  memset(&state, 0, sizeof(state));
+  wrc_channel_defaults(&state.channel_cfg);
+  wrc_afe_defaults(&state.afe_cfg);
+}
+
+int vsp_channel_set(const char *key, double value) {
+  if (set_channel_field(&state.channel_cfg, key, value) == 0) {
+    return 0;
+  }
+  if (!strcmp(key, "adc_gaps")) {
+    state.adc_gaps = (int)value;
+    return 0;
+  }
+  return set_afe_field(&state.afe_cfg, key, value);
+}
+
+int vsp_channel_open(void) {
+  wrc_channel_free(state.channel);
+  state.channel = wrc_channel_new(&state.channel_cfg);
+  wrc_afe_init(&state.afe, &state.afe_cfg);
+  return state.channel ? 0 : -1;
+}
+
+/* fields are given as key=value pairs separated by blanks */
+static int parse_pairs(char *text, int (*apply)(void *, const char *, double), void *target) {
+  char *save = NULL;
+  for (char *item = strtok_r(text, " \t\r\n", &save); item; item = strtok_r(NULL, " \t\r\n", &save)) {
+    char *equals = strchr(item, '=');
+    if (!equals) {
+      return -1;
+    }
+    *equals = '\0';
+    char *end = NULL;
+    double value = strtod(equals + 1, &end);
+    if (end == equals + 1 || *end != '\0') {
+      value = (double)strtoll(equals + 1, &end, 0);
+      if (*end != '\0') {
+        return -1;
+      }
+    }
+    if (apply(target, item, value)) {
+      return -1;
+    }
+  }
+  return 0;
+}
+
+static int apply_sector(void *target, const char *key, double value) {
+  return set_sector_field(target, key, value);
+}
+
+static int apply_asperity(void *target, const char *key, double value) {
+  return set_asperity_field(target, key, value);
+}
+
+static int apply_channel(void *target, const char *key, double value) {
+  (void)target;
+  return vsp_channel_set(key, value);
+}
+
+static int apply_script(void *target, const char *key, double value) {
+  script_t *entry = target;
+  if (!strcmp(key, "addr")) {
+    entry->addr = (int)value;
+  } else if (!strcmp(key, "data")) {
+    entry->data = (uint32_t)(int64_t)value;
+  } else if (!strcmp(key, "sector")) {
+    entry->sector = (int)value;
+  } else if (!strcmp(key, "at")) {
+    entry->at = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+typedef struct {
+  int count;
+  uint64_t seed;
+  int cw_min;
+  int cw_max;
+  int zones;
+  int errors_max;
+  int errors_far;           /* errors only from 0, 1, errors_max - 1 and errors_max */
+  int drop_percent;
+  int gap_min;
+  int gap_max;
+} random_sectors_t;
+
+static int apply_random(void *target, const char *key, double value) {
+  random_sectors_t *r = target;
+  if (!strcmp(key, "count")) {
+    r->count = (int)value;
+  } else if (!strcmp(key, "seed")) {
+    r->seed = (uint64_t)value;
+  } else if (!strcmp(key, "cw_min")) {
+    r->cw_min = (int)value;
+  } else if (!strcmp(key, "cw_max")) {
+    r->cw_max = (int)value;
+  } else if (!strcmp(key, "zones")) {
+    r->zones = (int)value;
+  } else if (!strcmp(key, "errors_max")) {
+    r->errors_max = (int)value;
+  } else if (!strcmp(key, "errors_far")) {
+    r->errors_far = (int)value;
+  } else if (!strcmp(key, "drop_percent")) {
+    r->drop_percent = (int)value;
+  } else if (!strcmp(key, "gap_min")) {
+    r->gap_min = (int)value;
+  } else if (!strcmp(key, "gap_max")) {
+    r->gap_max = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+/* draws from 0 to n - 1 on a counter-based stream */
+static int draw_below(uint64_t seed, uint64_t *counter, int n) {
+  return n <= 1 ? 0 : (int)(wrc_channel_mix(seed, (*counter)++) % (uint64_t)n);
+}
+
+static int add_random_sectors(const random_sectors_t *r) {
+  uint64_t counter = 0;
+  for (int i = 0; i < r->count; i++) {
+    wrc_sector_cfg_t sec;
+    wrc_sector_defaults(&sec);
+    sec.tag = (wrc_channel_sector_count(state.channel) * 37 + 5) & 0xff;
+    do {
+      sec.zone = draw_below(r->seed, &counter, WRC_ZONES);
+    } while (!((r->zones >> sec.zone) & 1));
+    sec.cw_len = r->cw_min + draw_below(r->seed, &counter, r->cw_max - r->cw_min + 1);
+    sec.gap_bits = r->gap_min + draw_below(r->seed, &counter, r->gap_max - r->gap_min + 1);
+    sec.primary_errors = draw_below(r->seed, &counter, r->errors_max + 1);
+    sec.alternate_errors = draw_below(r->seed, &counter, r->errors_max + 1);
+    if (r->errors_far) {
+      const int far[4] = {0, 1, r->errors_max - 1, r->errors_max};
+      sec.primary_errors = far[sec.primary_errors & 3];
+      sec.alternate_errors = far[sec.alternate_errors & 3];
+    }
+    if (draw_below(r->seed, &counter, 100) < r->drop_percent) {
+      sec.drop_bit = draw_below(r->seed, &counter, sec.cw_len + 200) - 150;
+    }
+    if (wrc_channel_add_sector(state.channel, &sec) < 0) {
+      return -1;
+    }
+  }
+  return 0;
+}
+
+static int apply_run(void *target, const char *key, double value) {
+  if (strcmp(key, "cycles")) {
+    return -1;
+  }
+  *(int64_t *)target = (int64_t)value;
+  return 0;
+}
+
+int vsp_sector_add(const char *pairs) {
+  wrc_sector_cfg_t sec;
+  wrc_sector_defaults(&sec);
+  char text[CASE_LINE];
+  snprintf(text, sizeof(text), "%s", pairs);
+  if (!state.channel || parse_pairs(text, apply_sector, &sec)) {
+    return -1;
+  }
+  return wrc_channel_add_sector(state.channel, &sec);
+}
+
+int vsp_asperity_add(const char *pairs) {
+  wrc_asperity_t ta = {0, 0.0, 0.0, 100.0};
+  char text[CASE_LINE];
+  snprintf(text, sizeof(text), "%s", pairs);
+  if (!state.channel || parse_pairs(text, apply_asperity, &ta)) {
+    return -1;
+  }
+  return wrc_channel_add_asperity(state.channel, &ta);
+}
+
+/*
+ * A case file holds lines of "channel", "sector", "sectors" (random ones),
+ * "asperity", "write", "poll", "race" and "run", each followed by key=value
+ * pairs. Channel lines come first; the channel opens at the first sector or
+ * asperity line. Returns the run length in cycles, or -1.
+ */
+int vsp_case_load(const char *path) {
+  FILE *file = fopen(path, "r");
+  if (!file) {
+    snprintf(state.error, sizeof(state.error), "cannot open %s", path);
+    return -1;
+  }
+  char line[CASE_LINE];
+  int number = 0;
+  int status = 0;
+  state.run_cycles = 0;
+  while (status == 0 && fgets(line, sizeof(line), file)) {
+    number++;
+    char *hash = strchr(line, '#');
+    if (hash) {
+      *hash = '\0';
+    }
+    char *rest = line + strspn(line, " \t");
+    size_t word = strcspn(rest, " \t\r\n");
+    if (word == 0) {
+      continue;
+    }
+    char keyword[16];
+    snprintf(keyword, sizeof(keyword), "%.*s", (int)(word < 15 ? word : 15), rest);
+    rest += word;
+    if (!strcmp(keyword, "channel")) {
+      status = parse_pairs(rest, apply_channel, NULL);
+    } else if (!strcmp(keyword, "sector") || !strcmp(keyword, "asperity")) {
+      if (!state.channel) {
+        status = vsp_channel_open();
+      }
+      if (status == 0) {
+        status = keyword[0] == 's' ? (vsp_sector_add(rest) < 0) : (vsp_asperity_add(rest) < 0);
+      }
+    } else if (!strcmp(keyword, "sectors")) {
+      random_sectors_t r = {1, 1, 512, 4096, 15, 0, 0, 0, 64, 256};
+      if (!state.channel) {
+        status = vsp_channel_open();
+      }
+      if (status == 0) {
+        status = parse_pairs(rest, apply_random, &r);
+      }
+      if (status == 0) {
+        status = add_random_sectors(&r);
+      }
+    } else if (!strcmp(keyword, "run")) {
+      status = parse_pairs(rest, apply_run, &state.run_cycles);
+    } else if (!strcmp(keyword, "write") || !strcmp(keyword, "poll") || !strcmp(keyword, "race")) {
+      if (state.script_count == SCRIPT_MAX) {
+        status = -1;
+      } else {
+        script_t *entry = &state.script[state.script_count++];
+        memset(entry, 0, sizeof(*entry));
+        entry->kind = keyword[0] == 'w' ? SCRIPT_WRITE : keyword[0] == 'p' ? SCRIPT_POLL : SCRIPT_RACE;
+        status = parse_pairs(rest, apply_script, entry);
+      }
+    } else {
+      status = -1;
+    }
+    if (status) {
+      snprintf(state.error, sizeof(state.error), "%s line %d not understood", path, number);
+    }
+  }
+  fclose(file);
+  if (status == 0 && !state.channel) {
+    status = vsp_channel_open();
+  }
+  return status ? -1 : (int)state.run_cycles;
+}
+
+const char *vsp_case_error(void) { return state.error; }
+
+/*
+ * Called at the edge that ends a cycle, with the afe codes seen in that
+ * cycle. Returns the packed adc word of the next cycle.
+ */
+int vsp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag, int *zone) {
+  if (!state.channel) {
+    return -1;
+  }
+  if (wrc_channel_cycle(state.channel) > 0) {
+    wrc_afe_drive(&state.afe, state.last.cycle, vga_code, offset_code);
+  }
+  wrc_channel_step(state.channel, &state.last);
+  wrc_afe_convert(&state.afe, state.last.cycle, state.last.analog, state.codes);
+  *valid = state.adc_gaps == 0 ||
+           wrc_channel_mix(state.channel_cfg.seed ^ 0x6761707300000000ULL, state.gap_draws++) % 1000 >=
+               (uint64_t)state.adc_gaps;
+  *gate = state.last.gate;
+  *tag = state.last.tag;
+  *zone = state.last.zone;
+  return (int)wrc_afe_pack(state.codes);
+}
+
+int vsp_sector_count(void) { return state.channel ? wrc_channel_sector_count(state.channel) : 0; }
+
+int vsp_sector_field(int index, const char *field) {
+  const wrc_sector_t *sec = state.channel ? wrc_channel_sector(state.channel, index) : NULL;
+  if (!sec) {
+    return -1;
+  }
+  if (!strcmp(field, "tag")) return sec->tag;
+  if (!strcmp(field, "zone")) return sec->zone;
+  if (!strcmp(field, "cw_len")) return sec->cw_len;
+  if (!strcmp(field, "dropped")) return sec->dropped;
+  if (!strcmp(field, "drop_bit")) return sec->drop_bit;
+  if (!strcmp(field, "rise_cycle")) return (int)sec->gate_rise_cycle;
+  if (!strcmp(field, "fall_cycle")) return (int)sec->gate_fall_cycle;
+  return -1;
+}
+
+
+wrc_channel_t *vsp_channel_handle(void) { return state.channel; }
+
+/* the channel samples and cycle behind the last adc word */
+const wrc_channel_cycle_t *vsp_channel_last(void) { return state.channel ? &state.last : NULL; }
+double vsp_channel_lsb_per_unit(void) { return state.afe_cfg.lsb_per_unit; }
+
+/*
+ * Testbench cycle of the access phase of a race entry: the front end's
+ * sos_pulse comes one cycle after the cycle whose adc word first sees the
+ * gate, and that word is channel cycle n in testbench cycle n + 1. This
+ * holds while the frequency offset stays constant.
+ */
+static int64_t sos_pulse_cycle(int sector) {
+  const wrc_sector_t *sec = state.channel ? wrc_channel_sector(state.channel, sector) : NULL;
+  if (!sec) {
+    return -1;
+  }
+  double step = 4.0 * (1.0 + state.channel_cfg.offset);
+  int64_t n = (int64_t)((sec->gate_rise_time - state.channel_cfg.phase) / step);
+  while (state.channel_cfg.phase + (double)n * step < sec->gate_rise_time) {
+    n++;
+  }
+  while (n > 0 && state.channel_cfg.phase + (double)(n - 1) * step >= sec->gate_rise_time) {
+    n--;
+  }
+  return n + 2;
+}
+
+int vsp_script_count(void) { return state.script_count; }
+
+/* kind 0 write, 1 poll, 2 race; cycle is the access phase of a race, else -1 */
+int vsp_script_entry(int index, int *kind, int *addr, int *data, int *cycle) {
+  if (index < 0 || index >= state.script_count) {
+    return -1;
+  }
+  const script_t *entry = &state.script[index];
+  *kind = entry->kind;
+  *addr = entry->addr;
+  *data = (int)entry->data;
+  *cycle = entry->kind == SCRIPT_RACE ? (int)(sos_pulse_cycle(entry->sector) + entry->at) : -1;
+  return 0;
+}

@@ -1,0 +1,576 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "afe.h"
+#include "channel.h"
+#include "wrc_model.h"
+
+#define REPORT_LIMIT 12
+#define MAX_SECTORS 4096
+
+enum { S_AFE, S_FE, S_TR, S_AL, S_EQ, S_FR, S_APB, S_COUNT };
+
+/* mode a: each unit on the rtl's own input stream; mode b: the closed loop from the channel alone */
+enum { MODE_UNIT, MODE_LOOP, MODES };
+
+static const char *const stream_names[S_COUNT] = {"afe", "fe", "tr", "al", "eq", "fr", "apb"};
+static const char *const mode_names[MODES] = {"unit", "loop"};
+
+typedef struct {
+  int64_t words;
+  int64_t compared;
+  int64_t mismatches;
+} stream_stat_t;
+
+/* one sector as the rtl framer sent it */
+typedef struct {
+  int seq;
+  int tag;
+  int words;
+  int aborted;
+  int closed;
+  int end_count;            /* tr_count of the group that held the last codeword bit */
+} fr_seen_t;
+
+/* tr_count of the group of each sector sample, per seq */
+#define TR_MAP_SAMPLES 40000
+
+typedef struct {
+  uint8_t count[TR_MAP_SAMPLES];
+  int samples;
+} tr_map_t;
+
+typedef struct {
+  int tag;
+  int beats;
+  int last_keep;
+  int user;
+} packet_t;
+
+static struct {
+  int started;
+  int64_t cycle;
+  int known;
+  wrc_settings_t settings;
+
+  wrc_fe_model_t *fe;
+  wrc_tr_model_t *tr;
+  wrc_al_model_t *al;
+  wrc_eq_model_t *eq;
+  wrc_fr_model_t *fr;
+  wrc_sp_t *loop;
+  wrc_regs_model_t *regs;
+  int mode;
+  stream_stat_t stat[MODES][S_COUNT];
+
+  fr_seen_t fr_seen[MAX_SECTORS];
+  int fr_count;
+  int fr_open;
+
+  tr_map_t tr_map[8];
+  int tr_seq;
+  int end_counts[6];
+
+  packet_t packets[MAX_SECTORS];
+  int packet_count;
+  int packet_beats;
+  int packet_open;
+} top;
+
+extern wrc_channel_t *vsp_channel_handle(void);
+extern const wrc_channel_cycle_t *vsp_channel_last(void);
+extern double vsp_channel_lsb_per_unit(void);
+
+int vsp_top_begin(void) {
+  memset(&top, 0, sizeof(top));
+  wrc_settings_reset(&top.settings);
+  top.fe = wrc_fe_new();
+  top.tr = wrc_tr_new();
+  top.al = wrc_al_new();
+  top.eq = wrc_eq_new();
+  top.fr = wrc_fr_new();
+  top.loop = wrc_sp_new(vsp_channel_lsb_per_unit());
+  top.regs = wrc_regs_new();
+  top.fr_open = -1;
+  top.started = top.fe && top.tr && top.al && top.eq && top.fr && top.loop && top.regs;
+  return top.started ? 0 : -1;
+}
+
+static void report(int stream, const char *field, int lane, long long expected, long long seen) {
+  stream_stat_t *stat = &top.stat[top.mode][stream];
+  stat->mismatches++;
+  if (stat->mismatches <= REPORT_LIMIT) {
+    printf("MISMATCH %s %s cycle %lld %s", mode_names[top.mode], stream_names[stream], (long long)top.cycle,
+           field);
+    if (lane >= 0) {
+      printf(" lane %d", lane);
+    }
+    printf(": expected %lld, seen %lld\n", expected, seen);
+  }
+}
+
+static void check(int stream, const char *field, int lane, long long expected, long long seen) {
+  top.stat[top.mode][stream].compared++;
+  if (expected != seen) {
+    report(stream, field, lane, expected, seen);
+  }
+}
+
+static void compare_word(int stream, const wrc_word_t *model, const wrc_word_t *rtl, int erase, int dec,
+                         int desc) {
+  check(stream, "valid", -1, model->valid, rtl->valid);
+  if (!model->valid || !rtl->valid) {
+    return;
+  }
+  top.stat[top.mode][stream].words++;
+  int lanes = WRC_LANES;
+  if (stream == S_TR) {
+    check(stream, "count", -1, model->count, rtl->count);
+    lanes = model->count < rtl->count ? model->count : rtl->count;
+  }
+  for (int i = 0; i < lanes; i++) {
+    if (erase) {
+      check(stream, "erase", i, model->erase[i], rtl->erase[i]);
+    }
+    if (!erase || !model->erase[i]) {
+      check(stream, "data", i, model->data[i], rtl->data[i]);
+    }
+    if (dec && i < WRC_LANES) {
+      check(stream, "dec", i, model->dec[i], rtl->dec[i]);
+    }
+  }
+  check(stream, "sb", -1, model->sb, rtl->sb);
+  if (desc) {
+    check(stream, "desc", -1, (long long)model->desc, (long long)rtl->desc);
+  }
+}
+
+static void unpack(wrc_word_t *word, int valid, long long data, int lanes, int erase, int sb, long long desc) {
+  memset(word, 0, sizeof(*word));
+  word->valid = valid;
+  word->count = lanes;
+  wrc_unpack_lanes((uint64_t)data, lanes, 8, word->data);
+  for (int i = 0; i < lanes; i++) {
+    word->erase[i] = (erase >> i) & 1;
+  }
+  word->sb = (uint32_t)sb;
+  word->desc = (uint64_t)desc;
+}
+
+static void track_tr(const wrc_word_t *rtl) {
+  if (!rtl->valid) {
+    return;
+  }
+  if (wrc_sb_flag(rtl->sb, WRC_SB_SOS)) {
+    top.tr_seq = wrc_sb_seq(rtl->sb);
+    top.tr_map[top.tr_seq].samples = 0;
+  }
+  tr_map_t *map = &top.tr_map[top.tr_seq & 7];
+  for (int j = 0; j < rtl->count && map->samples < TR_MAP_SAMPLES; j++) {
+    map->count[map->samples++] = (uint8_t)rtl->count;
+  }
+}
+
+/*
+ * The last codeword bit sits at framer position c0 + L - 1, which holds the
+ * equalized sample of aligner position c0 + L - 9, which is sector sample
+ * K + c0 + L - 9 counted from lane 0 of the sos group on tr_.
+ */
+static int end_group_count(int seq, int c0) {
+  int keep = top.settings.al_skip < WRC_AL_MIN_SKIP ? WRC_AL_MIN_SKIP : top.settings.al_skip;
+  int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
+  int sample = keep + c0 + length - 9;
+  const tr_map_t *map = &top.tr_map[seq & 7];
+  return sample >= 0 && sample < map->samples ? map->count[sample] : 0;
+}
+
+static void track_fr(const wrc_word_t *rtl) {
+  if (!rtl->valid) {
+    return;
+  }
+  if (wrc_sb_flag(rtl->sb, WRC_SB_SOS)) {
+    if (top.fr_count < MAX_SECTORS) {
+      top.fr_open = top.fr_count++;
+      fr_seen_t *seen = &top.fr_seen[top.fr_open];
+      memset(seen, 0, sizeof(*seen));
+      seen->seq = wrc_sb_seq(rtl->sb);
+      seen->tag = wrc_sb_tag(rtl->sb);
+    }
+  }
+  if (top.fr_open < 0) {
+    return;
+  }
+  fr_seen_t *seen = &top.fr_seen[top.fr_open];
+  seen->words++;
+  if (wrc_sb_flag(rtl->sb, WRC_SB_EOS)) {
+    seen->closed = 1;
+    seen->aborted = wrc_sb_flag(rtl->sb, WRC_SB_ABORT);
+    top.fr_open = -1;
+    int seq;
+    int c0 = wrc_fr_last_start(top.fr, &seq);
+    if (!seen->aborted && c0 >= 0 && seq == seen->seq) {
+      seen->end_count = end_group_count(seq, c0);
+      top.end_counts[seen->end_count % 6]++;
+    }
+  }
+}
+
+/*
+ * Called at each clock edge with the inputs and outputs of the cycle that
+ * ends there. Each unit model runs on the rtl's own input stream of that
+ * unit, so a mismatch points at one unit.
+ */
+void vsp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
+                   int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
+                   int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int al_valid,
+                   int al_data, int al_erase, int al_sb, int eq_valid, int eq_data, int eq_dec, int eq_sb,
+                   long long eq_desc, int fr_valid, int fr_data, int fr_sb, long long fr_desc, int psel,
+                   int penable, int pwrite, int paddr, int pwdata, int pstrb, int pready, int prdata,
+                   int pslverr, int irq) {
+  if (!top.started) {
+    return;
+  }
+  wrc_word_t fe_rtl, tr_rtl, al_rtl, eq_rtl, fr_rtl;
+  unpack(&fe_rtl, fe_valid, (unsigned)fe_data, WRC_LANES, fe_erase, fe_sb, 0);
+  unpack(&tr_rtl, tr_valid, tr_data, WRC_TR_LANES, tr_erase, tr_sb, 0);
+  tr_rtl.count = tr_count;
+  unpack(&al_rtl, al_valid, (unsigned)al_data, WRC_LANES, al_erase, al_sb, 0);
+  unpack(&eq_rtl, eq_valid, (unsigned)eq_data, WRC_LANES, 0, eq_sb, eq_desc);
+  for (int i = 0; i < WRC_LANES; i++) {
+    eq_rtl.dec[i] = (eq_dec >> i) & 1;
+  }
+  unpack(&fr_rtl, fr_valid, (unsigned)fr_data, WRC_LANES, 0, fr_sb, fr_desc);
+
+  int reset = !rst_n;
+  wrc_adc_in_t adc;
+  adc.adc_valid = adc_valid;
+  wrc_unpack_lanes((uint32_t)adc_data, WRC_LANES, 6, adc.adc);
+  adc.read_gate = read_gate;
+  adc.tag = sector_tag;
+  adc.zone = sector_zone;
+
+  /* settings of this cycle from the register model */
+  wrc_regs_settings(top.regs, &top.settings);
+  const wrc_settings_t *set = &top.settings;
+  wrc_word_t idle;
+  memset(&idle, 0, sizeof(idle));
+
+  /* mode a */
+  wrc_fe_out_t fe_out;
+  wrc_fe_step(top.fe, &adc, &eq_rtl, set->fe_zone, &set->fe, reset, &fe_out);
+  wrc_tr_out_t tr_out;
+  wrc_tr_step(top.tr, reset ? &idle : &fe_rtl, reset ? &idle : &eq_rtl, set->tr_freeze, set->tr_zone, &set->tr,
+              &tr_out);
+  wrc_al_out_t al_out;
+  wrc_al_step(top.al, reset ? &idle : &tr_rtl, set->al_skip, &al_out);
+  wrc_eq_out_t eq_out;
+  wrc_eq_step(top.eq, reset ? &idle : &al_rtl, set->eq_zone, set->eq_freeze, &eq_out);
+  wrc_fr_out_t fr_out;
+  wrc_fr_step(top.fr, reset ? &idle : &eq_rtl, &set->fr, &fr_out);
+
+  /* mode b, on the channel samples behind this cycle's adc word */
+  const wrc_channel_cycle_t *last = vsp_channel_last();
+  double silent[WRC_LANES] = {0.0, 0.0, 0.0, 0.0};
+  wrc_sp_cycle_t loop;
+  wrc_sp_step(top.loop, last && adc_valid ? last->analog : silent, &adc, set, reset, &loop);
+
+  /* registers, on the closed loop's events and records */
+  int irq_known;
+  int irq_model = wrc_regs_irq(top.regs, &irq_known);
+  wrc_regs_in_t events;
+  memset(&events, 0, sizeof(events));
+  events.sos_pulse = loop.fe.sos_pulse;
+  events.sos_zone = loop.fe.sos_zone;
+  events.sos_seq = loop.fe.sos_seq;
+  events.res_valid = loop.fr.res_valid;
+  events.res_seq = loop.fr.res_seq;
+  events.res_code = loop.fr.res_code;
+  events.events = (uint32_t)loop.fr.evt_alternate << WRC_IRQ_ALTERNATE |
+                  (uint32_t)loop.al.evt_overflow << WRC_IRQ_AL_OVERFLOW |
+                  (uint32_t)loop.fe.evt_adc_gap << WRC_IRQ_ADC_GAP |
+                  (uint32_t)loop.eq.saturation << WRC_IRQ_EQ_SATURATION |
+                  (uint32_t)loop.tr.evt_freq_sat << WRC_IRQ_FREQ_SAT |
+                  (uint32_t)loop.tr.evt_phase_sat << WRC_IRQ_PHASE_SAT;
+  events.fe = loop.fe.wb;
+  events.tr = loop.tr.wb;
+  events.eq = loop.eq.wb;
+  wrc_apb_t setup = {psel && !penable, pwrite, paddr & 0xfff, (uint32_t)pwdata, pstrb & 15, 0, 0, 0};
+  wrc_apb_t access = {psel && penable, pwrite, paddr & 0xfff, (uint32_t)pwdata, pstrb & 15, 0, 0, 0};
+  if (reset) {
+    wrc_regs_reset(top.regs);
+  } else {
+    wrc_regs_step(top.regs, &setup, &access, &events);
+  }
+
+  if (top.known && !reset) {
+    top.mode = MODE_LOOP;
+    if (access.valid) {
+      top.stat[MODE_LOOP][S_APB].words++;
+      check(S_APB, "pready in the access phase", -1, 1, pready);
+      check(S_APB, "pslverr", -1, access.error, pslverr);
+      if (!access.write && !access.error) {
+        char what[48];
+        snprintf(what, sizeof(what), "prdata of 0x%03x", access.addr);
+        check(S_APB, what, -1, access.rdata & ~access.unknown, (uint32_t)prdata & ~access.unknown);
+      }
+    }
+    if (irq_known) {
+      check(S_APB, "irq", -1, irq_model, irq);
+    }
+  }
+
+  if (top.known) {
+    top.mode = MODE_UNIT;
+    check(S_AFE, "vga_code", -1, fe_out.vga_code, vga_code);
+    check(S_AFE, "offset_code", -1, fe_out.offset_code, wrc_signed((uint32_t)offset_code, 7));
+    compare_word(S_FE, &fe_out.word, &fe_rtl, 1, 0, 0);
+    compare_word(S_TR, &tr_out.word, &tr_rtl, 1, 0, 0);
+    compare_word(S_AL, &al_out.word, &al_rtl, 1, 0, 0);
+    compare_word(S_EQ, &eq_out.word, &eq_rtl, 0, 1, 1);
+    compare_word(S_FR, &fr_out.word, &fr_rtl, 0, 0, 1);
+
+    top.mode = MODE_LOOP;
+    check(S_AFE, "vga_code", -1, loop.fe.vga_code, vga_code);
+    check(S_AFE, "offset_code", -1, loop.fe.offset_code, wrc_signed((uint32_t)offset_code, 7));
+    compare_word(S_FE, &loop.fe.word, &fe_rtl, 1, 0, 0);
+    compare_word(S_TR, &loop.tr.word, &tr_rtl, 1, 0, 0);
+    compare_word(S_AL, &loop.al.word, &al_rtl, 1, 0, 0);
+    compare_word(S_EQ, &loop.eq.word, &eq_rtl, 0, 1, 1);
+    compare_word(S_FR, &loop.fr.word, &fr_rtl, 0, 0, 1);
+  }
+  if (top.known && !reset) {
+    track_tr(&tr_rtl);
+    track_fr(&fr_rtl);
+  }
+
+  if (reset) {
+    wrc_tr_reset(top.tr);
+    wrc_al_reset(top.al);
+    wrc_eq_reset(top.eq);
+    wrc_fr_reset(top.fr);
+    top.known = 1;
+    top.fr_open = -1;
+    top.packet_open = 0;
+  }
+  top.cycle++;
+}
+
+/* one accepted beat of m_axis_llr */
+void vsp_top_llr_beat(int data, int keep, int last, int user) {
+  (void)data;
+  if (!top.packet_open) {
+    if (top.packet_count == MAX_SECTORS) {
+      return;
+    }
+    top.packet_open = 1;
+    top.packet_beats = 0;
+  }
+  top.packet_beats++;
+  if (last) {
+    packet_t *packet = &top.packets[top.packet_count++];
+    packet->tag = user & 0xff;
+    packet->beats = top.packet_beats;
+    packet->last_keep = keep;
+    packet->user = user;
+    top.packet_open = 0;
+  }
+}
+
+static int stream_summary(void) {
+  int bad = 0;
+  for (int mode = 0; mode < MODES; mode++) {
+    for (int s = 0; s < S_COUNT; s++) {
+      if (mode == MODE_UNIT && s == S_APB) {
+        continue;
+      }
+      const stream_stat_t *stat = &top.stat[mode][s];
+      printf("%s %-3s: %lld words, %lld fields compared, %lld mismatches\n", mode_names[mode], stream_names[s],
+             (long long)stat->words, (long long)stat->compared, (long long)stat->mismatches);
+      if (stat->mismatches) {
+        bad++;
+      }
+      if (s != S_AFE && s != S_APB && stat->words == 0) {
+        printf("%s %s: no word was compared\n", mode_names[mode], stream_names[s]);
+        bad++;
+      }
+    }
+  }
+  return bad;
+}
+
+enum { EXPECT_NONE, EXPECT_HIT, EXPECT_ABORT, EXPECT_UNSURE };
+
+static int popcount(uint32_t x) {
+  int n = 0;
+  for (; x; x >>= 1) {
+    n += (int)(x & 1);
+  }
+  return n;
+}
+
+/*
+ * Expected outcome of a sector from the channel alone: the marks as written
+ * against the thresholds, and where the gate fell. The flush, the padding and
+ * the gate's cycle granularity bring about 4 to 16 more bits to the framer,
+ * so the last bit of an aborted sector is held to five words around 8 bits
+ * past the fall, and a fall within a few bits of bit 0 is not judged.
+ */
+static int expect_sector(const wrc_sector_t *sec, int length, int margin, int *last_bit) {
+  const wrc_fr_cfg_t *fr = &top.settings.fr;
+  int primary_errors = popcount(sec->primary_written ^ fr->primary_mark);
+  int alternate_errors = popcount(sec->alternate_written ^ fr->alternate_mark);
+  int primary = primary_errors <= fr->primary_threshold;
+  int alternate = alternate_errors <= fr->alternate_threshold;
+
+  /* a decision error in the mark can cross the threshold when the margin is small */
+  if (margin > 0 && (abs(primary_errors - fr->primary_threshold) <= margin ||
+                     (!primary && abs(alternate_errors - fr->alternate_threshold) <= margin))) {
+    return EXPECT_UNSURE;
+  }
+  if (!primary && !alternate) {
+    return EXPECT_NONE;
+  }
+  /* gate fall in codeword bits, whether dropped or at the end of the written sector */
+  int fall = sec->dropped ? sec->drop_bit : sec->cw_len + WRC_TAIL_BITS;
+  *last_bit = length + WRC_TAIL_BITS - 1;
+  if (fall > *last_bit) {
+    return EXPECT_HIT;
+  }
+  *last_bit = fall + 8;
+  if (*last_bit < -12) {
+    return EXPECT_NONE;
+  }
+  return *last_bit < 24 || *last_bit > length + WRC_TAIL_BITS - 24 ? EXPECT_UNSURE : EXPECT_ABORT;
+}
+
+static const fr_seen_t *find_fr(int tag) {
+  for (int i = 0; i < top.fr_count; i++) {
+    if (top.fr_seen[i].tag == tag) {
+      return &top.fr_seen[i];
+    }
+  }
+  return NULL;
+}
+
+static const packet_t *find_packet(int tag) {
+  for (int i = 0; i < top.packet_count; i++) {
+    if (top.packets[i].tag == tag) {
+      return &top.packets[i];
+    }
+  }
+  return NULL;
+}
+
+static int near(int seen, int expected, int slack) { return seen >= expected - slack && seen <= expected + slack; }
+
+static int sector_summary(int want_llr, int first_sector, int margin) {
+  wrc_channel_t *ch = vsp_channel_handle();
+  int bad = 0;
+  int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
+  int sectors = ch ? wrc_channel_sector_count(ch) : 0;
+  int checked[4] = {0, 0, 0, 0};
+  for (int i = first_sector; i < sectors; i++) {
+    const wrc_sector_t *sec = wrc_channel_sector(ch, i);
+    if (sec->gate_fall_cycle < 0) {
+      continue;
+    }
+    int last_bit = 0;
+    int kind = expect_sector(sec, length, margin, &last_bit);
+    checked[kind]++;
+    if (kind == EXPECT_UNSURE) {
+      continue;
+    }
+    const fr_seen_t *seen = find_fr(sec->tag);
+    const packet_t *packet = find_packet(sec->tag);
+    int words = 9 + last_bit / 4;
+    int slack = kind == EXPECT_ABORT ? 5 : 0;
+
+    if (kind == EXPECT_NONE) {
+      if (seen) {
+        printf("SECTOR %d tag %d: framer sent %d words, expected none\n", i, sec->tag, seen->words);
+        bad++;
+      }
+      if (want_llr && packet) {
+        printf("SECTOR %d tag %d: packet of %d beats on m_axis_llr, expected none\n", i, sec->tag, packet->beats);
+        bad++;
+      }
+      continue;
+    }
+    if (!seen) {
+      printf("SECTOR %d tag %d: no framer output\n", i, sec->tag);
+      bad++;
+    } else if (!seen->closed || seen->aborted != (kind == EXPECT_ABORT) || !near(seen->words, words, slack)) {
+      printf("SECTOR %d tag %d: framer sent %d words (closed %d, aborted %d), expected %d%s\n", i, sec->tag,
+             seen->words, seen->closed, seen->aborted, words, kind == EXPECT_ABORT ? " within 5, aborted" : "");
+      bad++;
+    }
+    if (!want_llr) {
+      continue;
+    }
+    int data_bits = kind == EXPECT_HIT || last_bit >= length ? length : last_bit + 1;
+    int beats = (data_bits + 3) / 4;
+    if (!packet) {
+      printf("SECTOR %d tag %d: no packet on m_axis_llr\n", i, sec->tag);
+      bad++;
+    } else if (kind == EXPECT_HIT) {
+      int keep = (1 << (length % 4 ? length % 4 : 4)) - 1;
+      if (packet->beats != beats || packet->last_keep != keep || (packet->user & 0x3000)) {
+        printf("SECTOR %d tag %d: packet of %d beats, last tkeep 0x%x, tuser 0x%x; expected %d beats, "
+               "tkeep 0x%x, no abort or overflow\n",
+               i, sec->tag, packet->beats, packet->last_keep, packet->user, beats, keep);
+        bad++;
+      }
+    } else if (!near(packet->beats, beats, 5) || !(packet->user & (1 << WRC_TUSER_ABORT))) {
+      printf("SECTOR %d tag %d: packet of %d beats, tuser 0x%x; expected about %d beats with abort\n", i, sec->tag,
+             packet->beats, packet->user, beats);
+      bad++;
+    }
+  }
+  printf("sectors: %d complete, %d aborted and %d without output expected, %d not judged; %d framer sectors "
+         "and %d llr packets seen\n",
+         checked[EXPECT_HIT], checked[EXPECT_ABORT], checked[EXPECT_NONE], checked[EXPECT_UNSURE], top.fr_count,
+         top.packet_count);
+  if (checked[EXPECT_HIT] + checked[EXPECT_ABORT] == 0) {
+    printf("sectors: no sector with output to check\n");
+    bad++;
+  }
+  return bad;
+}
+
+/*
+ * want_end_count: 3 or 5 when a sector must end its codeword in such a group,
+ * else 0; margin: marks this close to their threshold are not judged
+ */
+int vsp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
+  if (!top.started) {
+    printf("top: models did not start\n");
+    return 1;
+  }
+  int bad = stream_summary();
+  bad += sector_summary(want_llr, first_sector, margin);
+  printf("codeword ends in a group of 3, 4, 5 samples: %d, %d, %d\n", top.end_counts[3], top.end_counts[4],
+         top.end_counts[5]);
+  if (want_end_count && top.end_counts[want_end_count % 6] == 0) {
+    printf("no codeword ended in a group of %d samples\n", want_end_count);
+    bad++;
+  }
+  wrc_fe_free(top.fe);
+  wrc_tr_free(top.tr);
+  wrc_sp_free(top.loop);
+  wrc_regs_free(top.regs);
+  wrc_al_free(top.al);
+  wrc_eq_free(top.eq);
+  wrc_fr_free(top.fr);
+  top.started = 0;
+  return bad;
+}
+
+/* listed registers for the testbench's sweep; returns 0 past the end */
+int vsp_regs_list(int index, int *addr, int *access, int *reset) {
+  uint32_t value;
+  uint32_t mask;
+  int listed = wrc_regs_list(index, addr, access, &value, &mask);
+  *reset = (int)value;
+  return listed;
+}

@@ -1,0 +1,1119 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "channel.h"
+#include "wrc_model.h"
+
+#define REPORT_LIMIT 20
+
+typedef struct {
+  uint64_t state;
+} unit_rng_t;
+
+static uint64_t draw(unit_rng_t *rng) {
+  rng->state += 0x9e3779b97f4a7c15ULL;
+  return wrc_channel_mix(rng->state, 7);
+}
+
+static int below(unit_rng_t *rng, int n) { return n <= 1 ? 0 : (int)(draw(rng) % (uint64_t)n); }
+static int chance(unit_rng_t *rng, double p) { return (double)(draw(rng) >> 11) * (1.0 / 9007199254740992.0) < p; }
+static int between(unit_rng_t *rng, int low, int high) { return low + below(rng, high - low + 1); }
+
+/* shared run bookkeeping */
+typedef struct {
+  const char *unit;
+  int64_t cycle;
+  int64_t compared;
+  int64_t mismatches;
+  int known;                /* a reset has passed, so the model state is defined */
+} run_t;
+
+static void mismatch(run_t *run, const char *field, int lane, long long expected, long long seen) {
+  run->mismatches++;
+  if (run->mismatches <= REPORT_LIMIT) {
+    if (lane >= 0) {
+      printf("MISMATCH %s cycle %lld %s lane %d: expected %lld, seen %lld\n", run->unit,
+             (long long)run->cycle, field, lane, expected, seen);
+    } else {
+      printf("MISMATCH %s cycle %lld %s: expected %lld, seen %lld\n", run->unit, (long long)run->cycle,
+             field, expected, seen);
+    }
+  }
+}
+
+static void compare(run_t *run, const char *field, int lane, long long expected, long long seen) {
+  run->compared++;
+  if (expected != seen) {
+    mismatch(run, field, lane, expected, seen);
+  }
+}
+
+static int summary(const run_t *run, const char *fmt, ...) {
+  printf("%s: %lld cycles, %lld fields compared, %lld mismatches\n", run->unit, (long long)run->cycle,
+         (long long)run->compared, (long long)run->mismatches);
+  va_list args;
+  va_start(args, fmt);
+  vprintf(fmt, args);
+  va_end(args);
+  return (int)(run->mismatches > 0x7fffffff ? 0x7fffffff : run->mismatches);
+}
+
+static uint32_t sector_sb(int seq, int zone, int tag, int sos, int eos, unit_rng_t *rng) {
+  /* the other sideband bits carry noise that every unit must drop */
+  uint32_t noise = (uint32_t)(draw(rng) & 0x1fc);
+  return wrc_sb_sector(seq, zone, tag) | noise | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
+}
+
+/* ---- equalizer ---- */
+
+static struct {
+  run_t run;
+  unit_rng_t rng;
+  wrc_eq_model_t *model;
+  wrc_eq_set_t zone[WRC_ZONES];
+  wrc_word_t in;
+  int freeze;
+  int reset;
+  int words_left;
+  int idle_left;
+  int seq;
+  int zone_now;
+  int tag;
+  int reset_left;
+  int wb_taps_seen[WRC_EQ_TAPS];
+  int64_t saturations;
+  int64_t writebacks;
+  int64_t resets;
+  int64_t single_word;
+  int64_t erased_inputs;
+} eq;
+
+static void eq_random_set(wrc_eq_set_t *set) {
+  int wild = chance(&eq.rng, 0.25);
+  for (int j = 0; j < WRC_EQ_TAPS; j++) {
+    set->taps[j] = wild ? between(&eq.rng, -2048, 2047) : between(&eq.rng, -200, 200);
+  }
+  if (!wild) {
+    set->taps[WRC_EQ_CURSOR] = between(&eq.rng, 600, 1600);
+  }
+  set->g1 = between(&eq.rng, -128, 127);
+  set->g2 = between(&eq.rng, -128, 127);
+}
+
+int vsp_eq_begin(int seed) {
+  memset(&eq, 0, sizeof(eq));
+  eq.run.unit = "equalizer";
+  eq.rng.state = (uint64_t)seed * 0x100000001b3ULL;
+  eq.model = wrc_eq_new();
+  for (int z = 0; z < WRC_ZONES; z++) {
+    eq_random_set(&eq.zone[z]);
+  }
+  eq.reset = 1;
+  eq.reset_left = 4;
+  return eq.model ? 0 : -1;
+}
+
+int vsp_eq_zone_tap(int zone, int tap) { return eq.zone[zone & 3].taps[tap & 15]; }
+int vsp_eq_zone_g1(int zone) { return eq.zone[zone & 3].g1; }
+int vsp_eq_zone_g2(int zone) { return eq.zone[zone & 3].g2; }
+void vsp_eq_wb_tap(int tap, int value) { eq.wb_taps_seen[tap & 15] = value; }
+
+static void eq_next_inputs(int *zone_changed) {
+  wrc_word_t *in = &eq.in;
+  memset(in, 0, sizeof(*in));
+  *zone_changed = 0;
+
+  if (eq.reset_left > 0) {
+    eq.reset = 1;
+    eq.reset_left--;
+    eq.words_left = 0;
+    eq.idle_left = below(&eq.rng, 4);
+    return;
+  }
+  eq.reset = 0;
+  if (chance(&eq.rng, 1.0 / 40000)) {
+    eq.reset_left = between(&eq.rng, 1, 5);
+    eq.resets++;
+  }
+  if (chance(&eq.rng, 0.002)) {
+    eq_random_set(&eq.zone[below(&eq.rng, WRC_ZONES)]);
+    *zone_changed = 1;
+  }
+  if (chance(&eq.rng, 0.01)) {
+    eq.freeze = !eq.freeze;
+  }
+
+  if (eq.words_left == 0) {
+    if (eq.idle_left > 0) {
+      eq.idle_left--;
+      return;
+    }
+    eq.words_left = chance(&eq.rng, 0.05) ? 1 : between(&eq.rng, 2, 700);
+    eq.single_word += eq.words_left == 1;
+    eq.zone_now = below(&eq.rng, WRC_ZONES);
+    eq.tag = below(&eq.rng, 256);
+    eq.seq = (eq.seq + 1) & 7;
+    in->sb = 1u << WRC_SB_SOS;
+  } else if (chance(&eq.rng, 0.2)) {
+    return;
+  }
+
+  in->valid = 1;
+  int sos = (in->sb >> WRC_SB_SOS) & 1;
+  int eos = eq.words_left == 1;
+  in->sb = sector_sb(eq.seq, eq.zone_now, eq.tag, sos, eos, &eq.rng);
+  int loud = chance(&eq.rng, 0.3);
+  for (int i = 0; i < WRC_LANES; i++) {
+    in->data[i] = loud ? between(&eq.rng, -128, 127) : between(&eq.rng, -60, 60);
+    in->erase[i] = chance(&eq.rng, 0.03);
+    eq.erased_inputs += in->erase[i];
+  }
+  eq.words_left--;
+  if (eos) {
+    eq.idle_left = chance(&eq.rng, 0.3) ? 0 : below(&eq.rng, 20);
+  }
+}
+
+/*
+ * Called at each clock edge with the outputs of the cycle that ends there.
+ * Returns the inputs of the next cycle.
+ */
+void vsp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int eq_sb, long long eq_desc,
+                  int wb_valid, int wb_seq, int wb_g1, int wb_g2, int evt_saturation, int *rst_n,
+                  int *al_valid, int *al_data, int *al_erase, int *al_sb, int *freeze, int *zone_changed) {
+  run_t *run = &eq.run;
+  if (run->cycle > 0) {
+    wrc_eq_out_t out;
+    wrc_word_t idle;
+    memset(&idle, 0, sizeof(idle));
+    wrc_eq_step(eq.model, eq.reset ? &idle : &eq.in, eq.zone, eq.freeze, &out);
+    if (run->known) {
+      compare(run, "eq_valid", -1, out.word.valid, eq_valid);
+      if (out.word.valid && eq_valid) {
+        for (int i = 0; i < WRC_LANES; i++) {
+          compare(run, "eq_data", i, out.word.data[i], wrc_signed((uint32_t)eq_data >> (8 * i), 8));
+          compare(run, "eq_dec", i, out.word.dec[i], (eq_dec >> i) & 1);
+          compare(run, "eq_error", i, out.word.error[i],
+                  wrc_signed((uint32_t)((unsigned long long)eq_error >> (11 * i)), 11));
+        }
+        compare(run, "eq_sb", -1, out.word.sb, eq_sb);
+        compare(run, "eq_desc", -1, (long long)out.word.desc, eq_desc);
+      }
+      compare(run, "wb_valid", -1, out.wb.valid, wb_valid);
+      if (out.wb.valid && wb_valid) {
+        eq.writebacks++;
+        compare(run, "wb_seq", -1, out.wb.seq, wb_seq);
+        compare(run, "wb_g1", -1, out.wb.set.g1, wrc_signed((uint32_t)wb_g1, 8));
+        compare(run, "wb_g2", -1, out.wb.set.g2, wrc_signed((uint32_t)wb_g2, 8));
+        for (int j = 0; j < WRC_EQ_TAPS; j++) {
+          compare(run, "wb_taps", j, out.wb.set.taps[j], wrc_signed((uint32_t)eq.wb_taps_seen[j], 12));
+        }
+      }
+      compare(run, "evt_saturation", -1, out.saturation, evt_saturation);
+      eq.saturations += out.saturation;
+    }
+    if (eq.reset) {
+      wrc_eq_reset(eq.model);
+      run->known = 1;
+    }
+  }
+  run->cycle++;
+  eq_next_inputs(zone_changed);
+  *rst_n = !eq.reset;
+  *al_valid = eq.in.valid;
+  *al_data = (int)wrc_pack_lanes(eq.in.data, WRC_LANES, 8);
+  *al_erase = (int)wrc_pack_lanes(eq.in.erase, WRC_LANES, 1);
+  *al_sb = (int)eq.in.sb;
+  *freeze = eq.freeze;
+}
+
+int vsp_eq_end(void) {
+  int bad = summary(&eq.run, "equalizer: %lld saturation events, %lld write-backs, %lld mid-run resets, "
+                             "%lld single-word sectors, %lld erased inputs\n",
+                    (long long)eq.saturations, (long long)eq.writebacks, (long long)eq.resets,
+                    (long long)eq.single_word, (long long)eq.erased_inputs);
+  if (eq.saturations == 0 || eq.writebacks < 10 || eq.resets == 0 || eq.single_word == 0) {
+    printf("equalizer: stimulus missed a required case\n");
+    bad++;
+  }
+  wrc_eq_free(eq.model);
+  return bad;
+}
+
+/* ---- front end ---- */
+
+static struct {
+  run_t run;
+  unit_rng_t rng;
+  wrc_fe_model_t *model;
+  wrc_fe_zone_t zone[WRC_ZONES];
+  wrc_fe_cfg_t cfg;
+  wrc_adc_in_t adc;
+  wrc_word_t eq;
+  int reset;
+  int reset_left;
+  int gate_left;
+  int low_left;
+  int sectors;
+  int tag;
+  int zone_now;
+  int64_t resets;
+  int64_t writebacks;
+  int64_t sos_pulses;
+  int64_t gaps;
+  int64_t code_changes;
+  int last_offset;
+} fe;
+
+static void fe_random_zone(wrc_fe_zone_t *z) {
+  z->vga_init = below(&fe.rng, 128);
+  z->offset_init = between(&fe.rng, -64, 63);
+  z->dc_fine = between(&fe.rng, -32768, 32767);
+  z->asym = between(&fe.rng, -128, 127);
+  z->agc_ref = below(&fe.rng, 65536);
+  z->dc_pre_shift = between(&fe.rng, 3, 20);
+  z->dc_dd_shift = between(&fe.rng, 3, 20);
+  z->agc_pre_shift = between(&fe.rng, 8, 24);
+  z->agc_dd_shift = between(&fe.rng, 6, 24);
+  if (chance(&fe.rng, 0.3)) {
+    wrc_fe_zone_reset_values(z);
+  }
+}
+
+int vsp_fe_begin(int seed) {
+  memset(&fe, 0, sizeof(fe));
+  fe.run.unit = "frontend";
+  fe.rng.state = (uint64_t)seed * 0x100000001b3ULL + 5;
+  fe.model = wrc_fe_new();
+  for (int z = 0; z < WRC_ZONES; z++) {
+    fe_random_zone(&fe.zone[z]);
+  }
+  wrc_fe_cfg_reset_values(&fe.cfg);
+  fe.reset_left = 4;
+  fe.low_left = 10;
+  return fe.model ? 0 : -1;
+}
+
+/* field order: vga_init, offset_init, dc_fine, asym, agc_ref, dc_pre, dc_dd, agc_pre, agc_dd */
+int vsp_fe_zone_field(int zone, int field) {
+  const wrc_fe_zone_t *z = &fe.zone[zone & 3];
+  switch (field) {
+    case 0: return z->vga_init;
+    case 1: return z->offset_init;
+    case 2: return z->dc_fine;
+    case 3: return z->asym;
+    case 4: return z->agc_ref;
+    case 5: return z->dc_pre_shift;
+    case 6: return z->dc_dd_shift;
+    case 7: return z->agc_pre_shift;
+    default: return z->agc_dd_shift;
+  }
+}
+
+static void fe_next_inputs(int *zone_changed) {
+  *zone_changed = 0;
+  memset(&fe.eq, 0, sizeof(fe.eq));
+  if (fe.reset_left > 0) {
+    fe.reset = 1;
+    fe.reset_left--;
+    fe.sectors = 0;
+    fe.gate_left = 0;
+    fe.low_left = below(&fe.rng, 3);
+    fe.adc.read_gate = chance(&fe.rng, 0.5);
+    return;
+  }
+  fe.reset = 0;
+  if (chance(&fe.rng, 1.0 / 30000)) {
+    fe.reset_left = between(&fe.rng, 1, 4);
+    fe.resets++;
+  }
+  if (chance(&fe.rng, 0.001)) {
+    fe_random_zone(&fe.zone[below(&fe.rng, WRC_ZONES)]);
+    *zone_changed = 1;
+  }
+  if (chance(&fe.rng, 0.002)) {
+    fe.cfg.pre_words = chance(&fe.rng, 0.5) ? 20 : below(&fe.rng, 256);
+  }
+  if (chance(&fe.rng, 0.004)) {
+    fe.cfg.dc_freeze = !fe.cfg.dc_freeze;
+  }
+  if (chance(&fe.rng, 0.004)) {
+    fe.cfg.agc_freeze = !fe.cfg.agc_freeze;
+  }
+
+  /* gate */
+  if (fe.gate_left > 0) {
+    fe.gate_left--;
+    fe.adc.read_gate = fe.gate_left > 0;
+    if (!fe.adc.read_gate) {
+      fe.low_left = chance(&fe.rng, 0.1) ? between(&fe.rng, 1, 2) : between(&fe.rng, 3, 40);
+    }
+  } else if (fe.low_left > 0) {
+    fe.low_left--;
+    fe.adc.read_gate = 0;
+  } else {
+    fe.adc.read_gate = 1;
+    fe.gate_left = between(&fe.rng, 1, 600);
+    fe.tag = below(&fe.rng, 256);
+    fe.zone_now = below(&fe.rng, WRC_ZONES);
+    fe.sectors++;
+  }
+  /* tag and zone only matter in the rise cycle */
+  fe.adc.tag = fe.gate_left > 0 ? fe.tag : below(&fe.rng, 256);
+  fe.adc.zone = fe.gate_left > 0 ? fe.zone_now : below(&fe.rng, 4);
+
+  fe.adc.adc_valid = !chance(&fe.rng, 0.01);
+  int loud = chance(&fe.rng, 0.2);
+  for (int i = 0; i < WRC_LANES; i++) {
+    fe.adc.adc[i] = loud ? between(&fe.rng, -32, 31) : between(&fe.rng, -12, 12);
+  }
+
+  /* equalizer feedback, mostly of the current sector */
+  if (chance(&fe.rng, 0.8)) {
+    wrc_word_t *eqw = &fe.eq;
+    eqw->valid = 1;
+    int seq = chance(&fe.rng, 0.9) ? (fe.sectors + 7) & 7 : below(&fe.rng, 8);
+    int sos = chance(&fe.rng, 0.01);
+    eqw->sb = sector_sb(seq, below(&fe.rng, 4), below(&fe.rng, 256), sos, chance(&fe.rng, 0.01), &fe.rng);
+    eqw->desc = draw(&fe.rng) & ((1ULL << WRC_DESC_W) - 1);
+    for (int i = 0; i < WRC_LANES; i++) {
+      eqw->data[i] = chance(&fe.rng, 0.05) ? WRC_ERASED : between(&fe.rng, -127, 127);
+      eqw->dec[i] = below(&fe.rng, 2);
+    }
+  }
+}
+
+void vsp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
+                  int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga, int wb_offset,
+                  int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data, int *read_gate,
+                  int *sector_tag, int *sector_zone, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
+                  long long *eq_desc, int *dc_freeze, int *agc_freeze, int *pre_words, int *zone_changed) {
+  run_t *run = &fe.run;
+  if (run->cycle > 0) {
+    wrc_fe_out_t out;
+    wrc_fe_step(fe.model, &fe.adc, &fe.eq, fe.zone, &fe.cfg, fe.reset, &out);
+    if (run->known) {
+      compare(run, "afe_vga_code", -1, out.vga_code, vga_code);
+      compare(run, "afe_offset_code", -1, out.offset_code, wrc_signed((uint32_t)offset_code, 7));
+      fe.code_changes += out.offset_code != fe.last_offset;
+      fe.last_offset = out.offset_code;
+      compare(run, "fe_valid", -1, out.word.valid, fe_valid);
+      if (out.word.valid && fe_valid) {
+        for (int i = 0; i < WRC_LANES; i++) {
+          compare(run, "fe_data", i, out.word.data[i], wrc_signed((uint32_t)fe_data >> (8 * i), 8));
+          compare(run, "fe_erase", i, out.word.erase[i], (fe_erase >> i) & 1);
+        }
+        compare(run, "fe_sb", -1, out.word.sb, fe_sb);
+      }
+      compare(run, "sos_pulse", -1, out.sos_pulse, sos_pulse);
+      if (out.sos_pulse && sos_pulse) {
+        fe.sos_pulses++;
+        compare(run, "sos_zone", -1, out.sos_zone, sos_zone);
+        compare(run, "sos_seq", -1, out.sos_seq, sos_seq);
+      }
+      compare(run, "wb_valid", -1, out.wb.valid, wb_valid);
+      if (out.wb.valid && wb_valid) {
+        fe.writebacks++;
+        compare(run, "wb_seq", -1, out.wb.seq, wb_seq);
+        compare(run, "wb_vga", -1, out.wb.vga, wb_vga);
+        compare(run, "wb_offset", -1, out.wb.offset, wrc_signed((uint32_t)wb_offset, 7));
+        compare(run, "wb_dc_fine", -1, out.wb.dc_fine, wrc_signed((uint32_t)wb_dc_fine, 16));
+      }
+      compare(run, "evt_adc_gap", -1, out.evt_adc_gap, evt_adc_gap);
+      fe.gaps += out.evt_adc_gap;
+    }
+    if (fe.reset) {
+      run->known = 1;
+    }
+  }
+  run->cycle++;
+  fe_next_inputs(zone_changed);
+  *rst_n = !fe.reset;
+  *adc_valid = fe.adc.adc_valid;
+  *adc_data = (int)wrc_pack_lanes(fe.adc.adc, WRC_LANES, 6);
+  *read_gate = fe.adc.read_gate;
+  *sector_tag = fe.adc.tag;
+  *sector_zone = fe.adc.zone;
+  *eq_valid = fe.eq.valid;
+  *eq_data = (int)wrc_pack_lanes(fe.eq.data, WRC_LANES, 8);
+  *eq_dec = (int)wrc_pack_lanes(fe.eq.dec, WRC_LANES, 1);
+  *eq_sb = (int)fe.eq.sb;
+  *eq_desc = (long long)fe.eq.desc;
+  *dc_freeze = fe.cfg.dc_freeze;
+  *agc_freeze = fe.cfg.agc_freeze;
+  *pre_words = fe.cfg.pre_words;
+}
+
+int vsp_fe_end(void) {
+  int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets, "
+                             "%lld adc gaps in a sector, %lld offset code changes\n",
+                    (long long)fe.sos_pulses, (long long)fe.writebacks, (long long)fe.resets,
+                    (long long)fe.gaps, (long long)fe.code_changes);
+  if (fe.sos_pulses < 10 || fe.writebacks < 10 || fe.resets == 0 || fe.gaps == 0 || fe.code_changes < 10) {
+    printf("frontend: stimulus missed a required case\n");
+    bad++;
+  }
+  wrc_fe_free(fe.model);
+  return bad;
+}
+
+/* ---- aligner ---- */
+
+static struct {
+  run_t run;
+  unit_rng_t rng;
+  wrc_al_model_t *model;
+  wrc_word_t in;
+  int skip;
+  int reset;
+  int reset_left;
+  int groups_left;          /* gate-high groups left in the sector */
+  int gap_left;
+  int eos_due;
+  int seq;
+  uint32_t fields;
+  double five;
+  double three;
+  int64_t overflows;
+  int64_t resets;
+  int64_t short_sectors;
+  int64_t sectors;
+  int max_backlog;
+  int64_t short_gaps;
+} al;
+
+int vsp_al_begin(int seed) {
+  memset(&al, 0, sizeof(al));
+  al.run.unit = "aligner";
+  al.rng.state = (uint64_t)seed * 0x100000001b3ULL + 9;
+  al.model = wrc_al_new();
+  al.reset_left = 4;
+  al.skip = 64;
+  return al.model ? 0 : -1;
+}
+
+static void al_next_inputs(void) {
+  wrc_word_t *in = &al.in;
+  memset(in, 0, sizeof(*in));
+  if (al.reset_left > 0) {
+    al.reset = 1;
+    al.reset_left--;
+    al.groups_left = 0;
+    al.eos_due = 0;
+    al.gap_left = below(&al.rng, 6);
+    return;
+  }
+  al.reset = 0;
+  if (chance(&al.rng, 1.0 / 40000)) {
+    al.reset_left = between(&al.rng, 1, 4);
+    al.resets++;
+  }
+  if (!chance(&al.rng, 0.97)) {
+    return;
+  }
+
+  int sos = 0;
+  int eos = 0;
+  if (al.groups_left > 0) {
+    al.groups_left--;
+    al.eos_due = al.groups_left == 0;
+  } else if (al.eos_due) {
+    eos = 1;
+    al.eos_due = 0;
+    /* a short gate-low gap ends the flush early at the next sos */
+    al.gap_left = chance(&al.rng, 0.15) ? below(&al.rng, 3) : between(&al.rng, 3, 40);
+    al.short_gaps += al.gap_left < 3;
+  } else if (al.gap_left > 0) {
+    al.gap_left--;
+    /* the skip changes only while the gate is low */
+    if (chance(&al.rng, 0.1)) {
+      al.skip = chance(&al.rng, 0.5) ? 64 : below(&al.rng, 256);
+    }
+  } else {
+    sos = 1;
+    al.sectors++;
+    al.seq = (al.seq + 1) & 7;
+    al.fields = wrc_sb_sector(al.seq, below(&al.rng, 4), below(&al.rng, 256));
+    int kind = below(&al.rng, 10);
+    al.groups_left = kind == 0 ? between(&al.rng, 0, 20) : between(&al.rng, 20, 900);
+    al.eos_due = al.groups_left == 0;
+    al.short_sectors += kind == 0;
+    al.five = kind == 1 ? 0.7 : kind <= 4 ? 0.012 : 0.0;
+    al.three = kind >= 8 ? 0.012 : 0.0;
+    if (kind == 2) {
+      al.five = 0.3;
+    }
+  }
+  in->valid = 1;
+  in->count = chance(&al.rng, al.five) ? 5 : chance(&al.rng, al.three) ? 3 : 4;
+  in->sb = al.fields | (uint32_t)(draw(&al.rng) & 0x1fc) | ((uint32_t)sos << WRC_SB_SOS) |
+           ((uint32_t)eos << WRC_SB_EOS);
+  for (int i = 0; i < WRC_TR_LANES; i++) {
+    in->data[i] = between(&al.rng, -128, 127);
+    in->erase[i] = chance(&al.rng, 0.03);
+  }
+}
+
+void vsp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_overflow, int *rst_n,
+                  int *tr_valid, int *tr_count, long long *tr_data, int *tr_erase, int *tr_sb, int *skip) {
+  run_t *run = &al.run;
+  if (run->cycle > 0) {
+    wrc_al_out_t out;
+    wrc_word_t idle;
+    memset(&idle, 0, sizeof(idle));
+    wrc_al_step(al.model, al.reset ? &idle : &al.in, al.skip, &out);
+    if (run->known) {
+      compare(run, "al_valid", -1, out.word.valid, al_valid);
+      if (out.word.valid && al_valid) {
+        for (int i = 0; i < WRC_LANES; i++) {
+          compare(run, "al_erase", i, out.word.erase[i], (al_erase >> i) & 1);
+          if (!out.word.erase[i]) {
+            compare(run, "al_data", i, out.word.data[i], wrc_signed((uint32_t)al_data >> (8 * i), 8));
+          }
+        }
+        compare(run, "al_sb", -1, out.word.sb, al_sb);
+      }
+      compare(run, "evt_overflow", -1, out.evt_overflow, evt_overflow);
+      al.overflows += out.evt_overflow;
+    }
+    int backlog = wrc_al_backlog(al.model);
+    if (backlog > al.max_backlog) {
+      al.max_backlog = backlog;
+    }
+    if (al.reset) {
+      wrc_al_reset(al.model);
+      run->known = 1;
+    }
+  }
+  run->cycle++;
+  al_next_inputs();
+  *rst_n = !al.reset;
+  *tr_valid = al.in.valid;
+  *tr_count = al.in.count;
+  *tr_data = (long long)wrc_pack_lanes(al.in.data, WRC_TR_LANES, 8);
+  *tr_erase = (int)wrc_pack_lanes(al.in.erase, WRC_TR_LANES, 1);
+  *tr_sb = (int)al.in.sb;
+  *skip = al.skip;
+}
+
+int vsp_al_end(void) {
+  int bad = summary(&al.run, "aligner: %lld sectors (%lld short), %lld short gaps, %lld overflow events, "
+                             "%lld mid-run resets, peak backlog %d entries\n",
+                    (long long)al.sectors, (long long)al.short_sectors, (long long)al.short_gaps,
+                    (long long)al.overflows, (long long)al.resets, al.max_backlog);
+  if (al.overflows == 0 || al.resets == 0 || al.short_sectors == 0 || al.short_gaps == 0 || al.sectors < 50) {
+    printf("aligner: stimulus missed a required case\n");
+    bad++;
+  }
+  wrc_al_free(al.model);
+  return bad;
+}
+
+/* ---- framer ---- */
+
+static struct {
+  run_t run;
+  unit_rng_t rng;
+  wrc_fr_model_t *model;
+  wrc_fr_cfg_t cfg;
+  wrc_word_t in;
+  int reset;
+  int reset_left;
+  int idle_left;
+  int seq;
+  uint32_t fields;
+  uint64_t desc;
+  int words;                /* words of the current sector */
+  int word;
+  uint8_t *dec;
+  int alloc;
+  int64_t results[4];
+  int64_t alternates;
+  int64_t resets;
+} fr;
+
+int vsp_fr_begin(int seed) {
+  memset(&fr, 0, sizeof(fr));
+  fr.run.unit = "framer";
+  fr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 13;
+  fr.model = wrc_fr_new();
+  wrc_fr_cfg_reset_values(&fr.cfg);
+  fr.reset_left = 4;
+  return fr.model ? 0 : -1;
+}
+
+static void fr_place_mark(uint32_t mark, int end, int errors) {
+  uint32_t flips = 0;
+  while (errors > 0) {
+    uint32_t bit = 1u << below(&fr.rng, 32);
+    if (!(flips & bit)) {
+      flips |= bit;
+      errors--;
+    }
+  }
+  mark ^= flips;
+  for (int j = 0; j < WRC_MARK_W; j++) {
+    if (end - j >= 0 && end - j < 4 * fr.words) {
+      fr.dec[end - j] = (mark >> j) & 1;
+    }
+  }
+}
+
+static void fr_plan_sector(void) {
+  /* settings are sampled with the sos word, so they may change at any sector start */
+  if (chance(&fr.rng, 0.5)) {
+    int kind = below(&fr.rng, 10);
+    fr.cfg.codeword_length = kind == 0 ? below(&fr.rng, 512) : kind == 1 ? 36864 + below(&fr.rng, 28672)
+                                                                           : between(&fr.rng, 512, 2500);
+    if (kind == 1 && chance(&fr.rng, 0.7)) {
+      fr.cfg.codeword_length = between(&fr.rng, 512, 2500);
+    }
+    fr.cfg.search_window = chance(&fr.rng, 0.2) ? below(&fr.rng, 40) : between(&fr.rng, 100, 600);
+    fr.cfg.primary_threshold = chance(&fr.rng, 0.05) ? between(&fr.rng, 32, 63) : below(&fr.rng, 7);
+    fr.cfg.alternate_threshold = chance(&fr.rng, 0.05) ? between(&fr.rng, 32, 63) : below(&fr.rng, 7);
+    if (chance(&fr.rng, 0.3)) {
+      fr.cfg.primary_mark = (uint32_t)draw(&fr.rng);
+      fr.cfg.alternate_mark = (uint32_t)draw(&fr.rng);
+    }
+  }
+  int length = wrc_fr_codeword_length(fr.cfg.codeword_length);
+  int window = fr.cfg.search_window < 32 ? 32 : fr.cfg.search_window;
+
+  int end = between(&fr.rng, 31, window + 8);
+  int c0_guess = end + 33;
+  int positions;
+  int kind = below(&fr.rng, 10);
+  if (kind <= 5) {
+    positions = c0_guess + length + 64 + below(&fr.rng, 60);
+  } else if (kind == 6) {
+    positions = c0_guess + between(&fr.rng, 0, length + 63);
+  } else if (kind == 7) {
+    positions = between(&fr.rng, 1, c0_guess + 2);
+  } else {
+    positions = between(&fr.rng, window - 8, window + 8);
+  }
+  if (positions < 4) {
+    positions = 4;
+  }
+  fr.words = (positions + 3) / 4;
+  if (4 * fr.words > fr.alloc) {
+    fr.alloc = 4 * fr.words + 64;
+    fr.dec = realloc(fr.dec, (size_t)fr.alloc);
+  }
+  for (int p = 0; p < 4 * fr.words; p++) {
+    fr.dec[p] = (uint8_t)below(&fr.rng, 2);
+  }
+
+  /* marks with errors near the thresholds */
+  int mode = below(&fr.rng, 6);
+  int pt = fr.cfg.primary_threshold > 8 ? 3 : fr.cfg.primary_threshold;
+  int at = fr.cfg.alternate_threshold > 8 ? 3 : fr.cfg.alternate_threshold;
+  if (mode != 5) {
+    fr_place_mark(fr.cfg.primary_mark, end, mode == 1 || mode == 2 ? pt + 1 + below(&fr.rng, 3) : below(&fr.rng, pt + 1));
+    fr_place_mark(fr.cfg.alternate_mark, end + 32, mode == 2 ? at + 1 + below(&fr.rng, 3) : between(&fr.rng, 0, at));
+  }
+  if (mode == 3) {
+    fr_place_mark(fr.cfg.alternate_mark, end - between(&fr.rng, 1, 20), at);
+  }
+  if (mode == 4) {
+    fr_place_mark(fr.cfg.primary_mark, end, pt);
+  }
+  fr.word = 0;
+  fr.seq = (fr.seq + 1) & 7;
+  fr.fields = wrc_sb_sector(fr.seq, below(&fr.rng, 4), below(&fr.rng, 256));
+  fr.desc = draw(&fr.rng) & ((1ULL << WRC_DESC_W) - 1);
+}
+
+static void fr_next_inputs(void) {
+  wrc_word_t *in = &fr.in;
+  memset(in, 0, sizeof(*in));
+  if (fr.reset_left > 0) {
+    fr.reset = 1;
+    fr.reset_left--;
+    fr.words = 0;
+    fr.word = 0;
+    fr.idle_left = 60;
+    return;
+  }
+  fr.reset = 0;
+  if (chance(&fr.rng, 1.0 / 50000)) {
+    fr.reset_left = between(&fr.rng, 1, 4);
+    fr.resets++;
+  }
+  if (fr.word >= fr.words) {
+    if (fr.idle_left > 0) {
+      fr.idle_left--;
+      /* words between sectors carry no sos and are ignored */
+      if (chance(&fr.rng, 0.1)) {
+        in->valid = 1;
+        in->sb = fr.fields;
+        for (int i = 0; i < WRC_LANES; i++) {
+          in->data[i] = between(&fr.rng, -128, 127);
+          in->dec[i] = below(&fr.rng, 2);
+        }
+      }
+      return;
+    }
+    fr_plan_sector();
+  } else if (chance(&fr.rng, 0.15)) {
+    return;
+  }
+  in->valid = 1;
+  int sos = fr.word == 0;
+  int eos = fr.word == fr.words - 1;
+  in->sb = fr.fields | (uint32_t)(draw(&fr.rng) & 0x1fc) | ((uint32_t)sos << WRC_SB_SOS) |
+           ((uint32_t)eos << WRC_SB_EOS);
+  in->desc = sos ? fr.desc : draw(&fr.rng) & ((1ULL << WRC_DESC_W) - 1);
+  for (int i = 0; i < WRC_LANES; i++) {
+    in->data[i] = between(&fr.rng, -128, 127);
+    in->dec[i] = fr.dec[4 * fr.word + i];
+  }
+  fr.word++;
+  if (eos) {
+    /* long enough for the output and results to drain before settings change */
+    fr.idle_left = chance(&fr.rng, 0.5) ? between(&fr.rng, 3, 40) : below(&fr.rng, 3);
+  }
+}
+
+void vsp_fr_cfg(int *primary_mark, int *alternate_mark, int *primary_threshold, int *alternate_threshold,
+                int *search_window, int *codeword_length) {
+  *primary_mark = (int)fr.cfg.primary_mark;
+  *alternate_mark = (int)fr.cfg.alternate_mark;
+  *primary_threshold = fr.cfg.primary_threshold;
+  *alternate_threshold = fr.cfg.alternate_threshold;
+  *search_window = fr.cfg.search_window;
+  *codeword_length = fr.cfg.codeword_length;
+}
+
+void vsp_fr_cycle(int fr_valid, int fr_data, int fr_sb, long long fr_desc, int res_valid, int res_seq,
+                  int res_code, int evt_sync_miss, int evt_abort, int evt_abort_early, int evt_alternate,
+                  int *rst_n, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb, long long *eq_desc) {
+  run_t *run = &fr.run;
+  if (run->cycle > 0) {
+    wrc_fr_out_t out;
+    wrc_word_t idle;
+    memset(&idle, 0, sizeof(idle));
+    wrc_fr_step(fr.model, fr.reset ? &idle : &fr.in, &fr.cfg, &out);
+    if (run->known) {
+      compare(run, "fr_valid", -1, out.word.valid, fr_valid);
+      if (out.word.valid && fr_valid) {
+        for (int i = 0; i < WRC_LANES; i++) {
+          compare(run, "fr_data", i, out.word.data[i], wrc_signed((uint32_t)fr_data >> (8 * i), 8));
+        }
+        compare(run, "fr_sb", -1, out.word.sb, fr_sb);
+        compare(run, "fr_desc", -1, (long long)out.word.desc, fr_desc);
+      }
+      compare(run, "res_valid", -1, out.res_valid, res_valid);
+      if (out.res_valid && res_valid) {
+        compare(run, "res_seq", -1, out.res_seq, res_seq);
+        compare(run, "res_code", -1, out.res_code, res_code);
+        fr.results[out.res_code & 3]++;
+      }
+      compare(run, "evt_sync_miss", -1, out.evt_sync_miss, evt_sync_miss);
+      compare(run, "evt_abort", -1, out.evt_abort, evt_abort);
+      compare(run, "evt_abort_early", -1, out.evt_abort_early, evt_abort_early);
+
+      compare(run, "evt_alternate", -1, out.evt_alternate, evt_alternate);
+      fr.alternates += out.evt_alternate;
+    }
+    if (fr.reset) {
+      wrc_fr_reset(fr.model);
+      run->known = 1;
+    }
+  }
+  run->cycle++;
+  fr_next_inputs();
+  *rst_n = !fr.reset;
+  *eq_valid = fr.in.valid;
+  *eq_data = (int)wrc_pack_lanes(fr.in.data, WRC_LANES, 8);
+  *eq_dec = (int)wrc_pack_lanes(fr.in.dec, WRC_LANES, 1);
+  *eq_sb = (int)fr.in.sb;
+  *eq_desc = (long long)fr.in.desc;
+}
+
+int vsp_fr_end(void) {
+  int bad = summary(&fr.run, "framer: results hit %lld, miss %lld, abort %lld, early abort %lld, "
+                             "alternate hits %lld, mid-run resets %lld\n",
+                    (long long)fr.results[0], (long long)fr.results[1], (long long)fr.results[2],
+                    (long long)fr.results[3], (long long)fr.alternates, (long long)fr.resets);
+  for (int code = 0; code < 4; code++) {
+    if (fr.results[code] == 0) {
+      printf("framer: stimulus produced no result of code %d\n", code);
+      bad++;
+    }
+  }
+  if (fr.alternates == 0 || fr.resets == 0) {
+    printf("framer: stimulus missed a required case\n");
+    bad++;
+  }
+  wrc_fr_free(fr.model);
+  free(fr.dec);
+  return bad;
+}
+
+/* ---- timing recovery ---- */
+
+static struct {
+  run_t run;
+  unit_rng_t rng;
+  wrc_tr_model_t *model;
+  wrc_channel_t *channel;
+  wrc_tr_zone_t zone[WRC_ZONES];
+  wrc_tr_cfg_t cfg;
+  wrc_word_t fe;
+  wrc_word_t eq;
+  int freeze;
+  int reset;
+  int reset_left;
+  int gate_previous;
+  int seq;
+  uint32_t fields;
+  int random_eq;
+  int last_sector;
+  int sectors_added;
+  int64_t resets;
+  int64_t writebacks;
+  int64_t fives;
+  int64_t threes;
+  int64_t freq_sat;
+  int64_t phase_sat;
+  int tr_index_seen[WRC_TR_LANES];
+  int tr_mu_seen[WRC_TR_LANES];
+} tr;
+
+static void tr_random_zone(wrc_tr_zone_t *z) {
+  wrc_tr_zone_reset_values(z);
+  if (chance(&tr.rng, 0.5)) {
+    return;
+  }
+  z->freq_init = between(&tr.rng, -2000, 2000);
+  z->acq_kp1 = below(&tr.rng, 8);
+  z->acq_kp2 = below(&tr.rng, 8);
+  z->acq_ki1 = chance(&tr.rng, 0.5) ? 0 : between(&tr.rng, 6, 20);
+  z->acq_ki2 = chance(&tr.rng, 0.5) ? 0 : between(&tr.rng, 6, 20);
+  z->trk_kp1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 8, 20);
+  z->trk_kp2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 8, 20);
+  z->trk_ki1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 14, 28);
+  z->trk_ki2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 14, 28);
+}
+
+static void tr_add_sectors(int count) {
+  for (int i = 0; i < count; i++) {
+    wrc_sector_cfg_t sec;
+    wrc_sector_defaults(&sec);
+    sec.cw_len = between(&tr.rng, 1, 3000);
+    sec.gap_bits = between(&tr.rng, 64, 400);
+    sec.tag = below(&tr.rng, 256);
+    sec.zone = below(&tr.rng, 4);
+    if (chance(&tr.rng, 0.1)) {
+      sec.drop_bit = between(&tr.rng, -150, sec.cw_len);
+    }
+    wrc_channel_add_sector(tr.channel, &sec);
+    tr.sectors_added++;
+  }
+}
+
+int vsp_tr_begin(int seed) {
+  memset(&tr, 0, sizeof(tr));
+  tr.run.unit = "timing";
+  tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
+  tr.model = wrc_tr_new();
+  wrc_channel_cfg_t cfg;
+  wrc_channel_defaults(&cfg);
+  cfg.seed = (uint64_t)seed;
+  cfg.phase = (double)below(&tr.rng, 1000) / 1000.0;
+  cfg.offset = (double)between(&tr.rng, -40, 40) / 10000.0;
+  cfg.use_snr = 1;
+  cfg.snr_db = 20.0;
+  tr.channel = wrc_channel_new(&cfg);
+  for (int z = 0; z < WRC_ZONES; z++) {
+    tr_random_zone(&tr.zone[z]);
+  }
+  wrc_tr_cfg_reset_values(&tr.cfg);
+  tr_add_sectors(4);
+  tr.reset_left = 4;
+  return tr.model && tr.channel ? 0 : -1;
+}
+
+/* field order: freq_init, acq_kp1, acq_kp2, acq_ki1, acq_ki2, trk_kp1, trk_kp2, trk_ki1, trk_ki2 */
+int vsp_tr_zone_field(int zone, int field) {
+  const wrc_tr_zone_t *z = &tr.zone[zone & 3];
+  const int values[9] = {z->freq_init, z->acq_kp1, z->acq_kp2, z->acq_ki1, z->acq_ki2,
+                         z->trk_kp1,   z->trk_kp2, z->trk_ki1, z->trk_ki2};
+  return values[field < 0 || field > 8 ? 0 : field];
+}
+
+void vsp_tr_cfg(int *zps_skip, int *freq_preset, int *acq_bits, int *acq_gear, int *acq_comp, int *trk_en,
+                int *trk_gear, int *freq_refine) {
+  *freq_refine = tr.cfg.freq_refine;
+  *zps_skip = tr.cfg.zps_skip;
+  *freq_preset = tr.cfg.freq_preset;
+  *acq_bits = tr.cfg.acq_bits;
+  *acq_gear = tr.cfg.acq_gear;
+  *acq_comp = tr.cfg.acq_comp;
+  *trk_en = tr.cfg.trk_en;
+  *trk_gear = tr.cfg.trk_gear;
+}
+
+void vsp_tr_lane(int lane, int index, int mu) {
+  tr.tr_index_seen[lane % WRC_TR_LANES] = index;
+  tr.tr_mu_seen[lane % WRC_TR_LANES] = mu;
+}
+
+static void tr_next_inputs(int *zone_changed) {
+  *zone_changed = 0;
+  memset(&tr.fe, 0, sizeof(tr.fe));
+  memset(&tr.eq, 0, sizeof(tr.eq));
+
+  wrc_channel_cycle_t cy;
+  wrc_channel_step(tr.channel, &cy);
+  if (cy.sector >= 0) {
+    tr.last_sector = cy.sector;
+  }
+  if (wrc_channel_sector_count(tr.channel) - tr.last_sector < 3) {
+    tr_add_sectors(2);
+  }
+
+  if (tr.reset_left > 0) {
+    tr.reset = 1;
+    tr.reset_left--;
+    tr.gate_previous = 0;
+    tr.seq = 0;
+    tr.fields = 0;
+    return;
+  }
+  tr.reset = 0;
+  if (chance(&tr.rng, 1.0 / 40000)) {
+    tr.reset_left = between(&tr.rng, 1, 4);
+    tr.resets++;
+  }
+
+  /* globals are latched at each sector's commit, so they may change at any time */
+  if (!cy.gate && chance(&tr.rng, 0.002)) {
+    tr_random_zone(&tr.zone[below(&tr.rng, WRC_ZONES)]);
+    *zone_changed = 1;
+  }
+  if (chance(&tr.rng, 0.001)) {
+    wrc_tr_cfg_reset_values(&tr.cfg);
+    if (chance(&tr.rng, 0.6)) {
+      tr.cfg.zps_skip = below(&tr.rng, 4);
+      tr.cfg.freq_preset = below(&tr.rng, 2);
+      tr.cfg.acq_bits = between(&tr.rng, 16, 255);
+      tr.cfg.acq_gear = below(&tr.rng, 32);
+      tr.cfg.acq_comp = below(&tr.rng, 8);
+      tr.cfg.trk_en = !chance(&tr.rng, 0.2);
+      tr.cfg.trk_gear = below(&tr.rng, 4096);
+      tr.cfg.freq_refine = below(&tr.rng, 2);
+    }
+  }
+  if (chance(&tr.rng, 0.003)) {
+    tr.freeze = !tr.freeze;
+  }
+  if (chance(&tr.rng, 0.0005)) {
+    wrc_channel_set_offset(tr.channel, (double)between(&tr.rng, -40, 40) / 10000.0);
+  }
+
+  /* front-end words with the front end's marking */
+  int sos = cy.gate && !tr.gate_previous;
+  int eos = !cy.gate && tr.gate_previous;
+  tr.gate_previous = cy.gate;
+  if (sos) {
+    tr.fields = wrc_sb_sector(tr.seq, cy.zone, cy.tag);
+    tr.seq = (tr.seq + 1) & 7;
+    tr.random_eq = chance(&tr.rng, 0.5);
+  }
+  if (chance(&tr.rng, 0.97) || sos || eos) {
+    tr.fe.valid = 1;
+    tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
+    int erased = chance(&tr.rng, 0.005);
+    for (int i = 0; i < WRC_LANES; i++) {
+      double v = 104.0 * cy.analog[i];
+      int code = (int)(v < 0 ? v - 0.5 : v + 0.5);
+      tr.fe.data[i] = erased ? 0 : code < -128 ? -128 : code > 127 ? 127 : code;
+      tr.fe.erase[i] = erased;
+    }
+  }
+
+  /* equalizer feedback: random words of the sector, or none */
+  if (tr.random_eq && chance(&tr.rng, 0.9)) {
+    tr.eq.valid = 1;
+    int seq = (tr.seq + 7) & 7;
+    tr.eq.sb = sector_sb(chance(&tr.rng, 0.95) ? seq : below(&tr.rng, 8), 0, 0, chance(&tr.rng, 0.01), 0, &tr.rng);
+    tr.eq.desc = draw(&tr.rng) & 0xffff;
+    for (int i = 0; i < WRC_LANES; i++) {
+      tr.eq.data[i] = chance(&tr.rng, 0.03) ? WRC_ERASED : between(&tr.rng, -127, 127);
+      tr.eq.dec[i] = below(&tr.rng, 2);
+    }
+  }
+}
+
+void vsp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int wb_valid, int wb_seq,
+                  int wb_freq, int evt_freq_sat, int evt_phase_sat, int *rst_n, int *fe_valid, int *fe_data,
+                  int *fe_erase, int *fe_sb, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
+                  long long *eq_desc, int *freeze, int *zone_changed) {
+  run_t *run = &tr.run;
+  if (run->cycle > 0) {
+    wrc_tr_out_t out;
+    wrc_word_t idle;
+    memset(&idle, 0, sizeof(idle));
+    wrc_tr_step(tr.model, tr.reset ? &idle : &tr.fe, tr.reset ? &idle : &tr.eq, tr.freeze, tr.zone, &tr.cfg, &out);
+    if (run->known) {
+      compare(run, "tr_valid", -1, out.word.valid, tr_valid);
+      if (out.word.valid && tr_valid) {
+        compare(run, "tr_count", -1, out.word.count, tr_count);
+        tr.fives += out.word.count == 5;
+        tr.threes += out.word.count == 3;
+        for (int j = 0; j < WRC_TR_LANES; j++) {
+          compare(run, "tr_data", j, out.word.data[j], wrc_signed((uint32_t)((unsigned long long)tr_data >> (8 * j)), 8));
+          compare(run, "tr_erase", j, out.word.erase[j], (tr_erase >> j) & 1);
+          compare(run, "tr_index", j, j < out.word.count ? out.index[j] : 0, wrc_signed((uint32_t)tr.tr_index_seen[j], 3));
+          compare(run, "tr_mu", j, j < out.word.count ? out.mu[j] : 0, tr.tr_mu_seen[j]);
+        }
+        compare(run, "tr_sb", -1, out.word.sb, tr_sb);
+      }
+      compare(run, "wb_valid", -1, out.wb.valid, wb_valid);
+      if (out.wb.valid && wb_valid) {
+        tr.writebacks++;
+        compare(run, "wb_seq", -1, out.wb.seq, wb_seq);
+        compare(run, "wb_freq", -1, out.wb.freq, wrc_signed((uint32_t)wb_freq, 16));
+      }
+      compare(run, "evt_freq_sat", -1, out.evt_freq_sat, evt_freq_sat);
+      compare(run, "evt_phase_sat", -1, out.evt_phase_sat, evt_phase_sat);
+      tr.freq_sat += out.evt_freq_sat;
+      tr.phase_sat += out.evt_phase_sat;
+    }
+    if (tr.reset) {
+      wrc_tr_reset(tr.model);
+      run->known = 1;
+    }
+  }
+  run->cycle++;
+  tr_next_inputs(zone_changed);
+  *rst_n = !tr.reset;
+  *fe_valid = tr.fe.valid;
+  *fe_data = (int)wrc_pack_lanes(tr.fe.data, WRC_LANES, 8);
+  *fe_erase = (int)wrc_pack_lanes(tr.fe.erase, WRC_LANES, 1);
+  *fe_sb = (int)tr.fe.sb;
+  *eq_valid = tr.eq.valid;
+  *eq_data = (int)wrc_pack_lanes(tr.eq.data, WRC_LANES, 8);
+  *eq_dec = (int)wrc_pack_lanes(tr.eq.dec, WRC_LANES, 1);
+  *eq_sb = (int)tr.eq.sb;
+  *eq_desc = (long long)tr.eq.desc;
+  *freeze = tr.freeze;
+}
+
+int vsp_tr_end(void) {
+  int bad = summary(&tr.run, "timing: %lld write-backs, %lld five-sample and %lld three-sample words, "
+                             "%lld integrator and %lld phase saturations, %lld mid-run resets\n",
+                    (long long)tr.writebacks, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,
+                    (long long)tr.phase_sat, (long long)tr.resets);
+  if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0) {
+    printf("timing: stimulus missed a required case\n");
+    bad++;
+  }
+  wrc_tr_free(tr.model);
+  wrc_channel_free(tr.channel);
+  return bad;
+}

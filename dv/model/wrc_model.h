@@ -1,0 +1,451 @@
+#ifndef WRC_MODEL_H
+#define WRC_MODEL_H
+
+#include <stdint.h>
+
+/* same values as the shared verilog header */
+#define WRC_LANES 4
+#define WRC_TR_LANES 5
+#define WRC_ADC_W 6
+#define WRC_FE_W 8
+#define WRC_TR_W 8
+#define WRC_EQ_W 8
+#define WRC_LLR_W 6
+#define WRC_VGA_W 7
+#define WRC_OFFSET_W 7
+#define WRC_ERASED (-128)
+#define WRC_EQ_MAX 127
+
+#define WRC_TAG_W 8
+#define WRC_ZONE_W 2
+#define WRC_ZONES 4
+#define WRC_SEQ_W 3
+#define WRC_MARK_W 32
+#define WRC_CW_MAX 36864
+#define WRC_CW_MIN 512
+#define WRC_HEAD_BITS 32
+#define WRC_TAIL_BITS 64
+#define WRC_WIN_BITS 512
+#define WRC_WARM_BITS 64
+
+#define WRC_SB_SOS 0
+#define WRC_SB_EOS 1
+#define WRC_SB_HEAD 2
+#define WRC_SB_CWS 3
+#define WRC_SB_CWE 4
+#define WRC_SB_TAIL 5
+#define WRC_SB_ABORT 6
+#define WRC_SB_LAST_LSB 7
+#define WRC_SB_SEQ_LSB 9
+#define WRC_SB_ZONE_LSB 12
+#define WRC_SB_TAG_LSB 14
+#define WRC_SB_W 22
+
+#define WRC_TUSER_TAG_LSB 0
+#define WRC_TUSER_ERASE_LSB 8
+#define WRC_TUSER_ABORT 12
+#define WRC_TUSER_OVERFLOW 13
+#define WRC_TUSER_LENERR 14
+
+#define WRC_DESC_G1_LSB 0
+#define WRC_DESC_G2_LSB 8
+#define WRC_DESC_CWLEN_LSB 16
+#define WRC_DESC_STATE_LSB 32
+#define WRC_DESC_W 36
+
+/* result codes of a sector at the framer */
+#define WRC_RES_HIT 0
+#define WRC_RES_MISS 1
+#define WRC_RES_ABORT 2
+#define WRC_RES_ABORT_EARLY 3
+
+/*
+ * One word of an internal stream (fe_, tr_, al_, eq_, fr_). Data are signed
+ * lane values, lane 0 the earliest. count is used by tr_ only, dec by eq_
+ * only, erase up to the aligner, desc on the SOS word of eq_ and fr_.
+ */
+typedef struct {
+  int valid;
+  int count;
+  int data[WRC_TR_LANES];
+  int erase[WRC_TR_LANES];
+  int dec[WRC_LANES];
+  int error[WRC_LANES];
+  uint32_t sb;
+  uint64_t desc;
+} wrc_word_t;
+
+/* one beat of an llr or extrinsic stream */
+typedef struct {
+  uint32_t data;
+  int keep;
+  int last;
+  int user;
+} wrc_beat_t;
+
+static inline uint32_t wrc_field(uint64_t word, int lsb, int width) {
+  return (uint32_t)((word >> lsb) & ((1ULL << width) - 1));
+}
+
+static inline int wrc_sb_flag(uint32_t sb, int bit) { return (int)((sb >> bit) & 1); }
+static inline int wrc_sb_last(uint32_t sb) { return (int)wrc_field(sb, WRC_SB_LAST_LSB, 2); }
+static inline int wrc_sb_seq(uint32_t sb) { return (int)wrc_field(sb, WRC_SB_SEQ_LSB, WRC_SEQ_W); }
+static inline int wrc_sb_zone(uint32_t sb) { return (int)wrc_field(sb, WRC_SB_ZONE_LSB, WRC_ZONE_W); }
+static inline int wrc_sb_tag(uint32_t sb) { return (int)wrc_field(sb, WRC_SB_TAG_LSB, WRC_TAG_W); }
+
+static inline uint32_t wrc_sb_sector(int seq, int zone, int tag) {
+  return ((uint32_t)(seq & 7) << WRC_SB_SEQ_LSB) | ((uint32_t)(zone & 3) << WRC_SB_ZONE_LSB) |
+         ((uint32_t)(tag & 0xff) << WRC_SB_TAG_LSB);
+}
+
+static inline int wrc_signed(uint32_t value, int width) {
+  uint32_t sign = 1u << (width - 1);
+  value &= (sign << 1) - 1;
+  return (int)(value ^ sign) - (int)sign;
+}
+
+static inline int wrc_desc_g1(uint64_t desc) { return wrc_signed(wrc_field(desc, WRC_DESC_G1_LSB, 8), 8); }
+static inline int wrc_desc_g2(uint64_t desc) { return wrc_signed(wrc_field(desc, WRC_DESC_G2_LSB, 8), 8); }
+static inline int wrc_desc_cw_len(uint64_t desc) { return (int)wrc_field(desc, WRC_DESC_CWLEN_LSB, 16); }
+static inline int wrc_desc_state(uint64_t desc) { return (int)wrc_field(desc, WRC_DESC_STATE_LSB, 4); }
+
+/* packed lane vectors as they appear on the ports, lane 0 in the low bits */
+static inline void wrc_unpack_lanes(uint64_t packed, int lanes, int width, int *out) {
+  for (int i = 0; i < lanes; i++) {
+    out[i] = wrc_signed((uint32_t)(packed >> (i * width)), width);
+  }
+}
+
+static inline uint64_t wrc_pack_lanes(const int *in, int lanes, int width) {
+  uint64_t packed = 0;
+  for (int i = 0; i < lanes; i++) {
+    packed |= ((uint64_t)in[i] & ((1ULL << width) - 1)) << (i * width);
+  }
+  return packed;
+}
+
+/* equalizer */
+#define WRC_EQ_TAPS 16
+#define WRC_EQ_CURSOR 8
+#define WRC_EQ_LATENCY 6
+#define WRC_EQ_TAP_W 12
+#define WRC_EQ_ERROR_W 11
+
+typedef struct {
+  int taps[WRC_EQ_TAPS];
+  int g1;
+  int g2;
+} wrc_eq_set_t;
+
+typedef struct {
+  int valid;
+  int seq;
+  wrc_eq_set_t set;
+} wrc_eq_wb_t;
+
+typedef struct {
+  wrc_word_t word;
+  int saturation;
+  wrc_eq_wb_t wb;
+} wrc_eq_out_t;
+
+typedef struct wrc_eq_model wrc_eq_model_t;
+
+wrc_eq_model_t *wrc_eq_new(void);
+void wrc_eq_free(wrc_eq_model_t *m);
+void wrc_eq_reset(wrc_eq_model_t *m);
+/* one clock: the al_ word of this cycle in, the eq_ outputs of this cycle out */
+void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *al, const wrc_eq_set_t zone[WRC_ZONES],
+                 int freeze, wrc_eq_out_t *out);
+void wrc_eq_set_reset_values(wrc_eq_set_t *set);
+/* the outputs of the coming cycle, which depend on no input of that cycle */
+void wrc_eq_peek(const wrc_eq_model_t *m, wrc_eq_out_t *out);
+/* equalized sample and slicer of one position, as the chapter states them */
+int wrc_eq_filter(const int taps[WRC_EQ_TAPS], const int x[WRC_EQ_TAPS], int *saturated);
+int wrc_eq_decide(int y, int d1, int d2, int g1, int g2, int *error);
+
+/* framer */
+#define WRC_FR_LATENCY 4
+#define WRC_FR_RESULT_LATENCY 3
+
+typedef struct {
+  uint32_t primary_mark;
+  uint32_t alternate_mark;
+  int primary_threshold;
+  int alternate_threshold;
+  int search_window;
+  int codeword_length;
+} wrc_fr_cfg_t;
+
+typedef struct {
+  wrc_word_t word;
+  int res_valid;
+  int res_seq;
+  int res_code;
+  int evt_sync_miss;
+  int evt_abort;
+  int evt_abort_early;
+  int evt_alternate;
+} wrc_fr_out_t;
+
+typedef struct wrc_fr_model wrc_fr_model_t;
+
+void wrc_fr_cfg_reset_values(wrc_fr_cfg_t *cfg);
+wrc_fr_model_t *wrc_fr_new(void);
+void wrc_fr_free(wrc_fr_model_t *m);
+void wrc_fr_reset(wrc_fr_model_t *m);
+/* one clock: the eq_ word of this cycle in, the fr_ outputs of this cycle out */
+void wrc_fr_step(wrc_fr_model_t *m, const wrc_word_t *eq, const wrc_fr_cfg_t *cfg, wrc_fr_out_t *out);
+int wrc_fr_codeword_length(int programmed);
+/* codeword start c0 of the latest sector with a sync hit, and its seq; -1 before any */
+int wrc_fr_last_start(const wrc_fr_model_t *m, int *seq);
+
+/* aligner */
+#define WRC_AL_CAP 256
+#define WRC_AL_FLUSH 12
+#define WRC_AL_MIN_SKIP 5
+
+typedef struct {
+  wrc_word_t word;
+  int evt_overflow;
+} wrc_al_out_t;
+
+typedef struct wrc_al_model wrc_al_model_t;
+
+wrc_al_model_t *wrc_al_new(void);
+void wrc_al_free(wrc_al_model_t *m);
+void wrc_al_reset(wrc_al_model_t *m);
+/* one clock: the tr_ group of this cycle in, the al_ outputs of this cycle out */
+void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *tr, int skip, wrc_al_out_t *out);
+int wrc_al_backlog(const wrc_al_model_t *m);
+
+/* front end */
+
+typedef struct {
+  int vga_init;
+  int offset_init;
+  int dc_fine;
+  int asym;
+  int agc_ref;
+  int dc_pre_shift;
+  int dc_dd_shift;
+  int agc_pre_shift;
+  int agc_dd_shift;
+} wrc_fe_zone_t;
+
+typedef struct {
+  int pre_words;
+  int dc_freeze;
+  int agc_freeze;
+} wrc_fe_cfg_t;
+
+typedef struct {
+  int adc_valid;
+  int adc[WRC_LANES];
+  int read_gate;
+  int tag;
+  int zone;
+} wrc_adc_in_t;
+
+typedef struct {
+  int valid;
+  int seq;
+  int vga;
+  int offset;
+  int dc_fine;
+} wrc_fe_wb_t;
+
+typedef struct {
+  wrc_word_t word;
+  int vga_code;
+  int offset_code;
+  int sos_pulse;
+  int sos_zone;
+  int sos_seq;
+  wrc_fe_wb_t wb;
+  int evt_adc_gap;
+} wrc_fe_out_t;
+
+typedef struct wrc_fe_model wrc_fe_model_t;
+
+void wrc_fe_zone_reset_values(wrc_fe_zone_t *zone);
+void wrc_fe_cfg_reset_values(wrc_fe_cfg_t *cfg);
+wrc_fe_model_t *wrc_fe_new(void);
+void wrc_fe_free(wrc_fe_model_t *m);
+void wrc_fe_reset(wrc_fe_model_t *m);
+/*
+ * one clock: the adc inputs and eq_ word of this cycle in, the outputs of
+ * this cycle out; reset high runs the cycle as one with rst_n low
+ */
+void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *eq,
+                 const wrc_fe_zone_t zone[WRC_ZONES], const wrc_fe_cfg_t *cfg, int reset,
+                 wrc_fe_out_t *out);
+int wrc_fe_state_f(const wrc_fe_model_t *m);
+int wrc_fe_state_g(const wrc_fe_model_t *m);
+
+/* timing recovery */
+#define WRC_TR_NCO_DELAY 12
+
+typedef struct {
+  int freq_init;
+  int acq_kp1;
+  int acq_kp2;
+  int acq_ki1;
+  int acq_ki2;
+  int trk_kp1;              /* {m, s} packed as m in 8:5, s in 4:0 */
+  int trk_kp2;
+  int trk_ki1;
+  int trk_ki2;
+} wrc_tr_zone_t;
+
+typedef struct {
+  int zps_skip;
+  int freq_preset;
+  int acq_bits;
+  int acq_gear;
+  int acq_comp;
+  int trk_en;
+  int trk_gear;
+  int freq_refine;
+} wrc_tr_cfg_t;
+
+typedef struct {
+  int valid;
+  int seq;
+  int freq;
+} wrc_tr_wb_t;
+
+typedef struct {
+  wrc_word_t word;
+  int index[WRC_TR_LANES];
+  int mu[WRC_TR_LANES];
+  wrc_tr_wb_t wb;
+  int evt_freq_sat;
+  int evt_phase_sat;
+} wrc_tr_out_t;
+
+typedef struct wrc_tr_model wrc_tr_model_t;
+
+void wrc_tr_zone_reset_values(wrc_tr_zone_t *zone);
+void wrc_tr_cfg_reset_values(wrc_tr_cfg_t *cfg);
+wrc_tr_model_t *wrc_tr_new(void);
+void wrc_tr_free(wrc_tr_model_t *m);
+void wrc_tr_reset(wrc_tr_model_t *m);
+/* one clock: the fe_ and eq_ words of this cycle in, the tr_ outputs of this cycle out */
+void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_word_t *eq, int freeze,
+                 const wrc_tr_zone_t zone[WRC_ZONES], const wrc_tr_cfg_t *cfg, wrc_tr_out_t *out);
+int wrc_tr_interpolate(const int t[4], int mu);
+int wrc_tr_cordic(int i_sum, int q_sum);
+/* loop state of the cycle the nco handled last, for the timing targets */
+int wrc_tr_integrator(const wrc_tr_model_t *m);
+
+/* settings as the units see them, from the register model */
+typedef struct {
+  wrc_fe_zone_t fe_zone[WRC_ZONES];
+  wrc_fe_cfg_t fe;
+  wrc_tr_zone_t tr_zone[WRC_ZONES];
+  wrc_tr_cfg_t tr;
+  int tr_freeze;
+  int al_skip;
+  wrc_eq_set_t eq_zone[WRC_ZONES];
+  int eq_freeze;
+  wrc_fr_cfg_t fr;
+} wrc_settings_t;
+
+void wrc_settings_reset(wrc_settings_t *settings);
+
+/* closed-loop sample path: afe codes in, every internal stream out */
+typedef struct {
+  wrc_fe_out_t fe;
+  wrc_tr_out_t tr;
+  wrc_al_out_t al;
+  wrc_eq_out_t eq;
+  wrc_fr_out_t fr;
+  int adc[WRC_LANES];
+} wrc_sp_cycle_t;
+
+typedef struct wrc_sp wrc_sp_t;
+
+/* lsb_per_unit, reset codes and latency as in the afe model */
+wrc_sp_t *wrc_sp_new(double lsb_per_unit);
+void wrc_sp_free(wrc_sp_t *sp);
+/*
+ * One clock. analog holds the channel samples of the cycle, which the
+ * model's own afe converts with the codes its front end drove eight cycles
+ * before. adc_valid, read_gate, tag and zone are the port inputs.
+ */
+void wrc_sp_step(wrc_sp_t *sp, const double analog[WRC_LANES], const wrc_adc_in_t *ports,
+                 const wrc_settings_t *settings, int reset, wrc_sp_cycle_t *out);
+
+/* registers, zone banks and write-back */
+#define WRC_REG_CTRL 0x008
+#define WRC_REG_IRQ_MASK 0x104
+#define WRC_REG_STAGING 0x400
+#define WRC_REG_LIVE 0x800
+#define WRC_REG_BANK_WORDS 64
+
+enum {
+  WRC_IRQ_SECTOR,
+  WRC_IRQ_SYNC_MISS,
+  WRC_IRQ_ABORT,
+  WRC_IRQ_ABORT_EARLY,
+  WRC_IRQ_ALTERNATE,
+  WRC_IRQ_AL_OVERFLOW,
+  WRC_IRQ_LLR_OVERFLOW,
+  WRC_IRQ_LLR_DROP,
+  WRC_IRQ_POOL_EXHAUSTED,
+  WRC_IRQ_ADC_GAP,
+  WRC_IRQ_EQ_SATURATION,
+  WRC_IRQ_EXT_DROP,
+  WRC_IRQ_EXT_LENGTH,
+  WRC_IRQ_WB_OVERRUN,
+  WRC_IRQ_SEQ_OVERRUN,
+  WRC_IRQ_FREQ_SAT,
+  WRC_IRQ_PHASE_SAT,
+  WRC_IRQ_SOURCES
+};
+
+/* the sample-path events and records of one cycle */
+typedef struct {
+  int sos_pulse;
+  int sos_zone;
+  int sos_seq;
+  int res_valid;
+  int res_seq;
+  int res_code;
+  uint32_t events;          /* one bit per irq source, results excluded */
+  wrc_fe_wb_t fe;
+  wrc_tr_wb_t tr;
+  wrc_eq_wb_t eq;
+} wrc_regs_in_t;
+
+typedef struct {
+  int valid;                /* a transfer completes in this cycle */
+  int write;
+  int addr;
+  uint32_t wdata;
+  int strb;
+  uint32_t rdata;           /* model's answer */
+  int error;
+  uint32_t unknown;         /* read bits the model cannot predict */
+} wrc_apb_t;
+
+typedef struct wrc_regs_model wrc_regs_model_t;
+
+wrc_regs_model_t *wrc_regs_new(void);
+void wrc_regs_free(wrc_regs_model_t *m);
+void wrc_regs_reset(wrc_regs_model_t *m);
+/* settings the units see in the current cycle */
+void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *settings);
+int wrc_regs_irq(const wrc_regs_model_t *m, int *known);
+/*
+ * One clock. setup is a setup phase seen in this cycle (its read value is
+ * taken now), access an access phase (answered now, written at the end).
+ */
+void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *access, const wrc_regs_in_t *in);
+/* listed registers, for sweeps: address, access type and reset value */
+int wrc_regs_list(int index, int *addr, int *access, uint32_t *reset, uint32_t *mask);
+enum { WRC_ACCESS_RW, WRC_ACCESS_RO, WRC_ACCESS_W1C, WRC_ACCESS_W1S, WRC_ACCESS_WO };
+uint32_t wrc_regs_peek(const wrc_regs_model_t *m, int addr);
+
+#endif

@@ -1,0 +1,236 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "afe.h"
+#include "channel.h"
+#include "wrc_model.h"
+
+static int failures;
+static int checks;
+
+static void check(int ok, const char *what, double seen, double expected) {
+  checks++;
+  if (!ok) {
+    failures++;
+    printf("FAIL %s: seen %.6g, expected %.6g\n", what, seen, expected);
+  }
+}
+
+/* equalizer taps and target for the reference channel, from a least-squares fit */
+static const int reference_taps[WRC_EQ_TAPS] = {0, 0, 3, -3, 2, -15, 77, -283, 590, 320, -1, -28, 10, -3, -1, 1};
+static const int reference_g1 = 56;
+static const int reference_g2 = 16;
+
+static void check_interpolator(void) {
+  int ramp[4] = {-30, 10, 50, 90};
+  check(wrc_tr_interpolate(ramp, 0) == 10, "interpolator exact at mu 0", wrc_tr_interpolate(ramp, 0), 10);
+  /* a straight line stays a straight line: t1 + 40 * mu / 256 */
+  for (int mu = 0; mu < 256; mu += 17) {
+    double expected = 10.0 + 40.0 * mu / 256.0;
+    int y = wrc_tr_interpolate(ramp, mu);
+    check(fabs(y - expected) <= 0.51, "interpolator on a ramp", y, expected);
+  }
+  /* a cubic is reproduced to within the coefficient rounding */
+  int cubic[4];
+  for (int i = 0; i < 4; i++) {
+    double t = i - 1;
+    cubic[i] = (int)(2.0 * t * t * t - 3.0 * t * t + 5.0 * t + 7.0);
+  }
+  for (int mu = 0; mu < 256; mu += 32) {
+    double t = mu / 256.0;
+    double expected = 2.0 * t * t * t - 3.0 * t * t + 5.0 * t + 7.0;
+    int y = wrc_tr_interpolate(cubic, mu);
+    check(fabs(y - expected) <= 0.75, "interpolator on a cubic", y, expected);
+  }
+  int high[4] = {127, 127, 127, 127};
+  check(wrc_tr_interpolate(high, 200) == 127, "interpolator saturation", wrc_tr_interpolate(high, 200), 127);
+}
+
+static void check_cordic(void) {
+  /* angle of (I, Q) in 2^-16 turns */
+  const int vectors[][2] = {{1000, 0}, {0, 1000}, {-1000, 0}, {0, -1000}, {700, 700}, {-300, 520}, {250, -433}};
+  for (size_t n = 0; n < sizeof(vectors) / sizeof(vectors[0]); n++) {
+    double expected = atan2(vectors[n][1], vectors[n][0]) / (2.0 * M_PI) * 65536.0;
+    if (expected < 0) {
+      expected += 65536.0;
+    }
+    int z = wrc_tr_cordic(vectors[n][0], vectors[n][1]);
+    double error = fabs(z - expected);
+    if (error > 32768.0) {
+      error = 65536.0 - error;
+    }
+    check(error < 40.0, "cordic angle", z, expected);
+  }
+}
+
+static void check_equalizer(void) {
+  int x[WRC_EQ_TAPS];
+  int taps[WRC_EQ_TAPS];
+  int saturated;
+  memset(x, 0, sizeof(x));
+  memset(taps, 0, sizeof(taps));
+  taps[WRC_EQ_CURSOR] = 1024;
+  x[WRC_EQ_CURSOR] = -77;
+  check(wrc_eq_filter(taps, x, &saturated) == -77 && !saturated, "pass-through tap", wrc_eq_filter(taps, x, &saturated),
+        -77);
+  /* rounding half up: 0.5 goes to 1, -0.5 to 0 */
+  taps[WRC_EQ_CURSOR] = 512;
+  x[WRC_EQ_CURSOR] = 1;
+  check(wrc_eq_filter(taps, x, &saturated) == 1, "rounding of +0.5", wrc_eq_filter(taps, x, &saturated), 1);
+  x[WRC_EQ_CURSOR] = -1;
+  check(wrc_eq_filter(taps, x, &saturated) == 0, "rounding of -0.5", wrc_eq_filter(taps, x, &saturated), 0);
+  taps[WRC_EQ_CURSOR] = 2047;
+  x[WRC_EQ_CURSOR] = 100;
+  check(wrc_eq_filter(taps, x, &saturated) == 127 && saturated, "saturation flag", saturated, 1);
+  int error;
+  check(wrc_eq_decide(32, 0, 0, 64, 0, &error) == 1 && error == 64 + 64 - 64 - 0, "slicer tie decides 1", error, 64);
+  check(wrc_eq_decide(WRC_ERASED, 1, 1, 0, 0, &error) == 0, "erased sample decides 0", 0, 0);
+
+  /* a static equalizer equals a direct convolution of the sector samples */
+  wrc_eq_model_t *m = wrc_eq_new();
+  wrc_eq_set_t zone[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    memcpy(zone[z].taps, reference_taps, sizeof(reference_taps));
+    zone[z].g1 = reference_g1;
+    zone[z].g2 = reference_g2;
+  }
+  int samples[400];
+  srand(5);
+  for (int i = 0; i < 400; i++) {
+    samples[i] = rand() % 201 - 100;
+  }
+  int errors = 0;
+  int words = 0;
+  for (int cycle = 0; cycle < 120; cycle++) {
+    wrc_word_t in;
+    memset(&in, 0, sizeof(in));
+    if (cycle < 100) {
+      in.valid = 1;
+      in.sb = wrc_sb_sector(3, 1, 9) | (cycle == 0 ? 1u << WRC_SB_SOS : 0) | (cycle == 99 ? 1u << WRC_SB_EOS : 0);
+      for (int i = 0; i < 4; i++) {
+        in.data[i] = samples[4 * cycle + i];
+      }
+    }
+    wrc_eq_out_t out;
+    wrc_eq_step(m, &in, zone, 0, &out);
+    if (!out.word.valid) {
+      continue;
+    }
+    for (int i = 0; i < 4; i++) {
+      int position = 4 * words + i - 8;
+      int64_t acc = 0;
+      for (int j = 0; j < WRC_EQ_TAPS; j++) {
+        int n = position + 8 - j;
+        acc += (int64_t)reference_taps[j] * (n >= 0 && n < 400 ? samples[n] : 0);
+      }
+      int expected = position < 0 ? WRC_ERASED : (int)floor((acc + 512) / 1024.0);
+      if (expected != WRC_ERASED) {
+        expected = expected > 127 ? 127 : expected < -127 ? -127 : expected;
+      }
+      errors += out.word.data[i] != expected;
+    }
+    words++;
+  }
+  check(words == 100 && errors == 0, "static equalizer equals the convolution", errors, 0);
+  wrc_eq_free(m);
+}
+
+/* a sector at the offset, through the closed-loop model from the channel alone */
+static void check_closed_loop(double offset, uint64_t seed) {
+  wrc_channel_cfg_t cfg;
+  wrc_channel_defaults(&cfg);
+  cfg.seed = seed;
+  cfg.offset = offset;
+  cfg.phase = 0.61;
+  wrc_channel_t *ch = wrc_channel_new(&cfg);
+  wrc_settings_t settings;
+  wrc_settings_reset(&settings);
+  settings.fr.codeword_length = 4096;
+  for (int z = 0; z < WRC_ZONES; z++) {
+    memcpy(settings.eq_zone[z].taps, reference_taps, sizeof(reference_taps));
+    settings.eq_zone[z].g1 = reference_g1;
+    settings.eq_zone[z].g2 = reference_g2;
+  }
+  for (int i = 0; i < 3; i++) {
+    wrc_sector_cfg_t sec;
+    wrc_sector_defaults(&sec);
+    sec.tag = 40 + i;
+    sec.cw_len = 4096;
+    sec.primary_mark = settings.fr.primary_mark;
+    sec.alternate_mark = settings.fr.alternate_mark;
+    sec.primary_errors = i == 1 ? 5 : 0;
+    wrc_channel_add_sector(ch, &sec);
+  }
+  wrc_afe_cfg_t afe;
+  wrc_afe_defaults(&afe);
+  wrc_sp_t *sp = wrc_sp_new(afe.lsb_per_unit);
+
+  int hits = 0;
+  int alternates = 0;
+  double square[3] = {0.0, 0.0, 0.0};
+  int bits = 0;
+  int fr_words = 0;
+  int sector = -1;
+  int position = 0;
+  for (int cycle = 0; cycle < 3600; cycle++) {
+    wrc_channel_cycle_t cy;
+    wrc_channel_step(ch, &cy);
+    wrc_adc_in_t ports = {1, {0, 0, 0, 0}, cy.gate, cy.tag, cy.zone};
+    wrc_sp_cycle_t out;
+    wrc_sp_step(sp, cy.analog, &ports, &settings, cycle < 16, &out);
+    hits += out.fr.res_valid && out.fr.res_code == WRC_RES_HIT;
+    alternates += out.fr.evt_alternate;
+
+    /* framer output against the ideal levels of the true codeword, aligned and one bit off */
+    const wrc_word_t *fr = &out.fr.word;
+    if (!fr->valid) {
+      continue;
+    }
+    fr_words++;
+    if (wrc_sb_flag(fr->sb, WRC_SB_SOS)) {
+      sector++;
+      position = -32;
+    }
+    const wrc_sector_t *sec = wrc_channel_sector(ch, sector);
+    for (int i = 0; i < 4; i++, position++) {
+      if (position < 3 || position >= sec->cw_len - 1) {
+        continue;
+      }
+      bits++;
+      for (int shift = -1; shift <= 1; shift++) {
+        int b = position + shift;
+        double level = 32.0 * ((2 * sec->cw[b] - 1) + reference_g1 / 64.0 * (2 * sec->cw[b - 1] - 1) +
+                               reference_g2 / 64.0 * (2 * sec->cw[b - 2] - 1));
+        double d = fr->data[i] - level;
+        square[shift + 1] += d * d;
+      }
+    }
+  }
+  char what[96];
+  snprintf(what, sizeof(what), "closed loop at offset %+.3f: sync hits", offset);
+  check(hits == 3, what, hits, 3);
+  snprintf(what, sizeof(what), "closed loop at offset %+.3f: alternate fallback", offset);
+  check(alternates == 1, what, alternates, 1);
+  snprintf(what, sizeof(what), "closed loop at offset %+.3f: framer words", offset);
+  check(fr_words == 3 * (9 + (4096 + 63) / 4), what, fr_words, 3 * (9 + (4096 + 63) / 4));
+  double aligned = bits ? square[1] / bits : 1e9;
+  double shifted = bits ? (square[0] < square[2] ? square[0] : square[2]) / bits : 0.0;
+  snprintf(what, sizeof(what), "closed loop at offset %+.3f: error power at the codeword alignment", offset);
+  check(bits > 10000 && aligned < 150.0 && aligned < 0.2 * shifted, what, aligned, shifted);
+  wrc_sp_free(sp);
+  wrc_channel_free(ch);
+}
+
+int main(void) {
+  check_interpolator();
+  check_cordic();
+  check_equalizer();
+  check_closed_loop(-0.003, 21);
+  check_closed_loop(0.0, 22);
+  check_closed_loop(0.003, 23);
+  printf("sample-path model: %d checks, %d failed\n", checks, failures);
+  printf("%s\n", failures ? "FAIL sample_path_model" : "PASS sample_path_model");
+  return failures ? 1 : 0;
+}

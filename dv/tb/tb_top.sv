@@ -1,0 +1,524 @@
+module tb_top;
+
+  // channel and afe
+  import "DPI-C" function void vsp_channel_defaults();
+  import "DPI-C" function int vsp_case_load(input string path);
+  import "DPI-C" function string vsp_case_error();
+  import "DPI-C" function int vsp_adc_cycle(
+    input  int vga_code,
+    input  int offset_code,
+    output int valid,
+    output int gate,
+    output int tag,
+    output int zone
+  );
+  import "DPI-C" function int vsp_sector_count();
+  import "DPI-C" function int vsp_sector_field(
+    input int index,
+    input string field
+  );
+
+  // stream comparison
+  import "DPI-C" function int vsp_top_begin();
+  import "DPI-C" function int vsp_top_end(
+    input int want_llr,
+    input int first_sector,
+    input int want_end_count,
+    input int mark_margin
+  );
+  import "DPI-C" function void vsp_top_cycle(
+    input int rst_n,
+    input int adc_valid,
+    input int adc_data,
+    input int read_gate,
+    input int sector_tag,
+    input int sector_zone,
+    input int vga_code,
+    input int offset_code,
+    input int fe_valid,
+    input int fe_data,
+    input int fe_erase,
+    input int fe_sb,
+    input int tr_valid,
+    input int tr_count,
+    input longint tr_data,
+    input int tr_erase,
+    input int tr_sb,
+    input int al_valid,
+    input int al_data,
+    input int al_erase,
+    input int al_sb,
+    input int eq_valid,
+    input int eq_data,
+    input int eq_dec,
+    input int eq_sb,
+    input longint eq_desc,
+    input int fr_valid,
+    input int fr_data,
+    input int fr_sb,
+    input longint fr_desc,
+    input int psel,
+    input int penable,
+    input int pwrite,
+    input int paddr,
+    input int pwdata,
+    input int pstrb,
+    input int pready,
+    input int prdata,
+    input int pslverr,
+    input int irq
+  );
+  import "DPI-C" function int vsp_regs_list(
+    input  int index,
+    output int addr,
+    output int access,
+    output int reset
+  );
+  import "DPI-C" function int vsp_script_count();
+  import "DPI-C" function int vsp_script_entry(
+    input  int index,
+    output int kind,
+    output int addr,
+    output int data,
+    output int cycle
+  );
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        adc_valid = 1'b0;
+  logic [23:0] adc_data = '0;
+  logic        read_gate = 1'b0;
+  logic [ 7:0] sector_tag = '0;
+  logic [ 1:0] sector_zone = '0;
+  logic [ 6:0] afe_vga_code;
+  logic [ 6:0] afe_offset_code;
+
+  logic        m_axis_llr_tvalid;
+  logic        m_axis_llr_tready;
+  logic [31:0] m_axis_llr_tdata;
+  logic [ 3:0] m_axis_llr_tkeep;
+  logic        m_axis_llr_tlast;
+  logic [15:0] m_axis_llr_tuser;
+  logic        m_axis_rllr_tvalid;
+  logic        m_axis_rllr_tready;
+  logic [31:0] m_axis_rllr_tdata;
+  logic [ 3:0] m_axis_rllr_tkeep;
+  logic        m_axis_rllr_tlast;
+  logic [15:0] m_axis_rllr_tuser;
+  logic        s_axis_ext_tvalid = 1'b0;
+  logic        s_axis_ext_tready;
+  logic [31:0] s_axis_ext_tdata = '0;
+  logic [ 3:0] s_axis_ext_tkeep = 4'hf;
+  logic        s_axis_ext_tlast = 1'b0;
+  logic [15:0] s_axis_ext_tuser = '0;
+
+  logic [11:0] s_apb_paddr = '0;
+  logic        s_apb_psel = 1'b0;
+  logic        s_apb_penable = 1'b0;
+  logic        s_apb_pwrite = 1'b0;
+  logic [31:0] s_apb_pwdata = '0;
+  logic [ 3:0] s_apb_pstrb = '0;
+  logic [ 2:0] s_apb_pprot = '0;
+  logic        s_apb_pready;
+  logic [31:0] s_apb_prdata;
+  logic        s_apb_pslverr;
+  logic        irq;
+
+  wrc_top dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .adc_valid         (adc_valid),
+      .adc_data          (adc_data),
+      .read_gate         (read_gate),
+      .sector_tag        (sector_tag),
+      .sector_zone       (sector_zone),
+      .afe_vga_code      (afe_vga_code),
+      .afe_offset_code   (afe_offset_code),
+      .m_axis_llr_tvalid (m_axis_llr_tvalid),
+      .m_axis_llr_tready (m_axis_llr_tready),
+      .m_axis_llr_tdata  (m_axis_llr_tdata),
+      .m_axis_llr_tkeep  (m_axis_llr_tkeep),
+      .m_axis_llr_tlast  (m_axis_llr_tlast),
+      .m_axis_llr_tuser  (m_axis_llr_tuser),
+      .m_axis_rllr_tvalid(m_axis_rllr_tvalid),
+      .m_axis_rllr_tready(m_axis_rllr_tready),
+      .m_axis_rllr_tdata (m_axis_rllr_tdata),
+      .m_axis_rllr_tkeep (m_axis_rllr_tkeep),
+      .m_axis_rllr_tlast (m_axis_rllr_tlast),
+      .m_axis_rllr_tuser (m_axis_rllr_tuser),
+      .s_axis_ext_tvalid (s_axis_ext_tvalid),
+      .s_axis_ext_tready (s_axis_ext_tready),
+      .s_axis_ext_tdata  (s_axis_ext_tdata),
+      .s_axis_ext_tkeep  (s_axis_ext_tkeep),
+      .s_axis_ext_tlast  (s_axis_ext_tlast),
+      .s_axis_ext_tuser  (s_axis_ext_tuser),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq               (irq)
+  );
+
+  tb_axis_sink #(
+      .LINE(1'b1)
+  ) llr_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_llr_tvalid),
+      .tready(m_axis_llr_tready),
+      .tdata (m_axis_llr_tdata),
+      .tkeep (m_axis_llr_tkeep),
+      .tlast (m_axis_llr_tlast),
+      .tuser (m_axis_llr_tuser)
+  );
+
+  tb_axis_sink #(
+      .LINE(1'b0)
+  ) rllr_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_rllr_tvalid),
+      .tready(m_axis_rllr_tready),
+      .tdata (m_axis_rllr_tdata),
+      .tkeep (m_axis_rllr_tkeep),
+      .tlast (m_axis_rllr_tlast),
+      .tuser (m_axis_rllr_tuser)
+  );
+
+  // scripted apb transfers: a start cycle of -1 means as soon as the bus is free
+  typedef struct packed {
+    int          start;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } apb_request_t;
+
+  string        test_name;
+  string        run_name;
+  string        case_path;
+  int           run_cycles;
+  int           cycle = 0;
+  int           reset_at = -1;
+  int           reset_cycles = 3;
+  int           want_llr = 1;
+  int           first_sector = 0;
+  int           reset_end = 0;
+  int           end_count = 0;
+  int           mark_margin = 0;
+  int           failures = 0;
+  bit           running = 1'b0;
+  apb_request_t apb_queue         [$];
+  int           apb_phase = 0;
+  int           apb_wait = 0;
+  int           apb_done = 0;
+  int           apb_late = 0;
+  int           poll_addr         [$];
+  int           poll_next = 0;
+  int           reset_from = 0;
+  int           reset_until = 16;
+  int           ext_offered = 0;
+  int           ext_accepted = -1;
+
+  initial forever #1 clk = ~clk;
+
+  function automatic void apb_push(input int start, input bit write, input int addr, input int data,
+                                   input int strb);
+    apb_request_t request;
+    int place = apb_queue.size();
+    request.start = start;
+    request.write = write;
+    request.addr  = addr[11:0];
+    request.data  = data;
+    request.strb  = write ? strb[3:0] : 4'h0;
+    // timed transfers keep their order by start cycle behind the untimed ones
+    if (start >= 0) begin
+      while (place > 0 && apb_queue[place-1].start > start) place--;
+    end
+    apb_queue.insert(place, request);
+  endfunction
+
+  // channel drive, stream observation and the apb engine, every cycle
+  always @(posedge clk) begin
+    int valid, gate, tag, zone, word;
+    apb_request_t request;
+    if (running) begin
+      vsp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
+                    int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code),
+                    int'(dut.fe_valid), int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb),
+                    int'(dut.tr_valid), int'(dut.tr_count), longint'(dut.tr_data),
+                    int'(dut.tr_erase), int'(dut.tr_sb), int'(dut.al_valid), int'(dut.al_data),
+                    int'(dut.al_erase), int'(dut.al_sb), int'(dut.eq_valid), int'(dut.eq_data),
+                    int'(dut.eq_dec), int'(dut.eq_sb), longint'(dut.eq_desc), int'(dut.fr_valid),
+                    int'(dut.fr_data), int'(dut.fr_sb), longint'(dut.fr_desc), int'(s_apb_psel),
+                    int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr), int'(s_apb_pwdata),
+                    int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata), int'(s_apb_pslverr),
+                    int'(irq));
+      word = vsp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
+      adc_valid   <= valid[0];
+      adc_data    <= word[23:0];
+      read_gate   <= gate[0];
+      sector_tag  <= tag[7:0];
+      sector_zone <= zone[1:0];
+      cycle++;
+
+      // reset window, and one extrinsic beat offered from the first cycle after it
+      rst_n <= !(cycle >= reset_from && cycle < reset_until);
+      if (s_axis_ext_tvalid && s_axis_ext_tready && ext_accepted < 0) begin
+        ext_accepted = cycle - 1;
+        s_axis_ext_tvalid <= 1'b0;
+        s_axis_ext_tlast  <= 1'b0;
+      end
+      if (ext_offered == 1 && cycle == reset_until) begin
+        ext_offered = 2;
+        s_axis_ext_tvalid <= 1'b1;
+        s_axis_ext_tlast  <= 1'b1;
+        s_axis_ext_tuser  <= 16'h00ee;
+      end
+
+      // apb: a setup phase, then an access phase held until pready
+      if (apb_phase == 1) begin
+        apb_phase = 2;
+        s_apb_penable <= 1'b1;
+      end else if (apb_phase == 2) begin
+        apb_wait++;
+        if (s_apb_pready || apb_wait > 64) begin
+          if (!s_apb_pready) begin
+            $error("apb: no pready within 64 cycles at address 0x%h", s_apb_paddr);
+            failures++;
+          end
+          apb_phase = 0;
+          apb_done++;
+          s_apb_psel    <= 1'b0;
+          s_apb_penable <= 1'b0;
+        end
+      end
+      if (apb_phase == 0 && apb_queue.size() > 0 && apb_queue[0].start <= cycle &&
+          (apb_queue[0].start >= 0 || !(cycle >= reset_from && cycle < reset_until))) begin
+        request = apb_queue.pop_front();
+        if (request.start >= 0 && request.start != cycle) begin
+          $display("APB: transfer for cycle %0d started in cycle %0d", request.start, cycle);
+          apb_late++;
+        end
+        apb_phase = 1;
+        apb_wait  = 0;
+        s_apb_psel    <= 1'b1;
+        s_apb_penable <= 1'b0;
+        s_apb_paddr   <= request.addr;
+        s_apb_pwrite  <= request.write;
+        s_apb_pwdata  <= request.data;
+        s_apb_pstrb   <= request.strb;
+      end
+    end
+  end
+
+  task automatic apb_wait_idle();
+    while (apb_queue.size() > 0 || apb_phase != 0) @(posedge clk);
+  endtask
+
+  // reset values and access types: every listed register, undefined and unaligned addresses
+  task automatic run_register_sweep();
+    int addr, access, reset;
+    int undefined[] = '{
+        'h014,
+        'h01c,
+        'h028,
+        'h03c,
+        'h054,
+        'h0fc,
+        'h118,
+        'h11c,
+        'h134,
+        'h1fc,
+        'h200,
+        'h3fc,
+        'h418,
+        'h430,
+        'h484,
+        'h4c8,
+        'h4fc,
+        'h818,
+        'h8fc,
+        'hc00,
+        'hffc,
+        'h001,
+        'h006,
+        'h403,
+        'h802,
+        'h10e
+    };
+    for (int i = 0; vsp_regs_list(i, addr, access, reset) != 0; i++) apb_push(-1, 0, addr, 0, 0);
+    for (int i = 0; vsp_regs_list(i, addr, access, reset) != 0; i++) begin
+      apb_push(-1, 1, addr, 32'hffff_ffff, $urandom_range(1, 15));
+      apb_push(-1, 0, addr, 0, 0);
+      apb_push(-1, 1, addr, 32'h0000_0000, 15);
+      apb_push(-1, 0, addr, 0, 0);
+      apb_push(-1, 1, addr, 32'h5a5a_a5a5, 15);
+      apb_push(-1, 0, addr, 0, 0);
+      if (access == 0) apb_push(-1, 1, addr, reset, 15);
+      apb_wait_idle();
+    end
+    foreach (undefined[i]) begin
+      apb_push(-1, 0, undefined[i], 0, 0);
+      apb_push(-1, 1, undefined[i], 32'hffff_ffff, 15);
+    end
+    apb_wait_idle();
+    $display("registers: sweep of the register map done");
+  endtask
+
+  // a reset in mid-traffic, then an apb read and an extrinsic beat in the first cycle after it
+  task automatic run_reset_test();
+    while (cycle < reset_until + reset_at) @(posedge clk);
+    apb_wait_idle();
+    reset_from  = cycle + 2;
+    reset_until = reset_from + reset_cycles;
+    reset_end   = reset_until;
+    ext_offered = 1;
+    apb_push(reset_until, 0, 'h000, 0, 0);
+    while (cycle <= reset_until + 1) @(posedge clk);
+  endtask
+
+  initial begin
+    int kind, addr, data, start;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
+    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    if (!$value$plusargs("case=%s", case_path)) $fatal(1, "no +case given");
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("llr=%d", want_llr));
+    void'($value$plusargs("end_count=%d", end_count));
+    void'($value$plusargs("mark_margin=%d", mark_margin));
+    vsp_channel_defaults();
+    run_cycles = vsp_case_load(case_path);
+    if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, vsp_case_error());
+    if (vsp_top_begin() != 0) $fatal(1, "sample-path models did not start");
+
+    // the first word after the release was quantized with codes from eight cycles before
+    running = 1'b1;
+    while (cycle < reset_until) @(posedge clk);
+
+    // case script: settings first, then transfers tied to sector starts
+    if (test_name == "registers") run_register_sweep();
+    for (int i = 0; i < vsp_script_count(); i++) begin
+      void'(vsp_script_entry(i, kind, addr, data, start));
+      if (kind == 0) apb_push(-1, 1, addr, data, 15);
+      if (kind == 1) poll_addr.push_back(addr);
+    end
+    for (int i = 0; i < vsp_script_count(); i++) begin
+      void'(vsp_script_entry(i, kind, addr, data, start));
+      if (kind == 2) apb_push(start - 1, 1, addr, data, 15);
+    end
+
+    if (test_name == "reset") begin
+      if (reset_at < 0) $fatal(1, "reset test needs +reset_at");
+      run_reset_test();
+    end
+
+    // polled registers are read in turn while the run lasts
+    while (cycle < run_cycles) begin
+      @(posedge clk);
+      if (poll_addr.size() > 0 && cycle % 64 == 0 && apb_queue.size() == 0 && apb_phase == 0) begin
+        apb_push(-1, 0, poll_addr[poll_next], 0, 0);
+        poll_next = (poll_next + 1) % poll_addr.size();
+      end
+    end
+    apb_wait_idle();
+    if (test_name == "reset") begin
+      // sectors cut by the reset are not checked
+      for (int i = 0; i < vsp_sector_count(); i++) begin
+        if (vsp_sector_field(i, "rise_cycle") <= reset_end) first_sector = i + 1;
+      end
+    end
+    $display("apb: %0d transfers", apb_done);
+    if (test_name == "reset") begin
+      if (ext_accepted != reset_end) begin
+        $display(
+            "RESET: extrinsic beat offered in cycle %0d, first cycle after the release, accepted in %0d",
+            reset_end, ext_accepted);
+        failures++;
+      end else begin
+        $display("reset: extrinsic beat accepted in the first cycle after the release");
+      end
+    end
+    if (apb_late != 0) begin
+      $display("APB: %0d transfers missed their cycle", apb_late);
+      failures++;
+    end
+    failures += vsp_top_end(want_llr, first_sector, end_count, mark_margin);
+    if (failures != 0) begin
+      $display("FAIL %s (%0d failures)", run_name, failures);
+      $fatal(1, "test failed");
+    end
+    $display("PASS %s", run_name);
+    $finish;
+  end
+
+  bind wrc_top tb_axis_checker #(
+      .NAME("m_axis_llr"),
+      .DUT_IS_SOURCE(1'b1),
+      .LENGTH_FLAG(1'b0)
+  ) llr_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_llr_tvalid),
+      .tready(m_axis_llr_tready),
+      .tdata (m_axis_llr_tdata),
+      .tkeep (m_axis_llr_tkeep),
+      .tlast (m_axis_llr_tlast),
+      .tuser (m_axis_llr_tuser)
+  );
+
+  bind wrc_top tb_axis_checker #(
+      .NAME("m_axis_rllr"),
+      .DUT_IS_SOURCE(1'b1),
+      .LENGTH_FLAG(1'b1)
+  ) rllr_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_rllr_tvalid),
+      .tready(m_axis_rllr_tready),
+      .tdata (m_axis_rllr_tdata),
+      .tkeep (m_axis_rllr_tkeep),
+      .tlast (m_axis_rllr_tlast),
+      .tuser (m_axis_rllr_tuser)
+  );
+
+  bind wrc_top tb_axis_checker #(
+      .NAME("s_axis_ext"),
+      .DUT_IS_SOURCE(1'b0),
+      .LENGTH_FLAG(1'b0)
+  ) ext_checker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_ext_tvalid),
+      .tready(s_axis_ext_tready),
+      .tdata (s_axis_ext_tdata),
+      .tkeep (s_axis_ext_tkeep),
+      .tlast (s_axis_ext_tlast),
+      .tuser (s_axis_ext_tuser)
+  );
+
+  bind wrc_top tb_apb_checker apb_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .paddr          (s_apb_paddr),
+      .psel           (s_apb_psel),
+      .penable        (s_apb_penable),
+      .pwrite         (s_apb_pwrite),
+      .pwdata         (s_apb_pwdata),
+      .pstrb          (s_apb_pstrb),
+      .pready         (s_apb_pready),
+      .prdata         (s_apb_prdata),
+      .pslverr        (s_apb_pslverr),
+      .irq            (irq),
+      .afe_vga_code   (afe_vga_code),
+      .afe_offset_code(afe_offset_code)
+  );
+
+endmodule
