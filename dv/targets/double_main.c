@@ -1,0 +1,205 @@
+#include <math.h>
+#include <stddef.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "channel.h"
+#include "double_model.h"
+#include "metrics.h"
+
+/* adc lsb per saturation unit, so that vga code 64 is close to the agc target */
+#define WRC_TARGET_LSB_PER_UNIT 24.0
+
+/* a loop field other than its reset value, for exploring gains: name=v[,v...] */
+static int loop_field(wrc_dchain_cfg_t *cfg, const char *text) {
+  static const struct {
+    const char *name;
+    size_t offset;
+    int count;
+  } fields[] = {
+      {"acq_kp", offsetof(wrc_dchain_cfg_t, acq_kp), 2},
+      {"acq_ki", offsetof(wrc_dchain_cfg_t, acq_ki), 2},
+      {"trk_kp", offsetof(wrc_dchain_cfg_t, trk_kp), 4},
+      {"trk_ki", offsetof(wrc_dchain_cfg_t, trk_ki), 4},
+      {"zps_skip", offsetof(wrc_dchain_cfg_t, zps_skip), 1},
+      {"freq_preset", offsetof(wrc_dchain_cfg_t, freq_preset), 1},
+      {"freq_refine", offsetof(wrc_dchain_cfg_t, freq_refine), 1},
+      {"acq_bits", offsetof(wrc_dchain_cfg_t, acq_bits), 1},
+      {"acq_gear", offsetof(wrc_dchain_cfg_t, acq_gear), 1},
+      {"acq_comp", offsetof(wrc_dchain_cfg_t, acq_comp), 1},
+      {"trk_en", offsetof(wrc_dchain_cfg_t, trk_en), 1},
+      {"trk_gear", offsetof(wrc_dchain_cfg_t, trk_gear), 1},
+  };
+  const char *eq = strchr(text, '=');
+  if (!eq) return -1;
+  for (size_t f = 0; f < sizeof(fields) / sizeof(fields[0]); f++) {
+    if (strlen(fields[f].name) != (size_t)(eq - text) || strncmp(text, fields[f].name, (size_t)(eq - text)))
+      continue;
+    int *value = (int *)((char *)cfg + fields[f].offset);
+    const char *p = eq + 1;
+    for (int i = 0; i < fields[f].count; i++) {
+      char *end;
+      value[i] = (int)strtol(p, &end, 10);
+      if (end == p) return -1;
+      if (*end != ',') return i + 1 == fields[f].count ? 0 : -1;
+      p = end + 1;
+    }
+    return 0;
+  }
+  return -1;
+}
+
+/* double-precision model of the sample path and detector on the target channel */
+static void usage(void) {
+  fprintf(stderr,
+          "usage: double_main [-snr dB] [-jitter share] [-offset o] [-phase p] [-sectors n]\n"
+          "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
+          "                   [-loop field=value[,value...]]...\n");
+}
+
+int main(int argc, char **argv) {
+  double snr = 20.0;
+  double jitter = 0.5;
+  double offset = 0.0;
+  double phase = 0.0;
+  int sectors = 4;
+  long bits = 0;
+  int seed = 1;
+  int length = 36864;
+  double design_snr = 18.0;
+  double max_ber = -1.0;
+  const char *loop[32];
+  int loops = 0;
+  for (int i = 1; i + 1 < argc; i += 2) {
+    if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-offset")) offset = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-phase")) phase = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-sectors")) sectors = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-bits")) bits = atol(argv[i + 1]);
+    else if (!strcmp(argv[i], "-seed")) seed = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-length")) length = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-design")) design_snr = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-max-ber")) max_ber = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-loop") && loops < 32) loop[loops++] = argv[i + 1];
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (bits > 0) sectors = (int)((bits + length - 1) / length);
+
+  wrc_channel_cfg_t ccfg;
+  wrc_channel_defaults(&ccfg);
+  ccfg.seed = (uint64_t)seed;
+  ccfg.pw50 = 1.0;
+  ccfg.offset = offset;
+  ccfg.phase = phase;
+  ccfg.use_snr = 1;
+  ccfg.snr_db = snr;
+  ccfg.jitter_share = jitter;
+  ccfg.lead_bits = 1024;
+  wrc_channel_t *channel = wrc_channel_new(&ccfg);
+  wrc_dchain_cfg_t cfg;
+  wrc_dchain_defaults(&cfg);
+  cfg.codeword_length = length;
+  for (int i = 0; i < loops; i++) {
+    if (loop_field(&cfg, loop[i]) != 0) {
+      usage();
+      return 2;
+    }
+    printf("double model: loop field %s\n", loop[i]);
+  }
+  double white;
+  double jit;
+  wrc_channel_noise_sigmas(design_snr, jitter, 1.0, &white, &jit);
+  if (wrc_dchain_design(&cfg, 1.0, sqrt(white * white + jit * jit * wrc_channel_jitter_gain(1.0)), 7) != 0) {
+    printf("double model: FAIL, tap design did not converge\n");
+    return 1;
+  }
+  printf("double model: taps");
+  for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", cfg.taps[j]);
+  printf(", target g1 %d g2 %d\n", cfg.g1, cfg.g2);
+  for (int s = 0; s < sectors; s++) {
+    wrc_sector_cfg_t sector;
+    wrc_sector_defaults(&sector);
+    sector.tag = s & 0xff;
+    sector.cw_len = length;
+    sector.primary_mark = cfg.primary_mark;
+    sector.alternate_mark = cfg.alternate_mark;
+    wrc_channel_add_sector(channel, &sector);
+  }
+  wrc_dchain_t *chain = wrc_dchain_new(&cfg, WRC_TARGET_LSB_PER_UNIT);
+  wrc_ber_t ber = {0, 0};
+  wrc_mi_t mi;
+  wrc_mi_init(&mi, 2048, 40.0);
+  wrc_stat_t acq = {0, 0.0, 0.0, 0.0};
+  int decoded = 0;
+  int missed = 0;
+  long slips = 0;
+  int64_t *last_bit = malloc((size_t)sectors * sizeof(int64_t));
+  for (int s = 0; s < sectors; s++) last_bit[s] = -1;
+  int next_sector = 0;
+  int64_t limit = 2000 + (int64_t)sectors * (length + 600) / 3;
+  for (int64_t cycle = 0; cycle < limit && decoded < sectors; cycle++) {
+    wrc_channel_cycle_t in;
+    wrc_channel_step(channel, &in);
+    wrc_dchain_cycle(chain, &in);
+    wrc_dchain_instant_t instant;
+    while (wrc_dchain_pop_instant(chain, &instant)) {
+      /* instants near preamble bits 80 to 95 of the sector that owns them */
+      for (int s = 0; s < wrc_channel_sector_count(channel); s++) {
+        const wrc_sector_t *sec = wrc_channel_sector(channel, s);
+        double nearest = floor(instant.time + 0.5);
+        if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
+          wrc_stat_add(&acq, instant.time - nearest);
+          break;
+        }
+        /* after acquisition every instant lands on the next bit */
+        if (nearest > sec->start_bit + 96 && nearest < sec->end_bit) {
+          if (last_bit[s] >= 0 && (int64_t)nearest != last_bit[s] + 1) slips++;
+          last_bit[s] = (int64_t)nearest;
+          break;
+        }
+      }
+    }
+    wrc_dchain_sector_t out;
+    while (wrc_dchain_pop_sector(chain, &out)) {
+      /* sectors without sync give no output, so match by tag */
+      const wrc_sector_t *sec = NULL;
+      while (next_sector < sectors && !sec) {
+        const wrc_sector_t *candidate = wrc_channel_sector(channel, next_sector++);
+        if (candidate->tag == out.tag)
+          sec = candidate;
+        else
+          missed++;
+      }
+      if (!sec || out.aborted) {
+        wrc_dchain_sector_free(&out);
+        continue;
+      }
+      wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
+      for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
+      decoded++;
+      wrc_dchain_sector_free(&out);
+    }
+  }
+  missed += sectors - next_sector;
+  printf("double model: snr %.2f dB, %d sectors decoded, %d without sync, ber %.4e (%llu of %llu), mi %.4f, "
+         "acquisition rms %.4f T over %llu instants, %ld cycle slips\n",
+         snr, decoded, missed, wrc_ber_value(&ber), (unsigned long long)ber.errors,
+         (unsigned long long)ber.bits, wrc_mi_value(&mi), wrc_stat_rms(&acq),
+         (unsigned long long)acq.count, slips);
+  free(last_bit);
+  wrc_mi_free(&mi);
+  wrc_dchain_free(chain);
+  wrc_channel_free(channel);
+  /* a self-check: every sector decoded, no slip, ber at most max_ber */
+  if (max_ber >= 0.0) {
+    int ok = decoded == sectors && slips == 0 && wrc_ber_value(&ber) <= max_ber;
+    printf("double model: %s\n", ok ? "PASS" : "FAIL");
+    return ok ? 0 : 1;
+  }
+  return decoded > 0 ? 0 : 1;
+}

@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# measures the stated targets on wrc_top and on the double-precision model
+# usage: targets.sh ber|acquisition|slip   (environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES)
+set -u
+part=$1
+build=${BUILD:-build}/vdet
+rtl=$build/top/obj/tb_targets
+model=$build/double_main
+out=${OUT:-$build/targets}
+mkdir -p "$out"
+run="+verilator+rand+reset+2 +verilator+seed+7 +verbose=0"
+
+for tool in "$rtl" "$model"; do
+  if [ ! -x "$tool" ]; then
+    echo "targets: FAIL, $tool is missing"
+    exit 1
+  fi
+done
+
+field() {
+  # prints the first number after the text $2 on the line that holds it
+  grep -m1 "$2" "$1" | sed "s/.*$2 *\([-+0-9.e]*\).*/\1/"
+}
+
+case $part in
+ber)
+  sectors=${SECTORS:-55}
+  snrs=${SNRS:-17 18 18.5 19 20}
+  table=$out/ber.txt
+  : > "$table"
+  for snr in $snrs; do
+    log=$out/ber_rtl_$snr.log
+    "$rtl" +seed=11 +sectors="$sectors" +length=36864 +snr="$snr" +latency=700 $run > "$log" 2>&1
+    grep -q '^vdet top: PASS' "$log" || { echo "targets: FAIL, rtl run at $snr dB did not pass"; tail -5 "$log"; exit 1; }
+    dlog=$out/ber_double_$snr.log
+    "$model" -snr "$snr" -sectors "$sectors" -length 36864 -seed 11 > "$dlog" 2>&1 ||
+      { echo "targets: FAIL, double model at $snr dB did not finish"; exit 1; }
+    rb=$(field "$log" "raw ber"); rm=$(field "$log" "mutual information")
+    rl=$(field "$log" "latency max")
+    db=$(sed -n 's/.* ber \([-+0-9.e]*\) .*/\1/p' "$dlog"); dm=$(sed -n 's/.* mi \([-+0-9.e]*\),.*/\1/p' "$dlog")
+    echo "$snr $rb $rm $db $dm $rl" | tee -a "$table"
+  done
+  # snr at ber 1e-3 by linear interpolation of log10(ber), mi of both at the model's point
+  awk -v bits=$((sectors * 36864)) '
+    function at(x0, y0, x1, y1, y) { return x0 + (y - y0) * (x1 - x0) / (y1 - y0) }
+    { snr[NR] = $1; rb[NR] = $2; rm[NR] = $3; db[NR] = $4; dm[NR] = $5; if ($6 > lat) lat = $6 }
+    END {
+      t = log(1e-3) / log(10)
+      for (i = 1; i < NR; i++) {
+        if (rb[i] > 0 && rb[i+1] > 0) { a = log(rb[i])/log(10); b = log(rb[i+1])/log(10)
+          if ((a - t) * (b - t) <= 0 && !rs) rs = at(snr[i], a, snr[i+1], b, t) }
+        if (db[i] > 0 && db[i+1] > 0) { a = log(db[i])/log(10); b = log(db[i+1])/log(10)
+          if ((a - t) * (b - t) <= 0 && !ds) { ds = at(snr[i], a, snr[i+1], b, t); k = i } }
+      }
+      if (!rs || !ds) { print "targets: FAIL, ber 1e-3 is not bracketed by the sweep"; exit 1 }
+      f = (ds - snr[k]) / (snr[k+1] - snr[k])
+      rmi = rm[k] + f * (rm[k+1] - rm[k]); dmi = dm[k] + f * (dm[k+1] - dm[k])
+      printf "targets: %d bits a point, rtl ber 1e-3 at %.3f dB, double model at %.3f dB, gap %.3f dB (target 0.25)\n", bits, rs, ds, rs - ds
+      printf "targets: llr mutual information at %.3f dB, rtl %.4f, double model %.4f, gap %.4f (target 0.01)\n", ds, rmi, dmi, dmi - rmi
+      printf "targets: adc-to-llr latency max %d cycles (target 700)\n", lat
+      bad = (rs - ds > 0.25) + (dmi - rmi > 0.01) + (lat > 700)
+      print bad ? "targets: ber FAIL" : "targets: ber PASS"
+      exit bad ? 1 : 0
+    }' "$table"
+  ;;
+acquisition)
+  snr=${SNR:-18}
+  phases=${PHASES:-16}
+  table=$out/acquisition.txt
+  : > "$table"
+  for offset in -0.003 0 0.003; do
+    for ((p = 0; p < phases; p++)); do
+      phase=$(awk -v p=$p -v n=$phases 'BEGIN { printf "%.4f", p / n }')
+      log=$out/acq_${offset}_$p.log
+      "$rtl" +seed=$((21 + p)) +sectors=4 +length=512 +snr="$snr" +offset="$offset" +phase="$phase" \
+        +latency=0 +expect_all=0 $run > "$log" 2>&1
+      grep -q '^vdet top: PASS' "$log" || { echo "targets: FAIL, rtl run at offset $offset phase $phase did not pass"; exit 1; }
+      rms=$(field "$log" "acquisition rms timing error")
+      count=$(grep -m1 "acquisition rms" "$log" | sed 's/.* over \([0-9]*\) instants.*/\1/')
+      echo "$offset $phase $rms $count" | tee -a "$table"
+    done
+  done
+  awk -v snr="$snr" '{ sum += $3 * $3 * $4; n += $4; if ($3 > worst) { worst = $3; wo = $1; wp = $2 } }
+    END {
+      rms = sqrt(sum / n)
+      printf "targets: acquisition rms timing error %.4f T over %d instants at %s dB, worst run %.4f T (offset %s, phase %s), target 0.04\n", rms, n, snr, worst, wo, wp
+      print (rms < 0.04 && worst < 0.04) ? "targets: acquisition PASS" : "targets: acquisition FAIL"
+      exit (rms < 0.04 && worst < 0.04) ? 0 : 1
+    }' "$table"
+  ;;
+slip)
+  snr=${SNR:-18}
+  sectors=${SECTORS:-200}
+  status=0
+  for offset in 0.003 -0.003; do
+    log=$out/slip_$offset.log
+    "$rtl" +seed=31 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
+      +expect_all=0 $run > "$log" 2>&1
+    slips=$(grep -m1 "cycle slips" "$log" | sed 's/vdet top: \([0-9]*\) cycle slips.*/\1/')
+    packets=$(grep -m1 "complete packets" "$log" | sed 's/.* \([0-9]*\) complete packets.*/\1/')
+    nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')
+    ber=$(field "$log" "raw ber")
+    echo "targets: offset $offset, $sectors sectors at $snr dB, $packets complete packets, $nosync without sync, raw ber $ber, $slips cycle slips"
+    if ! grep -q '^vdet top: PASS' "$log" || [ "$slips" != 0 ]; then status=1; fi
+  done
+  [ $status = 0 ] && echo "targets: slip PASS" || echo "targets: slip FAIL"
+  exit $status
+  ;;
+*)
+  echo "targets: FAIL, unknown part $part"
+  exit 1
+  ;;
+esac
