@@ -32,7 +32,7 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|last|first|count|full|empty|sos|eos|cws|cwe|abort|hit|busy|done|start|pending|drop)\w*",
     re.IGNORECASE,
 )
-SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|endmodule|`|\)|\(|assert|cover|bind)")
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|endmodule|`|\)|\(|assert|cover|bind|for\b|genvar|integer)")
 
 
 def candidates(files, klass):
