@@ -29,8 +29,16 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) $(RTL_DIR)/wrc_waivers.vlt -F $(RTL_F) -F $(SIM_F) --top-module $(TOP)
 
+# slang waivers:
+#   wrc_defs.vh is included whole into every module, which uses only part of it
+#   unused-but-set-net: the unused_ok nets gather deliberately unread signals
+#   unused-port: s_apb_pprot is ignored by the specification
+#   unused-def: wrc_ram_sp has no user until the sample buffer is built
+SLANG_WAIVERS := --suppress-warnings $(RTL_DIR)/wrc_defs.vh -Wno-unused-but-set-net \
+	-Wno-unused-port -Wno-unused-def
+
 lint-slang:
-	$(SLANG) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) --top $(TOP) -Weverything --suppress-warnings $(RTL_DIR)/wrc_defs.vh
+	$(SLANG) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) --top $(TOP) -Weverything $(SLANG_WAIVERS) -Werror
 
 elab:
 	@mkdir -p $(BUILD)/elab

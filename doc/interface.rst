@@ -91,7 +91,10 @@ LLR streams
 A packet carries one codeword. Beat ``k`` carries codeword bits ``4k`` to
 ``4k+3``, bit ``4k+i`` in byte lane ``i`` (``tdata[8i+7:8i]``). Each byte is
 the bit's 6-bit LLR sign-extended to 8 bits. A positive LLR favours bit 0,
-and the LLR saturates to plus or minus 31, so the value -32 is never sent.
+one LSB is half a nat, and the LLR saturates to plus or minus 31, so the value
+-32 is never sent. On the line stream the LLR is the detector's a posteriori
+value, because the line pass has no prior. Priors on ``s_axis_ext`` use the
+same format and scale.
 ``tkeep`` is all ones except on the last beat, where it marks the lanes that
 hold codeword bits. ``tlast`` marks the last beat.
 

@@ -81,7 +81,7 @@ Results
    * - ADC-to-LLR latency
      - at most 700 cycles
      - at most 352 cycles
-     - ``target-ber``, ``test-vdet_top_llr``
+     - ``target-ber``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
      - one-iteration replay under continuous reading
@@ -99,7 +99,7 @@ it. The mutual information is the plug-in estimate from the joint histogram of
 bit and LLR: the 63 integer LLR values for the RTL, 2,048 bins over plus or
 minus 40 nats for the model. With that many bins the estimate of the model
 reads up to about 0.001 bit/bit high (measured on Gaussian LLRs in
-``test-vdet_metrics``), which works against the RTL in the comparison.
+``test-det_metrics``), which works against the RTL in the comparison.
 
 .. list-table:: target-ber, seed 11, 55 codewords a point
    :header-rows: 1
@@ -182,7 +182,7 @@ The double-precision model gives 0.092 T at 18 dB over twelve of the same
 conditions and 0.041 to 0.071 T at 24 dB and -0.3% for phases 0.5 to 0.625,
 so the acquisition loop of the timing chapter with its default gains, and not
 its fixed-point form, misses the target. The 24 dB runs used
-``SNR=24 OUT=build/vdet/targets_24``.
+``SNR=24 OUT=build/det/targets_24``.
 
 .. list-table:: target-slip, 200 sectors of 36,864 bits, seed 31
    :header-rows: 1
@@ -213,7 +213,7 @@ its fixed-point form, misses the target. The 24 dB runs used
      - 7.9e-3
      - 0.033
 
-The 20 dB runs used ``SNR=20 OUT=build/vdet/targets_20``. No sector missed its
+The 20 dB runs used ``SNR=20 OUT=build/det/targets_20``. No sector missed its
 sync mark in any slip run.
 
 Latency

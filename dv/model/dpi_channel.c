@@ -137,14 +137,14 @@ static int set_asperity_field(wrc_asperity_t *ta, const char *key, double value)
   return 0;
 }
 
-void vsp_channel_defaults(void) {
+void sp_channel_defaults(void) {
   wrc_channel_free(state.channel);
   memset(&state, 0, sizeof(state));
   wrc_channel_defaults(&state.channel_cfg);
   wrc_afe_defaults(&state.afe_cfg);
 }
 
-int vsp_channel_set(const char *key, double value) {
+int sp_channel_set(const char *key, double value) {
   if (set_channel_field(&state.channel_cfg, key, value) == 0) {
     return 0;
   }
@@ -155,7 +155,7 @@ int vsp_channel_set(const char *key, double value) {
   return set_afe_field(&state.afe_cfg, key, value);
 }
 
-int vsp_channel_open(void) {
+int sp_channel_open(void) {
   wrc_channel_free(state.channel);
   state.channel = wrc_channel_new(&state.channel_cfg);
   wrc_afe_init(&state.afe, &state.afe_cfg);
@@ -196,7 +196,7 @@ static int apply_asperity(void *target, const char *key, double value) {
 
 static int apply_channel(void *target, const char *key, double value) {
   (void)target;
-  return vsp_channel_set(key, value);
+  return sp_channel_set(key, value);
 }
 
 static int apply_script(void *target, const char *key, double value) {
@@ -297,7 +297,7 @@ static int apply_run(void *target, const char *key, double value) {
   return 0;
 }
 
-int vsp_sector_add(const char *pairs) {
+int sp_sector_add(const char *pairs) {
   wrc_sector_cfg_t sec;
   wrc_sector_defaults(&sec);
   char text[CASE_LINE];
@@ -308,7 +308,7 @@ int vsp_sector_add(const char *pairs) {
   return wrc_channel_add_sector(state.channel, &sec);
 }
 
-int vsp_asperity_add(const char *pairs) {
+int sp_asperity_add(const char *pairs) {
   wrc_asperity_t ta = {0, 0.0, 0.0, 100.0};
   char text[CASE_LINE];
   snprintf(text, sizeof(text), "%s", pairs);
@@ -324,7 +324,7 @@ int vsp_asperity_add(const char *pairs) {
  * pairs. Channel lines come first; the channel opens at the first sector or
  * asperity line. Returns the run length in cycles, or -1.
  */
-int vsp_case_load(const char *path) {
+int sp_case_load(const char *path) {
   FILE *file = fopen(path, "r");
   if (!file) {
     snprintf(state.error, sizeof(state.error), "cannot open %s", path);
@@ -352,15 +352,15 @@ int vsp_case_load(const char *path) {
       status = parse_pairs(rest, apply_channel, NULL);
     } else if (!strcmp(keyword, "sector") || !strcmp(keyword, "asperity")) {
       if (!state.channel) {
-        status = vsp_channel_open();
+        status = sp_channel_open();
       }
       if (status == 0) {
-        status = keyword[0] == 's' ? (vsp_sector_add(rest) < 0) : (vsp_asperity_add(rest) < 0);
+        status = keyword[0] == 's' ? (sp_sector_add(rest) < 0) : (sp_asperity_add(rest) < 0);
       }
     } else if (!strcmp(keyword, "sectors")) {
       random_sectors_t r = {1, 1, 512, 4096, 15, 0, 0, 0, 64, 256};
       if (!state.channel) {
-        status = vsp_channel_open();
+        status = sp_channel_open();
       }
       if (status == 0) {
         status = parse_pairs(rest, apply_random, &r);
@@ -388,18 +388,18 @@ int vsp_case_load(const char *path) {
   }
   fclose(file);
   if (status == 0 && !state.channel) {
-    status = vsp_channel_open();
+    status = sp_channel_open();
   }
   return status ? -1 : (int)state.run_cycles;
 }
 
-const char *vsp_case_error(void) { return state.error; }
+const char *sp_case_error(void) { return state.error; }
 
 /*
  * Called at the edge that ends a cycle, with the afe codes seen in that
  * cycle. Returns the packed adc word of the next cycle.
  */
-int vsp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag, int *zone) {
+int sp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag, int *zone) {
   if (!state.channel) {
     return -1;
   }
@@ -417,9 +417,9 @@ int vsp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag
   return (int)wrc_afe_pack(state.codes);
 }
 
-int vsp_sector_count(void) { return state.channel ? wrc_channel_sector_count(state.channel) : 0; }
+int sp_sector_count(void) { return state.channel ? wrc_channel_sector_count(state.channel) : 0; }
 
-int vsp_sector_field(int index, const char *field) {
+int sp_sector_field(int index, const char *field) {
   const wrc_sector_t *sec = state.channel ? wrc_channel_sector(state.channel, index) : NULL;
   if (!sec) {
     return -1;
@@ -435,11 +435,11 @@ int vsp_sector_field(int index, const char *field) {
 }
 
 
-wrc_channel_t *vsp_channel_handle(void) { return state.channel; }
+wrc_channel_t *sp_channel_handle(void) { return state.channel; }
 
 /* the channel samples and cycle behind the last adc word */
-const wrc_channel_cycle_t *vsp_channel_last(void) { return state.channel ? &state.last : NULL; }
-double vsp_channel_lsb_per_unit(void) { return state.afe_cfg.lsb_per_unit; }
+const wrc_channel_cycle_t *sp_channel_last(void) { return state.channel ? &state.last : NULL; }
+double sp_channel_lsb_per_unit(void) { return state.afe_cfg.lsb_per_unit; }
 
 /*
  * Testbench cycle of the access phase of a race entry: the front end's
@@ -463,10 +463,10 @@ static int64_t sos_pulse_cycle(int sector) {
   return n + 2;
 }
 
-int vsp_script_count(void) { return state.script_count; }
+int sp_script_count(void) { return state.script_count; }
 
 /* kind 0 write, 1 poll, 2 race; cycle is the access phase of a race, else -1 */
-int vsp_script_entry(int index, int *kind, int *addr, int *data, int *cycle) {
+int sp_script_entry(int index, int *kind, int *addr, int *data, int *cycle) {
   if (index < 0 || index >= state.script_count) {
     return -1;
   }

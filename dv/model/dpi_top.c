@@ -78,11 +78,11 @@ static struct {
   int packet_open;
 } top;
 
-extern wrc_channel_t *vsp_channel_handle(void);
-extern const wrc_channel_cycle_t *vsp_channel_last(void);
-extern double vsp_channel_lsb_per_unit(void);
+extern wrc_channel_t *sp_channel_handle(void);
+extern const wrc_channel_cycle_t *sp_channel_last(void);
+extern double sp_channel_lsb_per_unit(void);
 
-int vsp_top_begin(void) {
+int sp_top_begin(void) {
   memset(&top, 0, sizeof(top));
   wrc_settings_reset(&top.settings);
   top.fe = wrc_fe_new();
@@ -90,7 +90,7 @@ int vsp_top_begin(void) {
   top.al = wrc_al_new();
   top.eq = wrc_eq_new();
   top.fr = wrc_fr_new();
-  top.loop = wrc_sp_new(vsp_channel_lsb_per_unit());
+  top.loop = wrc_sp_new(sp_channel_lsb_per_unit());
   top.regs = wrc_regs_new();
   top.fr_open = -1;
   top.started = top.fe && top.tr && top.al && top.eq && top.fr && top.loop && top.regs;
@@ -221,7 +221,7 @@ static void track_fr(const wrc_word_t *rtl) {
  * ends there. Each unit model runs on the rtl's own input stream of that
  * unit, so a mismatch points at one unit.
  */
-void vsp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
+void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
                    int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
                    int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int al_valid,
                    int al_data, int al_erase, int al_sb, int eq_valid, int eq_data, int eq_dec, int eq_sb,
@@ -270,7 +270,7 @@ void vsp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int se
   wrc_fr_step(top.fr, reset ? &idle : &eq_rtl, &set->fr, &fr_out);
 
   /* mode b, on the channel samples behind this cycle's adc word */
-  const wrc_channel_cycle_t *last = vsp_channel_last();
+  const wrc_channel_cycle_t *last = sp_channel_last();
   double silent[WRC_LANES] = {0.0, 0.0, 0.0, 0.0};
   wrc_sp_cycle_t loop;
   wrc_sp_step(top.loop, last && adc_valid ? last->analog : silent, &adc, set, reset, &loop);
@@ -357,7 +357,7 @@ void vsp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int se
 }
 
 /* one accepted beat of m_axis_llr */
-void vsp_top_llr_beat(int data, int keep, int last, int user) {
+void sp_top_llr_beat(int data, int keep, int last, int user) {
   (void)data;
   if (!top.packet_open) {
     if (top.packet_count == MAX_SECTORS) {
@@ -465,7 +465,7 @@ static const packet_t *find_packet(int tag) {
 static int near(int seen, int expected, int slack) { return seen >= expected - slack && seen <= expected + slack; }
 
 static int sector_summary(int want_llr, int first_sector, int margin) {
-  wrc_channel_t *ch = vsp_channel_handle();
+  wrc_channel_t *ch = sp_channel_handle();
   int bad = 0;
   int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
   int sectors = ch ? wrc_channel_sector_count(ch) : 0;
@@ -542,7 +542,7 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
  * want_end_count: 3 or 5 when a sector must end its codeword in such a group,
  * else 0; margin: marks this close to their threshold are not judged
  */
-int vsp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
+int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
   if (!top.started) {
     printf("top: models did not start\n");
     return 1;
@@ -567,7 +567,7 @@ int vsp_top_end(int want_llr, int first_sector, int want_end_count, int margin) 
 }
 
 /* listed registers for the testbench's sweep; returns 0 past the end */
-int vsp_regs_list(int index, int *addr, int *access, int *reset) {
+int sp_regs_list(int index, int *addr, int *access, int *reset) {
   uint32_t value;
   uint32_t mask;
   int listed = wrc_regs_list(index, addr, access, &value, &mask);

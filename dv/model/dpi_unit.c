@@ -102,7 +102,7 @@ static void eq_random_set(wrc_eq_set_t *set) {
   set->g2 = between(&eq.rng, -128, 127);
 }
 
-int vsp_eq_begin(int seed) {
+int sp_eq_begin(int seed) {
   memset(&eq, 0, sizeof(eq));
   eq.run.unit = "equalizer";
   eq.rng.state = (uint64_t)seed * 0x100000001b3ULL;
@@ -115,10 +115,10 @@ int vsp_eq_begin(int seed) {
   return eq.model ? 0 : -1;
 }
 
-int vsp_eq_zone_tap(int zone, int tap) { return eq.zone[zone & 3].taps[tap & 15]; }
-int vsp_eq_zone_g1(int zone) { return eq.zone[zone & 3].g1; }
-int vsp_eq_zone_g2(int zone) { return eq.zone[zone & 3].g2; }
-void vsp_eq_wb_tap(int tap, int value) { eq.wb_taps_seen[tap & 15] = value; }
+int sp_eq_zone_tap(int zone, int tap) { return eq.zone[zone & 3].taps[tap & 15]; }
+int sp_eq_zone_g1(int zone) { return eq.zone[zone & 3].g1; }
+int sp_eq_zone_g2(int zone) { return eq.zone[zone & 3].g2; }
+void sp_eq_wb_tap(int tap, int value) { eq.wb_taps_seen[tap & 15] = value; }
 
 static void eq_next_inputs(int *zone_changed) {
   wrc_word_t *in = &eq.in;
@@ -180,7 +180,7 @@ static void eq_next_inputs(int *zone_changed) {
  * Called at each clock edge with the outputs of the cycle that ends there.
  * Returns the inputs of the next cycle.
  */
-void vsp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int eq_sb, long long eq_desc,
+void sp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int eq_sb, long long eq_desc,
                   int wb_valid, int wb_seq, int wb_g1, int wb_g2, int evt_saturation, int *rst_n,
                   int *al_valid, int *al_data, int *al_erase, int *al_sb, int *freeze, int *zone_changed) {
   run_t *run = &eq.run;
@@ -229,7 +229,7 @@ void vsp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int
   *freeze = eq.freeze;
 }
 
-int vsp_eq_end(void) {
+int sp_eq_end(void) {
   int bad = summary(&eq.run, "equalizer: %lld saturation events, %lld write-backs, %lld mid-run resets, "
                              "%lld single-word sectors, %lld erased inputs\n",
                     (long long)eq.saturations, (long long)eq.writebacks, (long long)eq.resets,
@@ -282,7 +282,7 @@ static void fe_random_zone(wrc_fe_zone_t *z) {
   }
 }
 
-int vsp_fe_begin(int seed) {
+int sp_fe_begin(int seed) {
   memset(&fe, 0, sizeof(fe));
   fe.run.unit = "frontend";
   fe.rng.state = (uint64_t)seed * 0x100000001b3ULL + 5;
@@ -297,7 +297,7 @@ int vsp_fe_begin(int seed) {
 }
 
 /* field order: vga_init, offset_init, dc_fine, asym, agc_ref, dc_pre, dc_dd, agc_pre, agc_dd */
-int vsp_fe_zone_field(int zone, int field) {
+int sp_fe_zone_field(int zone, int field) {
   const wrc_fe_zone_t *z = &fe.zone[zone & 3];
   switch (field) {
     case 0: return z->vga_init;
@@ -385,7 +385,7 @@ static void fe_next_inputs(int *zone_changed) {
   }
 }
 
-void vsp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
+void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
                   int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga, int wb_offset,
                   int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data, int *read_gate,
                   int *sector_tag, int *sector_zone, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
@@ -446,7 +446,7 @@ void vsp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int 
   *pre_words = fe.cfg.pre_words;
 }
 
-int vsp_fe_end(void) {
+int sp_fe_end(void) {
   int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets, "
                              "%lld adc gaps in a sector, %lld offset code changes\n",
                     (long long)fe.sos_pulses, (long long)fe.writebacks, (long long)fe.resets,
@@ -484,7 +484,7 @@ static struct {
   int64_t short_gaps;
 } al;
 
-int vsp_al_begin(int seed) {
+int sp_al_begin(int seed) {
   memset(&al, 0, sizeof(al));
   al.run.unit = "aligner";
   al.rng.state = (uint64_t)seed * 0x100000001b3ULL + 9;
@@ -556,7 +556,7 @@ static void al_next_inputs(void) {
   }
 }
 
-void vsp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_overflow, int *rst_n,
+void sp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_overflow, int *rst_n,
                   int *tr_valid, int *tr_count, long long *tr_data, int *tr_erase, int *tr_sb, int *skip) {
   run_t *run = &al.run;
   if (run->cycle > 0) {
@@ -598,7 +598,7 @@ void vsp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_ov
   *skip = al.skip;
 }
 
-int vsp_al_end(void) {
+int sp_al_end(void) {
   int bad = summary(&al.run, "aligner: %lld sectors (%lld short), %lld short gaps, %lld overflow events, "
                              "%lld mid-run resets, peak backlog %d entries\n",
                     (long long)al.sectors, (long long)al.short_sectors, (long long)al.short_gaps,
@@ -634,7 +634,7 @@ static struct {
   int64_t resets;
 } fr;
 
-int vsp_fr_begin(int seed) {
+int sp_fr_begin(int seed) {
   memset(&fr, 0, sizeof(fr));
   fr.run.unit = "framer";
   fr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 13;
@@ -777,7 +777,7 @@ static void fr_next_inputs(void) {
   }
 }
 
-void vsp_fr_cfg(int *primary_mark, int *alternate_mark, int *primary_threshold, int *alternate_threshold,
+void sp_fr_cfg(int *primary_mark, int *alternate_mark, int *primary_threshold, int *alternate_threshold,
                 int *search_window, int *codeword_length) {
   *primary_mark = (int)fr.cfg.primary_mark;
   *alternate_mark = (int)fr.cfg.alternate_mark;
@@ -787,7 +787,7 @@ void vsp_fr_cfg(int *primary_mark, int *alternate_mark, int *primary_threshold, 
   *codeword_length = fr.cfg.codeword_length;
 }
 
-void vsp_fr_cycle(int fr_valid, int fr_data, int fr_sb, long long fr_desc, int res_valid, int res_seq,
+void sp_fr_cycle(int fr_valid, int fr_data, int fr_sb, long long fr_desc, int res_valid, int res_seq,
                   int res_code, int evt_sync_miss, int evt_abort, int evt_abort_early, int evt_alternate,
                   int *rst_n, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb, long long *eq_desc) {
   run_t *run = &fr.run;
@@ -833,7 +833,7 @@ void vsp_fr_cycle(int fr_valid, int fr_data, int fr_sb, long long fr_desc, int r
   *eq_desc = (long long)fr.in.desc;
 }
 
-int vsp_fr_end(void) {
+int sp_fr_end(void) {
   int bad = summary(&fr.run, "framer: results hit %lld, miss %lld, abort %lld, early abort %lld, "
                              "alternate hits %lld, mid-run resets %lld\n",
                     (long long)fr.results[0], (long long)fr.results[1], (long long)fr.results[2],
@@ -915,7 +915,7 @@ static void tr_add_sectors(int count) {
   }
 }
 
-int vsp_tr_begin(int seed) {
+int sp_tr_begin(int seed) {
   memset(&tr, 0, sizeof(tr));
   tr.run.unit = "timing";
   tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
@@ -938,14 +938,14 @@ int vsp_tr_begin(int seed) {
 }
 
 /* field order: freq_init, acq_kp1, acq_kp2, acq_ki1, acq_ki2, trk_kp1, trk_kp2, trk_ki1, trk_ki2 */
-int vsp_tr_zone_field(int zone, int field) {
+int sp_tr_zone_field(int zone, int field) {
   const wrc_tr_zone_t *z = &tr.zone[zone & 3];
   const int values[9] = {z->freq_init, z->acq_kp1, z->acq_kp2, z->acq_ki1, z->acq_ki2,
                          z->trk_kp1,   z->trk_kp2, z->trk_ki1, z->trk_ki2};
   return values[field < 0 || field > 8 ? 0 : field];
 }
 
-void vsp_tr_cfg(int *zps_skip, int *freq_preset, int *acq_bits, int *acq_gear, int *acq_comp, int *trk_en,
+void sp_tr_cfg(int *zps_skip, int *freq_preset, int *acq_bits, int *acq_gear, int *acq_comp, int *trk_en,
                 int *trk_gear, int *freq_refine) {
   *freq_refine = tr.cfg.freq_refine;
   *zps_skip = tr.cfg.zps_skip;
@@ -957,7 +957,7 @@ void vsp_tr_cfg(int *zps_skip, int *freq_preset, int *acq_bits, int *acq_gear, i
   *trk_gear = tr.cfg.trk_gear;
 }
 
-void vsp_tr_lane(int lane, int index, int mu) {
+void sp_tr_lane(int lane, int index, int mu) {
   tr.tr_index_seen[lane % WRC_TR_LANES] = index;
   tr.tr_mu_seen[lane % WRC_TR_LANES] = mu;
 }
@@ -1049,7 +1049,7 @@ static void tr_next_inputs(int *zone_changed) {
   }
 }
 
-void vsp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int wb_valid, int wb_seq,
+void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int wb_valid, int wb_seq,
                   int wb_freq, int evt_freq_sat, int evt_phase_sat, int *rst_n, int *fe_valid, int *fe_data,
                   int *fe_erase, int *fe_sb, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
                   long long *eq_desc, int *freeze, int *zone_changed) {
@@ -1104,7 +1104,7 @@ void vsp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, i
   *freeze = tr.freeze;
 }
 
-int vsp_tr_end(void) {
+int sp_tr_end(void) {
   int bad = summary(&tr.run, "timing: %lld write-backs, %lld five-sample and %lld three-sample words, "
                              "%lld integrator and %lld phase saturations, %lld mid-run resets\n",
                     (long long)tr.writebacks, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,

@@ -3,7 +3,7 @@
 # usage: targets.sh ber|acquisition|slip   (environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES)
 set -u
 part=$1
-build=${BUILD:-build}/vdet
+build=${BUILD:-build}/det
 rtl=$build/top/obj/tb_targets
 model=$build/double_main
 out=${OUT:-$build/targets}
@@ -31,7 +31,7 @@ ber)
   for snr in $snrs; do
     log=$out/ber_rtl_$snr.log
     "$rtl" +seed=11 +sectors="$sectors" +length=36864 +snr="$snr" +latency=700 $run > "$log" 2>&1
-    grep -q '^vdet top: PASS' "$log" || { echo "targets: FAIL, rtl run at $snr dB did not pass"; tail -5 "$log"; exit 1; }
+    grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, rtl run at $snr dB did not pass"; tail -5 "$log"; exit 1; }
     dlog=$out/ber_double_$snr.log
     "$model" -snr "$snr" -sectors "$sectors" -length 36864 -seed 11 > "$dlog" 2>&1 ||
       { echo "targets: FAIL, double model at $snr dB did not finish"; exit 1; }
@@ -74,7 +74,7 @@ acquisition)
       log=$out/acq_${offset}_$p.log
       "$rtl" +seed=$((21 + p)) +sectors=4 +length=512 +snr="$snr" +offset="$offset" +phase="$phase" \
         +latency=0 +expect_all=0 $run > "$log" 2>&1
-      grep -q '^vdet top: PASS' "$log" || { echo "targets: FAIL, rtl run at offset $offset phase $phase did not pass"; exit 1; }
+      grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, rtl run at offset $offset phase $phase did not pass"; exit 1; }
       rms=$(field "$log" "acquisition rms timing error")
       count=$(grep -m1 "acquisition rms" "$log" | sed 's/.* over \([0-9]*\) instants.*/\1/')
       echo "$offset $phase $rms $count" | tee -a "$table"
@@ -96,12 +96,12 @@ slip)
     log=$out/slip_$offset.log
     "$rtl" +seed=31 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
       +expect_all=0 $run > "$log" 2>&1
-    slips=$(grep -m1 "cycle slips" "$log" | sed 's/vdet top: \([0-9]*\) cycle slips.*/\1/')
+    slips=$(grep -m1 "cycle slips" "$log" | sed 's/det top: \([0-9]*\) cycle slips.*/\1/')
     packets=$(grep -m1 "complete packets" "$log" | sed 's/.* \([0-9]*\) complete packets.*/\1/')
     nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')
     ber=$(field "$log" "raw ber")
     echo "targets: offset $offset, $sectors sectors at $snr dB, $packets complete packets, $nosync without sync, raw ber $ber, $slips cycle slips"
-    if ! grep -q '^vdet top: PASS' "$log" || [ "$slips" != 0 ]; then status=1; fi
+    if ! grep -q '^det top: PASS' "$log" || [ "$slips" != 0 ]; then status=1; fi
   done
   [ $status = 0 ] && echo "targets: slip PASS" || echo "targets: slip FAIL"
   exit $status

@@ -112,7 +112,7 @@ static int e2e_failures;
 
 static void fail(const char *what) {
   failures++;
-  if (failures <= MAX_FAILS) printf("vdet top: %s\n", what);
+  if (failures <= MAX_FAILS) printf("det top: %s\n", what);
 }
 
 /* gate falls: one codeword bit for each sector from sector 1 on, colon separated, "n" for none */
@@ -167,7 +167,7 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
     sector.primary_mark = design.primary_mark;
     sector.alternate_mark = design.alternate_mark;
     if (drop_for(drops, i, &sector.drop_bit))
-      printf("vdet top: sector %d drops its gate at codeword bit %d\n", i, sector.drop_bit);
+      printf("det top: sector %d drops its gate at codeword bit %d\n", i, sector.drop_bit);
     if (wrc_channel_add_sector(channel, &sector) < 0) return -1;
     track[i].bit_last = -1;
   }
@@ -188,9 +188,9 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
   }
   verbose = verbosity;
   strict = strict_overflow;
-  printf("vdet top: seed %d snr %.2f dB jitter share %.2f offset %+.4f phase %.3f, %d sectors of %d bits\n",
+  printf("det top: seed %d snr %.2f dB jitter share %.2f offset %+.4f phase %.3f, %d sectors of %d bits\n",
          seed, snr_db, jitter_share, offset, phase, sectors, length);
-  printf("vdet top: taps");
+  printf("det top: taps");
   for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", design.taps[j]);
   printf(", target g1 %d g2 %d, designed at %.1f dB\n", design.g1, design.g2, design_snr);
   return 0;
@@ -564,7 +564,7 @@ void tgt_beat(long long when, int tdata, int tkeep, int tlast, int tuser) {
     t->closed = 1;
     t->flags = (tuser >> 12) & 3;
     if (verbose)
-      printf("vdet top: packet of sector %d tag %d, %d beats, flags %d, at cycle %lld\n", out_sector,
+      printf("det top: packet of sector %d tag %d, %d beats, flags %d, at cycle %lld\n", out_sector,
              tag, t->beats_seen, t->flags, when);
     out_open = 0;
     out_sector++;
@@ -607,7 +607,7 @@ int tgt_packets_closed(void) {
 int tgt_check_status(int irq_raw, int drop_reg, int irq) {
   char text[160];
   int any_overflow = flagged > 0 || drop_count > 0;
-  printf("vdet top: irq_raw %08x, drop tags register %08x, irq %d\n", irq_raw, drop_reg, irq);
+  printf("det top: irq_raw %08x, drop tags register %08x, irq %d\n", irq_raw, drop_reg, irq);
   if (!any_overflow) return 0;
   if (!(irq_raw & IRQ_LLR_OVERFLOW)) fail("llr overflow status not raised");
   if (drop_count > 0 && !(irq_raw & IRQ_LLR_DROP)) fail("llr drop status not raised");
@@ -651,21 +651,21 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
              fr_count);
     fail(text);
   }
-  printf("vdet top: %d sectors, %d reached fr_*, %d without sync, %d complete packets, %d flagged, %d dropped whole, %lld beats compared\n",
+  printf("det top: %d sectors, %d reached fr_*, %d without sync, %d complete packets, %d flagged, %d dropped whole, %lld beats compared\n",
          sectors, fr_count, missed, complete, flagged, dropped, compared_beats);
-  printf("vdet top: raw ber %.4e (%llu errors in %llu bits)\n", wrc_ber_value(&ber),
+  printf("det top: raw ber %.4e (%llu errors in %llu bits)\n", wrc_ber_value(&ber),
          (unsigned long long)ber.errors, (unsigned long long)ber.bits);
-  printf("vdet top: llr mutual information %.4f bit/bit\n", wrc_mi_value(&mi));
-  printf("vdet top: adc-to-llr latency max %.0f mean %.1f cycles over %llu bits (limit %.0f)\n",
+  printf("det top: llr mutual information %.4f bit/bit\n", wrc_mi_value(&mi));
+  printf("det top: adc-to-llr latency max %.0f mean %.1f cycles over %llu bits (limit %.0f)\n",
          latency.max_abs, wrc_stat_mean(&latency), (unsigned long long)latency.count, latency_limit);
-  printf("vdet top: fr-to-llr latency max %.0f cycles\n", fr_latency.max_abs);
-  printf("vdet top: acquisition rms timing error %.4f T (mean %+.4f T) over %llu instants, preamble bits 80 to 95\n",
+  printf("det top: fr-to-llr latency max %.0f cycles\n", fr_latency.max_abs);
+  printf("det top: acquisition rms timing error %.4f T (mean %+.4f T) over %llu instants, preamble bits 80 to 95\n",
          wrc_stat_rms(&acq_error), wrc_stat_mean(&acq_error), (unsigned long long)acq_error.count);
-  printf("vdet top: tracking rms timing error %.4f T (mean %+.4f T) over %llu instants\n",
+  printf("det top: tracking rms timing error %.4f T (mean %+.4f T) over %llu instants\n",
          wrc_stat_rms(&track_error), wrc_stat_mean(&track_error), (unsigned long long)track_error.count);
-  printf("vdet top: %llu cycle slips after acquisition\n", (unsigned long long)slips);
+  printf("det top: %llu cycle slips after acquisition\n", (unsigned long long)slips);
   if (e2e) {
-    printf("vdet top: end to end, %d sectors from the sample-path model, %lld beats compared, %d mismatches\n",
+    printf("det top: end to end, %d sectors from the sample-path model, %lld beats compared, %d mismatches\n",
            e2e_sectors, e2e_beats, e2e_failures);
     if (e2e_beats == 0) fail("end to end, no beat compared");
   }

@@ -239,7 +239,7 @@ module tb_targets;
   // watchdog for a port that never answers
   always @(posedge clk) begin
     if (timeout_cycles > 0 && cycle_count > timeout_cycles + 20000) begin
-      $display("vdet top: FAIL, watchdog at cycle %0d (running %0d, psel %0d, pready %0d)",
+      $display("det top: FAIL, watchdog at cycle %0d (running %0d, psel %0d, pready %0d)",
                cycle_count, running, psel, pready);
       $finish;
     end
@@ -255,7 +255,7 @@ module tb_targets;
     penable <= 1'b1;
     @(posedge clk);
     while (!pready) @(posedge clk);
-    if (pslverr) $display("vdet top: apb write to %03x answered with an error", addr);
+    if (pslverr) $display("det top: apb write to %03x answered with an error", addr);
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -321,7 +321,7 @@ module tb_targets;
             end_to_end,
             drops
         ) != 0) begin
-      $display("vdet top: FAIL, the channel or tap design refused the configuration");
+      $display("det top: FAIL, the channel or tap design refused the configuration");
       $finish;
     end
     timeout_cycles = 4000 + longint'(sector_count) * (longint'(length) + 800) / 3;
@@ -341,10 +341,10 @@ module tb_targets;
     while (tgt_packets_closed() < sector_count && cycle_count < timeout_cycles) @(posedge clk);
     repeat (64) @(posedge clk);
     if (tgt_taps_match(dut.zone_taps, dut.zone_g1) == 0)
-      $display("vdet top: the programmed taps and target are not on the zone 0 bus");
+      $display("det top: the programmed taps and target are not on the zone 0 bus");
     if (cycle_count >= timeout_cycles)
       $display(
-          "vdet top: timeout after %0d cycles with %0d of %0d packets",
+          "det top: timeout after %0d cycles with %0d of %0d packets",
           cycle_count,
           tgt_packets_closed(),
           sector_count
@@ -356,9 +356,9 @@ module tb_targets;
     if (cycle_count >= timeout_cycles) failures++;
     if (tgt_taps_match(dut.zone_taps, dut.zone_g1) == 0) failures++;
     failures += llr_checker.violations;
-    $display("vdet top: %0d stream protocol violations", llr_checker.violations);
-    if (failures == 0) $display("vdet top: PASS");
-    else $display("vdet top: FAIL (%0d failures)", failures);
+    $display("det top: %0d stream protocol violations", llr_checker.violations);
+    if (failures == 0) $display("det top: PASS");
+    else $display("det top: FAIL (%0d failures)", failures);
     $finish;
   end
 

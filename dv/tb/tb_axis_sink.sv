@@ -11,7 +11,7 @@ module tb_axis_sink #(
     input  logic [15:0] tuser
 );
 
-  import "DPI-C" function void vsp_top_llr_beat(
+  import "DPI-C" function void sp_top_llr_beat(
     input int data,
     input int keep,
     input int last,
@@ -29,7 +29,7 @@ module tb_axis_sink #(
   always @(posedge clk) begin
     if (rst_n && tvalid && tready) begin
       beats++;
-      if (LINE) vsp_top_llr_beat(int'(tdata), int'(tkeep), int'(tlast), int'(tuser));
+      if (LINE) sp_top_llr_beat(int'(tdata), int'(tkeep), int'(tlast), int'(tuser));
     end
     tready <= ($urandom % 100) >= stall_percent;
   end

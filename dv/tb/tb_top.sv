@@ -1,10 +1,10 @@
 module tb_top;
 
   // channel and afe
-  import "DPI-C" function void vsp_channel_defaults();
-  import "DPI-C" function int vsp_case_load(input string path);
-  import "DPI-C" function string vsp_case_error();
-  import "DPI-C" function int vsp_adc_cycle(
+  import "DPI-C" function void sp_channel_defaults();
+  import "DPI-C" function int sp_case_load(input string path);
+  import "DPI-C" function string sp_case_error();
+  import "DPI-C" function int sp_adc_cycle(
     input  int vga_code,
     input  int offset_code,
     output int valid,
@@ -12,21 +12,21 @@ module tb_top;
     output int tag,
     output int zone
   );
-  import "DPI-C" function int vsp_sector_count();
-  import "DPI-C" function int vsp_sector_field(
+  import "DPI-C" function int sp_sector_count();
+  import "DPI-C" function int sp_sector_field(
     input int index,
     input string field
   );
 
   // stream comparison
-  import "DPI-C" function int vsp_top_begin();
-  import "DPI-C" function int vsp_top_end(
+  import "DPI-C" function int sp_top_begin();
+  import "DPI-C" function int sp_top_end(
     input int want_llr,
     input int first_sector,
     input int want_end_count,
     input int mark_margin
   );
-  import "DPI-C" function void vsp_top_cycle(
+  import "DPI-C" function void sp_top_cycle(
     input int rst_n,
     input int adc_valid,
     input int adc_data,
@@ -68,14 +68,14 @@ module tb_top;
     input int pslverr,
     input int irq
   );
-  import "DPI-C" function int vsp_regs_list(
+  import "DPI-C" function int sp_regs_list(
     input  int index,
     output int addr,
     output int access,
     output int reset
   );
-  import "DPI-C" function int vsp_script_count();
-  import "DPI-C" function int vsp_script_entry(
+  import "DPI-C" function int sp_script_count();
+  import "DPI-C" function int sp_script_entry(
     input  int index,
     output int kind,
     output int addr,
@@ -249,7 +249,7 @@ module tb_top;
     int valid, gate, tag, zone, word;
     apb_request_t request;
     if (running) begin
-      vsp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
+      sp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
                     int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code),
                     int'(dut.fe_valid), int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb),
                     int'(dut.tr_valid), int'(dut.tr_count), longint'(dut.tr_data),
@@ -260,7 +260,7 @@ module tb_top;
                     int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr), int'(s_apb_pwdata),
                     int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata), int'(s_apb_pslverr),
                     int'(irq));
-      word = vsp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
+      word = sp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
       adc_valid   <= valid[0];
       adc_data    <= word[23:0];
       read_gate   <= gate[0];
@@ -353,8 +353,8 @@ module tb_top;
         'h802,
         'h10e
     };
-    for (int i = 0; vsp_regs_list(i, addr, access, reset) != 0; i++) apb_push(-1, 0, addr, 0, 0);
-    for (int i = 0; vsp_regs_list(i, addr, access, reset) != 0; i++) begin
+    for (int i = 0; sp_regs_list(i, addr, access, reset) != 0; i++) apb_push(-1, 0, addr, 0, 0);
+    for (int i = 0; sp_regs_list(i, addr, access, reset) != 0; i++) begin
       apb_push(-1, 1, addr, 32'hffff_ffff, $urandom_range(1, 15));
       apb_push(-1, 0, addr, 0, 0);
       apb_push(-1, 1, addr, 32'h0000_0000, 15);
@@ -394,10 +394,10 @@ module tb_top;
     void'($value$plusargs("llr=%d", want_llr));
     void'($value$plusargs("end_count=%d", end_count));
     void'($value$plusargs("mark_margin=%d", mark_margin));
-    vsp_channel_defaults();
-    run_cycles = vsp_case_load(case_path);
-    if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, vsp_case_error());
-    if (vsp_top_begin() != 0) $fatal(1, "sample-path models did not start");
+    sp_channel_defaults();
+    run_cycles = sp_case_load(case_path);
+    if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
+    if (sp_top_begin() != 0) $fatal(1, "sample-path models did not start");
 
     // the first word after the release was quantized with codes from eight cycles before
     running = 1'b1;
@@ -405,13 +405,13 @@ module tb_top;
 
     // case script: settings first, then transfers tied to sector starts
     if (test_name == "registers") run_register_sweep();
-    for (int i = 0; i < vsp_script_count(); i++) begin
-      void'(vsp_script_entry(i, kind, addr, data, start));
+    for (int i = 0; i < sp_script_count(); i++) begin
+      void'(sp_script_entry(i, kind, addr, data, start));
       if (kind == 0) apb_push(-1, 1, addr, data, 15);
       if (kind == 1) poll_addr.push_back(addr);
     end
-    for (int i = 0; i < vsp_script_count(); i++) begin
-      void'(vsp_script_entry(i, kind, addr, data, start));
+    for (int i = 0; i < sp_script_count(); i++) begin
+      void'(sp_script_entry(i, kind, addr, data, start));
       if (kind == 2) apb_push(start - 1, 1, addr, data, 15);
     end
 
@@ -431,8 +431,8 @@ module tb_top;
     apb_wait_idle();
     if (test_name == "reset") begin
       // sectors cut by the reset are not checked
-      for (int i = 0; i < vsp_sector_count(); i++) begin
-        if (vsp_sector_field(i, "rise_cycle") <= reset_end) first_sector = i + 1;
+      for (int i = 0; i < sp_sector_count(); i++) begin
+        if (sp_sector_field(i, "rise_cycle") <= reset_end) first_sector = i + 1;
       end
     end
     $display("apb: %0d transfers", apb_done);
@@ -450,7 +450,7 @@ module tb_top;
       $display("APB: %0d transfers missed their cycle", apb_late);
       failures++;
     end
-    failures += vsp_top_end(want_llr, first_sector, end_count, mark_margin);
+    failures += sp_top_end(want_llr, first_sector, end_count, mark_margin);
     if (failures != 0) begin
       $display("FAIL %s (%0d failures)", run_name, failures);
       $fatal(1, "test failed");

@@ -1,8 +1,8 @@
 module tb_unit_al;
 
-  import "DPI-C" function int vsp_al_begin(input int seed);
-  import "DPI-C" function int vsp_al_end();
-  import "DPI-C" function void vsp_al_cycle(
+  import "DPI-C" function int sp_al_begin(input int seed);
+  import "DPI-C" function int sp_al_end();
+  import "DPI-C" function void sp_al_cycle(
     input int al_valid,
     input int al_data,
     input int al_erase,
@@ -56,13 +56,13 @@ module tb_unit_al;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (vsp_al_begin(seed) != 0) $fatal(1, "aligner model did not start");
+    if (sp_al_begin(seed) != 0) $fatal(1, "aligner model did not start");
   end
 
   always @(posedge clk) begin
     int r, v, n, e, s, k;
     longint d;
-    vsp_al_cycle(int'(al_valid), int'(al_data), int'(al_erase), int'(al_sb), int'(evt_overflow), r,
+    sp_al_cycle(int'(al_valid), int'(al_data), int'(al_erase), int'(al_sb), int'(evt_overflow), r,
                  v, n, d, e, s, k);
     rst_n       <= r[0];
     tr_valid    <= v[0];
@@ -73,7 +73,7 @@ module tb_unit_al;
     cfg_al_skip <= k[7:0];
     count++;
     if (count == cycles) begin
-      if (vsp_al_end() != 0) begin
+      if (sp_al_end() != 0) begin
         $display("FAIL unit_aligner");
         $fatal(1, "aligner does not match its model");
       end

@@ -1,18 +1,18 @@
 module tb_unit_eq;
 
-  import "DPI-C" function int vsp_eq_begin(input int seed);
-  import "DPI-C" function int vsp_eq_end();
-  import "DPI-C" function int vsp_eq_zone_tap(
+  import "DPI-C" function int sp_eq_begin(input int seed);
+  import "DPI-C" function int sp_eq_end();
+  import "DPI-C" function int sp_eq_zone_tap(
     input int zone,
     input int tap
   );
-  import "DPI-C" function int vsp_eq_zone_g1(input int zone);
-  import "DPI-C" function int vsp_eq_zone_g2(input int zone);
-  import "DPI-C" function void vsp_eq_wb_tap(
+  import "DPI-C" function int sp_eq_zone_g1(input int zone);
+  import "DPI-C" function int sp_eq_zone_g2(input int zone);
+  import "DPI-C" function void sp_eq_wb_tap(
     input int tap,
     input int value
   );
-  import "DPI-C" function void vsp_eq_cycle(
+  import "DPI-C" function void sp_eq_cycle(
     input int eq_valid,
     input int eq_data,
     input int eq_dec,
@@ -87,9 +87,9 @@ module tb_unit_eq;
 
   task automatic load_zones();
     for (int z = 0; z < 4; z++) begin
-      for (int j = 0; j < 16; j++) zone_taps[12*(16*z+j)+:12] <= 12'(vsp_eq_zone_tap(z, j));
-      zone_g1[8*z+:8] <= 8'(vsp_eq_zone_g1(z));
-      zone_g2[8*z+:8] <= 8'(vsp_eq_zone_g2(z));
+      for (int j = 0; j < 16; j++) zone_taps[12*(16*z+j)+:12] <= 12'(sp_eq_zone_tap(z, j));
+      zone_g1[8*z+:8] <= 8'(sp_eq_zone_g1(z));
+      zone_g2[8*z+:8] <= 8'(sp_eq_zone_g2(z));
     end
   endtask
 
@@ -98,13 +98,13 @@ module tb_unit_eq;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (vsp_eq_begin(seed) != 0) $fatal(1, "equalizer model did not start");
+    if (sp_eq_begin(seed) != 0) $fatal(1, "equalizer model did not start");
   end
 
   always @(posedge clk) begin
     int r, v, d, e, s, f, changed;
-    for (int j = 0; j < 16; j++) vsp_eq_wb_tap(j, int'(wb_taps[12*j+:12]));
-    vsp_eq_cycle(int'(eq_valid), int'(eq_data), int'(eq_dec), longint'(eq_error), int'(eq_sb),
+    for (int j = 0; j < 16; j++) sp_eq_wb_tap(j, int'(wb_taps[12*j+:12]));
+    sp_eq_cycle(int'(eq_valid), int'(eq_data), int'(eq_dec), longint'(eq_error), int'(eq_sb),
                  longint'(eq_desc), int'(wb_valid), int'(wb_seq), int'(wb_g1), int'(wb_g2),
                  int'(evt_saturation), r, v, d, e, s, f, changed);
     rst_n    <= r[0];
@@ -116,7 +116,7 @@ module tb_unit_eq;
     if (changed != 0 || count == 0) load_zones();
     count++;
     if (count == cycles) begin
-      if (vsp_eq_end() != 0) begin
+      if (sp_eq_end() != 0) begin
         $display("FAIL unit_equalizer");
         $fatal(1, "equalizer does not match its model");
       end

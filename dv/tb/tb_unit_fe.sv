@@ -1,12 +1,12 @@
 module tb_unit_fe;
 
-  import "DPI-C" function int vsp_fe_begin(input int seed);
-  import "DPI-C" function int vsp_fe_end();
-  import "DPI-C" function int vsp_fe_zone_field(
+  import "DPI-C" function int sp_fe_begin(input int seed);
+  import "DPI-C" function int sp_fe_end();
+  import "DPI-C" function int sp_fe_zone_field(
     input int zone,
     input int field
   );
-  import "DPI-C" function void vsp_fe_cycle(
+  import "DPI-C" function void sp_fe_cycle(
     input int vga_code,
     input int offset_code,
     input int fe_valid,
@@ -127,15 +127,15 @@ module tb_unit_fe;
 
   task automatic load_zones();
     for (int z = 0; z < 4; z++) begin
-      zone_vga_init[7*z+:7]      <= 7'(vsp_fe_zone_field(z, 0));
-      zone_offset_init[7*z+:7]   <= 7'(vsp_fe_zone_field(z, 1));
-      zone_dc_fine[16*z+:16]     <= 16'(vsp_fe_zone_field(z, 2));
-      zone_asym[8*z+:8]          <= 8'(vsp_fe_zone_field(z, 3));
-      zone_agc_ref[16*z+:16]     <= 16'(vsp_fe_zone_field(z, 4));
-      zone_dc_pre_shift[5*z+:5]  <= 5'(vsp_fe_zone_field(z, 5));
-      zone_dc_dd_shift[5*z+:5]   <= 5'(vsp_fe_zone_field(z, 6));
-      zone_agc_pre_shift[5*z+:5] <= 5'(vsp_fe_zone_field(z, 7));
-      zone_agc_dd_shift[5*z+:5]  <= 5'(vsp_fe_zone_field(z, 8));
+      zone_vga_init[7*z+:7]      <= 7'(sp_fe_zone_field(z, 0));
+      zone_offset_init[7*z+:7]   <= 7'(sp_fe_zone_field(z, 1));
+      zone_dc_fine[16*z+:16]     <= 16'(sp_fe_zone_field(z, 2));
+      zone_asym[8*z+:8]          <= 8'(sp_fe_zone_field(z, 3));
+      zone_agc_ref[16*z+:16]     <= 16'(sp_fe_zone_field(z, 4));
+      zone_dc_pre_shift[5*z+:5]  <= 5'(sp_fe_zone_field(z, 5));
+      zone_dc_dd_shift[5*z+:5]   <= 5'(sp_fe_zone_field(z, 6));
+      zone_agc_pre_shift[5*z+:5] <= 5'(sp_fe_zone_field(z, 7));
+      zone_agc_dd_shift[5*z+:5]  <= 5'(sp_fe_zone_field(z, 8));
     end
   endtask
 
@@ -144,13 +144,13 @@ module tb_unit_fe;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (vsp_fe_begin(seed) != 0) $fatal(1, "front-end model did not start");
+    if (sp_fe_begin(seed) != 0) $fatal(1, "front-end model did not start");
   end
 
   always @(posedge clk) begin
     int r, v, d, g, t, z, ev, ed, edec, esb, dfz, afz, pw, changed;
     longint edesc;
-    vsp_fe_cycle(int'(afe_vga_code), int'(afe_offset_code), int'(fe_valid), int'(fe_data),
+    sp_fe_cycle(int'(afe_vga_code), int'(afe_offset_code), int'(fe_valid), int'(fe_data),
                  int'(fe_erase), int'(fe_sb), int'(sos_pulse), int'(sos_zone), int'(sos_seq),
                  int'(wb_valid), int'(wb_seq), int'(wb_vga), int'(wb_offset), int'(wb_dc_fine),
                  int'(evt_adc_gap), r, v, d, g, t, z, ev, ed, edec, esb, edesc, dfz, afz, pw,
@@ -172,7 +172,7 @@ module tb_unit_fe;
     if (changed != 0 || count == 0) load_zones();
     count++;
     if (count == cycles) begin
-      if (vsp_fe_end() != 0) begin
+      if (sp_fe_end() != 0) begin
         $display("FAIL unit_frontend");
         $fatal(1, "front end does not match its model");
       end

@@ -1,8 +1,8 @@
 module tb_unit_fr;
 
-  import "DPI-C" function int vsp_fr_begin(input int seed);
-  import "DPI-C" function int vsp_fr_end();
-  import "DPI-C" function void vsp_fr_cfg(
+  import "DPI-C" function int sp_fr_begin(input int seed);
+  import "DPI-C" function int sp_fr_end();
+  import "DPI-C" function void sp_fr_cfg(
     output int primary_mark,
     output int alternate_mark,
     output int primary_threshold,
@@ -10,7 +10,7 @@ module tb_unit_fr;
     output int search_window,
     output int codeword_length
   );
-  import "DPI-C" function void vsp_fr_cycle(
+  import "DPI-C" function void sp_fr_cycle(
     input int fr_valid,
     input int fr_data,
     input int fr_sb,
@@ -91,16 +91,16 @@ module tb_unit_fr;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (vsp_fr_begin(seed) != 0) $fatal(1, "framer model did not start");
+    if (sp_fr_begin(seed) != 0) $fatal(1, "framer model did not start");
   end
 
   always @(posedge clk) begin
     int r, v, d, dec, s, pm, am, pt, at, sw, cl;
     longint desc;
-    vsp_fr_cycle(int'(fr_valid), int'(fr_data), int'(fr_sb), longint'(fr_desc), int'(res_valid),
+    sp_fr_cycle(int'(fr_valid), int'(fr_data), int'(fr_sb), longint'(fr_desc), int'(res_valid),
                  int'(res_seq), int'(res_code), int'(evt_sync_miss), int'(evt_abort),
                  int'(evt_abort_early), int'(evt_alternate), r, v, d, dec, s, desc);
-    vsp_fr_cfg(pm, am, pt, at, sw, cl);
+    sp_fr_cfg(pm, am, pt, at, sw, cl);
     rst_n                   <= r[0];
     eq_valid                <= v[0];
     eq_data                 <= d;
@@ -115,7 +115,7 @@ module tb_unit_fr;
     cfg_codeword_length     <= cl[15:0];
     count++;
     if (count == cycles) begin
-      if (vsp_fr_end() != 0) begin
+      if (sp_fr_end() != 0) begin
         $display("FAIL unit_framer");
         $fatal(1, "framer does not match its model");
       end

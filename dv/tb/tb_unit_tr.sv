@@ -1,12 +1,12 @@
 module tb_unit_tr;
 
-  import "DPI-C" function int vsp_tr_begin(input int seed);
-  import "DPI-C" function int vsp_tr_end();
-  import "DPI-C" function int vsp_tr_zone_field(
+  import "DPI-C" function int sp_tr_begin(input int seed);
+  import "DPI-C" function int sp_tr_end();
+  import "DPI-C" function int sp_tr_zone_field(
     input int zone,
     input int field
   );
-  import "DPI-C" function void vsp_tr_cfg(
+  import "DPI-C" function void sp_tr_cfg(
     output int zps_skip,
     output int freq_preset,
     output int acq_bits,
@@ -16,12 +16,12 @@ module tb_unit_tr;
     output int trk_gear,
     output int freq_refine
   );
-  import "DPI-C" function void vsp_tr_lane(
+  import "DPI-C" function void sp_tr_lane(
     input int lane,
     input int index,
     input int mu
   );
-  import "DPI-C" function void vsp_tr_cycle(
+  import "DPI-C" function void sp_tr_cycle(
     input int tr_valid,
     input int tr_count,
     input longint tr_data,
@@ -139,17 +139,17 @@ module tb_unit_tr;
   task automatic load_settings();
     int zs, fp, ab, ag, ac, te, tg, fr;
     for (int z = 0; z < 4; z++) begin
-      zone_freq_init[16*z+:16] <= 16'(vsp_tr_zone_field(z, 0));
-      zone_acq_kp1[5*z+:5]     <= 5'(vsp_tr_zone_field(z, 1));
-      zone_acq_kp2[5*z+:5]     <= 5'(vsp_tr_zone_field(z, 2));
-      zone_acq_ki1[5*z+:5]     <= 5'(vsp_tr_zone_field(z, 3));
-      zone_acq_ki2[5*z+:5]     <= 5'(vsp_tr_zone_field(z, 4));
-      zone_trk_kp1[9*z+:9]     <= 9'(vsp_tr_zone_field(z, 5));
-      zone_trk_kp2[9*z+:9]     <= 9'(vsp_tr_zone_field(z, 6));
-      zone_trk_ki1[9*z+:9]     <= 9'(vsp_tr_zone_field(z, 7));
-      zone_trk_ki2[9*z+:9]     <= 9'(vsp_tr_zone_field(z, 8));
+      zone_freq_init[16*z+:16] <= 16'(sp_tr_zone_field(z, 0));
+      zone_acq_kp1[5*z+:5]     <= 5'(sp_tr_zone_field(z, 1));
+      zone_acq_kp2[5*z+:5]     <= 5'(sp_tr_zone_field(z, 2));
+      zone_acq_ki1[5*z+:5]     <= 5'(sp_tr_zone_field(z, 3));
+      zone_acq_ki2[5*z+:5]     <= 5'(sp_tr_zone_field(z, 4));
+      zone_trk_kp1[9*z+:9]     <= 9'(sp_tr_zone_field(z, 5));
+      zone_trk_kp2[9*z+:9]     <= 9'(sp_tr_zone_field(z, 6));
+      zone_trk_ki1[9*z+:9]     <= 9'(sp_tr_zone_field(z, 7));
+      zone_trk_ki2[9*z+:9]     <= 9'(sp_tr_zone_field(z, 8));
     end
-    vsp_tr_cfg(zs, fp, ab, ag, ac, te, tg, fr);
+    sp_tr_cfg(zs, fp, ab, ag, ac, te, tg, fr);
     cfg_zps_skip    <= zs[1:0];
     cfg_freq_preset <= fp[0];
     cfg_acq_bits    <= ab[7:0];
@@ -165,14 +165,14 @@ module tb_unit_tr;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (vsp_tr_begin(seed) != 0) $fatal(1, "timing model did not start");
+    if (sp_tr_begin(seed) != 0) $fatal(1, "timing model did not start");
   end
 
   always @(posedge clk) begin
     int r, v, d, e, s, ev, ed, edec, esb, f, changed;
     longint edesc;
-    for (int j = 0; j < 5; j++) vsp_tr_lane(j, int'(tr_index[3*j+:3]), int'(tr_mu[8*j+:8]));
-    vsp_tr_cycle(int'(tr_valid), int'(tr_count), longint'(tr_data), int'(tr_erase), int'(tr_sb),
+    for (int j = 0; j < 5; j++) sp_tr_lane(j, int'(tr_index[3*j+:3]), int'(tr_mu[8*j+:8]));
+    sp_tr_cycle(int'(tr_valid), int'(tr_count), longint'(tr_data), int'(tr_erase), int'(tr_sb),
                  int'(wb_valid), int'(wb_seq), int'(wb_freq), int'(evt_freq_sat),
                  int'(evt_phase_sat), r, v, d, e, s, ev, ed, edec, esb, edesc, f, changed);
     rst_n    <= r[0];
@@ -190,7 +190,7 @@ module tb_unit_tr;
     load_settings();
     count++;
     if (count == cycles) begin
-      if (vsp_tr_end() != 0) begin
+      if (sp_tr_end() != 0) begin
         $display("FAIL unit_timing");
         $fatal(1, "timing unit does not match its model");
       end

@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan against the
+requirements added four more cases. Each row gives the failing case, its
+severity, the fix and the test that covers it. A row whose feature is not
+built yet says so, and its test does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - R1
+     - The aligner emits only full words and drops input once the gate falls,
+       so the equalizer's post-cursor samples and up to three leftover samples
+       wait for the next sector, and the last sector of a read never ends.
+     - high
+     - After the fall the aligner takes a flush of 12 samples and pads the
+       last word with erased lanes.
+     - ``top_idle_flush``, ``top_boundary_three``, ``top_boundary_five``,
+       ``unit_aligner``
+   * - R2
+     - With the line FIFO full at a codeword's last beat, the closing beat is
+       dropped too, and the sink sees two codewords merged.
+     - high
+     - Data beats of an open packet see the FIFO full one entry early, so the
+       closing beat with tlast and the overflow flag always fits. A codeword
+       whose first beat finds no room is dropped whole and its tag is
+       reported.
+     - ``bank_llr_out``, ``det_bank_overflow``
+   * - R3
+     - One working coefficient set committed at the gate rise serves a
+       sector whose predecessor is still in the pipeline, so one zone's taps
+       filter another zone's samples.
+     - high
+     - Commit and write-back travel in band with the sector's SEQ. Each unit
+       commits at its own SOS, and the detector bank keeps a table set per
+       sector in flight.
+     - ``top_random_mix`` (all zones, write-back on), ``top_wb_discard``,
+       ``top_zone_race``, ``det_bank_stream``. The equalizer adaptation is
+       not built, so no test yet runs alternating zones with the LMS on.
+   * - R4
+     - A quarter-bit shift of the interpolation phase and the opposite shift
+       of the taps leave the equalizer output unchanged, so tracking and the
+       LMS share a direction that drifts.
+     - high
+     - The tap update will hold the cursor tap and one neighbour, as the
+       equalizer chapter states.
+     - Not built yet: the LMS is not implemented, so no test exists.
+   * - R5
+     - A gate fall inside a window overlap leaves two windows open, and the
+       second never closes.
+     - high
+     - The end marker carries the last received bit. Every open window ends
+       there and is flushed with 64 erased samples, and a window without data
+       bits is cancelled.
+     - ``top_gate_drop``, ``bank_detector``, ``det_bank_stream``
+   * - R6
+     - A per-bit metric cap of 511 lets two candidates of one radix-4 compare
+       differ by 3,066, which wraps in a 12-bit modulo compare.
+     - high
+     - The per-bit metric with its prior saturates at 255. Checkers assert the
+       spread and the candidate difference on every compare.
+     - ``sova_engine``, ``det_sova_engine`` (maximum priors against
+       maximum-error samples, checkers on)
+   * - R7
+     - Acquisition ended with the aligner start at bit 64, so the loop coasted
+       through bits 80 to 95, where the target is scored.
+     - high
+     - Acquisition stays closed to the end of the preamble, independent of
+       the aligner.
+     - ``timing_acq`` (16 phases at -0.3 %, 0 and +0.3 %). It meets the
+       target at 35 dB SNR only, which the known-issues list records.
+   * - R8
+     - Extrinsic acceptance waits on replay dispatch, which waits on
+       m_axis_rllr, so a decoder that sends a whole packet before reading
+       replay output hangs.
+     - medium
+     - The interface specification states the stream dependency rule.
+     - Not built yet: replay is not implemented.
+   * - R9
+     - An extrinsic packet waiting on tready did not hold its slot, so a new
+       sector could overwrite it.
+     - medium
+     - A waiting packet reserves its slot, and at most two slots are held.
+     - Not built yet: the sample buffer is not implemented.
+   * - R10
+     - The asperity flag rises a few samples after the onset, so the first
+       affected samples reach the loops.
+     - medium
+     - The front end delays its sample path and loop error inputs by more
+       than the detection latency, as the front-end chapter states.
+     - Not built yet: the asperity detector is not implemented.
+       ``top_impairments`` injects an asperity without checking a flag.
+   * - R11
+     - The aligner backlog sits inside the tracking and DC loops, so gains set
+       for the short delay lose their margin at the end of long sectors.
+     - medium
+     - Tracking and DC gains are set for a loop delay of about 48 cycles.
+     - ``timing_slip`` (unit, ideal decisions), ``top_offset_plus``,
+       ``top_offset_minus``. The 200-sector slip run is a target of
+       ``make targets``.
+   * - R12
+     - Replay window 0 needs the two samples before bit 0, and the slot did
+       not hold them.
+     - medium
+     - Each slot keeps one 32-sample word before bit 0.
+     - Not built yet: the sample buffer is not implemented.
+   * - N1
+     - Two ready slots could hold the same tag after a re-read.
+     - low
+     - A new sector makes an older slot with the same tag not replayable.
+     - Not built yet: the sample buffer is not implemented.
+   * - C1
+     - A sector read off track writes bad loop and equalizer values into its
+       zone bank, and later sectors of the zone start from them.
+     - high
+     - A write-back record is applied only when the framer reports a sync hit
+       completed without abort for that sector, and only if no staging copy
+       has reached the zone since the sector started.
+     - ``top_wb_discard``, ``regs_unit``
+   * - C2
+     - With an early abort, three or more line sectors can be in the
+       detector at once, and a second table set was overwritten in use.
+     - high
+     - The table pool holds 16 sets, sized for the shortest spacing of
+       codeword starts over the longest window lifetime. A set is freed when
+       its last window leaves the engine, and an exhausted pool drops the
+       sector with a status bit.
+     - ``det_bank_spacing``, ``bank_detector``
+   * - C3
+     - Samples after an erased run use the erased code -128 as predictor
+       history, so the following bits get confident wrong LLRs.
+     - medium
+     - A sample adds no channel metric when it or either of its two history
+       samples is erased. Noise statistics must follow the same rule.
+     - ``sova_engine``, ``det_sova_engine`` (erased runs). Noise statistics
+       is not built yet.
+   * - C4
+     - A sector start in the middle of a multi-register coefficient update
+       commits half of the old set and half of the new one.
+     - high
+     - Software fills a staging bank and requests a copy. The whole set is
+       copied into the live bank at the next sector start in that zone, and
+       it takes priority over write-back.
+     - ``top_zone_race``, ``regs_unit``
