@@ -386,12 +386,12 @@ field in the live bank.
      - no
    * - ``0x28``
      - TRK_KP
-     - ``0x010C010A``
+     - ``0x010B0109``
      - ``8:0`` KP1 (``trk_kp1``), ``24:16`` KP2 (``trk_kp2``)
      - no
    * - ``0x2C``
      - TRK_KI
-     - ``0x01130110``
+     - ``0x0113010F``
      - ``8:0`` KI1 (``trk_ki1``), ``24:16`` KI2 (``trk_ki2``)
      - no
    * - ``0x40 + 4 * j``

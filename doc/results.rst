@@ -59,28 +59,29 @@ Results
      - status
    * - first-pass raw BER
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - BER 1e-3 at 18.438 dB, model at 18.435 dB, gap 0.002 dB (2.03 x 10^6 bits a point)
+     - BER 1e-3 at 18.178 dB, model at 18.169 dB, gap 0.008 dB (2.03 x 10^6 bits a point)
      - ``target-ber``
      - met
    * - LLR mutual information
      - within 0.01 bit/bit of the double model at that point
-     - 0.9809 against 0.9817 at 18.435 dB, gap 0.0007 bit/bit
+     - 0.9953 against 0.9956 at 18.169 dB, gap 0.0003 bit/bit
      - ``target-ber``
      - met
    * - acquisition
      - rms timing error below 4% of T over preamble bits 80 to 95, any phase,
        up to 0.3% offset
-     - 0.071 T at 18 dB (worst run 0.129 T), 0.037 T at 24 dB (worst run 0.067 T)
+     - 0.071 T at 18 dB (worst run 0.128 T), 0.037 T at 24 dB (worst run 0.065 T)
      - ``target-acquisition``
      - not met
    * - cycle slips
      - none in 200 sectors at +0.3% and -0.3% with 36,864-bit codewords
-     - 3,518 and 1,689 slip events at 18 dB, 398 and 217 at 20 dB (+0.3% and -0.3%)
+     - none at 20 dB, 12,980 and 287 slip events at 18.5 dB, 16,910 and 515
+       at 18 dB (+0.3% and -0.3%)
      - ``target-slip``
-     - not met
+     - met at 20 dB, not met at 18.5 dB
    * - ADC-to-LLR latency
      - at most 700 cycles
-     - at most 352 cycles
+     - at most 332 cycles
      - ``target-ber``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
@@ -110,37 +111,36 @@ reads up to about 0.001 bit/bit high (measured on Gaussian LLRs in
      - RTL MI (bit/bit)
      - model MI (bit/bit)
    * - 17
-     - 4.82e-2
-     - 3.94e-2
-     - 0.7347
-     - 0.7768
+     - 3.63e-3
+     - 3.55e-3
+     - 0.9844
+     - 0.9851
    * - 18
-     - 1.92e-2
-     - 1.91e-2
-     - 0.8728
-     - 0.8763
+     - 1.26e-3
+     - 1.25e-3
+     - 0.9945
+     - 0.9948
    * - 18.5
-     - 6.57e-4
-     - 6.45e-4
+     - 6.55e-4
+     - 6.50e-4
      - 0.9970
      - 0.9973
    * - 19
-     - 3.53e-4
      - 3.45e-4
+     - 3.52e-4
      - 0.9985
      - 0.9986
    * - 20
-     - 7.50e-5
-     - 7.25e-5
+     - 7.64e-5
+     - 7.64e-5
      - 0.9997
      - 0.9998
 
-At 18 dB and below the BER of both is set by cycle slips of the tracking loop
-rather than by the detector. A slipped codeword loses about half of its bits
-from the slip on. Because the model slips in the same way, the 0.25 dB
-comparison still holds, but the BER curve of the data path as specified is
-steep between 18 and 18.5 dB, and the crossing at 1e-3 depends on where the
-slips begin.
+The sweep runs without frequency offset. With the tracking gains at their
+reset values no codeword of the sweep slips, so the BER is set by the
+detector at every point. A slip costs about half of the codeword's bits from
+the slip on, so at offsets where slips remain (see below) the BER of a single
+run depends mostly on where the slips fall.
 
 Acquisition and slips
 ---------------------
@@ -164,24 +164,33 @@ instant's bit.
      - worst run at 24 dB (T)
    * - -0.3%
      - 0.075
-     - 0.129
+     - 0.128
      - 0.040
-     - 0.067
+     - 0.065
    * - 0
      - 0.069
-     - 0.104
+     - 0.103
      - 0.036
-     - 0.053
+     - 0.052
    * - +0.3%
      - 0.068
-     - 0.098
-     - 0.036
-     - 0.053
+     - 0.097
+     - 0.037
+     - 0.056
 
-The double-precision model gives 0.092 T at 18 dB over twelve of the same
-conditions and 0.041 to 0.071 T at 24 dB and -0.3% for phases 0.5 to 0.625,
-so the acquisition loop of the timing chapter with its default gains, and not
-its fixed-point form, misses the target. The 24 dB runs used
+The double-precision model (``double_main`` on the same 48 conditions) gives
+0.071 T at 18 dB (worst run 0.130 T) and 0.037 T at 24 dB (worst run
+0.065 T), so the acquisition loop of the timing chapter, and not its
+fixed-point form, misses the target. No setting of the acquisition fields
+meets it in the model. A search over 768 combinations of ``freq_preset``,
+``freq_refine``, ``zps_skip``, ``acq_comp``, ``acq_kp1``, ``acq_kp2``,
+``acq_ki2`` and ``acq_gear`` at 18 dB found at best 0.062 T (worst run
+0.106 T), and the same settings give 0.043 T (worst run 0.070 T) at 24 dB,
+which is worse than the reset values there. The acquisition fields therefore
+keep their reset values. The error falls with the noise (0.021 T at 30 dB and
+0.014 T at 40 dB in the model) and is set mainly by the noise of the
+frequency estimate of the zero-phase start, which the loop must still correct
+in the last steps of the preamble. The 24 dB runs used
 ``SNR=24 OUT=build/det/targets_24``.
 
 .. list-table:: target-slip, 200 sectors of 36,864 bits, seed 31
@@ -194,27 +203,62 @@ its fixed-point form, misses the target. The 24 dB runs used
      - tracking rms error (T)
    * - 18
      - +0.3%
-     - 3,518
-     - 6.5e-2
-     - 0.100
+     - 16,910
+     - 3.0e-1
+     - 0.218
    * - 18
      - -0.3%
-     - 1,689
-     - 5.8e-2
-     - 0.070
+     - 515
+     - 1.1e-2
+     - 0.043
+   * - 18.5
+     - +0.3%
+     - 12,980
+     - 2.4e-1
+     - 0.192
+   * - 18.5
+     - -0.3%
+     - 287
+     - 7.2e-3
+     - 0.035
    * - 20
      - +0.3%
-     - 398
-     - 1.0e-2
-     - 0.038
+     - 0
+     - 4.5e-4
+     - 0.026
    * - 20
      - -0.3%
-     - 217
-     - 7.9e-3
-     - 0.033
+     - 0
+     - 4.3e-4
+     - 0.024
 
-The 20 dB runs used ``SNR=20 OUT=build/det/targets_20``. No sector missed its
-sync mark in any slip run.
+The runs used ``SNR=20 OUT=build/det/targets_20``,
+``SNR=18.5 OUT=build/det/targets_185`` and ``SNR=18 OUT=build/det/targets_18``.
+No sector missed its sync mark in any slip run. At 18.5 dB and 18 dB and
++0.3% the loop lost lock in a large share of the sectors, and the aligner
+overflow and abort status bits were raised.
+
+The tracking gains were chosen on the double-precision model at 18, 18.5 and
+20 dB. With the earlier reset values (``{8, 10}``, ``{8, 12}``, ``{8, 16}``,
+``{8, 19}``) the RTL counted 398 and 217 slip events at 20 dB and 3,518 and
+1,689 at 18 dB, so the new values are worse at 18 dB and +0.3% and better in
+the other three measured cases. Over both offsets the model counts no slip
+event at 20 dB with the new values (1,372 with the earlier ones), and 300 at
+18.5 dB (5,004 with the earlier ones). Raising both first-gear gains removes
+the slips at 20 dB, but raising only the integral gain does not (``{8, 10}``
+with ``{8, 15}`` gives 2,000 to 4,000 slip events in the model at 20 dB), and
+with a first-gear proportional gain of ``{8, 8}`` the loop loses lock in
+almost every sector at 18 dB.
+``trk_gear`` values of 128, 1,024, 2,048 and 4,095 all slip more at 18.5 dB
+than the reset value of 512, and none of the combinations tried slipped less
+than the reset values at 18.5 dB, so the slip target is met only from about
+20 dB on with the loop as specified.
+
+The margin to oscillation is small. The timing unit testbench, whose tracking
+stand-in has a fixed 40-cycle delay from ``tr_*`` to ``eq_*`` and a target
+with ``g1 = g2 = 0``, slips at 20 dB with the reset first-gear gain
+``{8, 9}`` and with every first-gear proportional gain tried above
+``{12, 10}``. Its ``timing_slip`` run still sets the earlier gains itself.
 
 Latency
 -------
@@ -229,8 +273,8 @@ What was not run
 ----------------
 
 The replay target needs the replay path, which is not built. The
-requirements give no SNR for the acquisition and slip targets, so they were
-run at 18 dB, next to the BER 1e-3 point, and again at 24 dB and 20 dB. The
-BER, mutual information and slip figures use one seed each, and no run used
-the adaptation of the equalizer or the noise statistics, which are not built
-either.
+requirements give no SNR for the acquisition and slip targets, so the
+acquisition was run at 18 dB, next to the BER 1e-3 point, and at 24 dB, and
+the slips at 18.5 dB and 20 dB. The BER, mutual information and slip figures
+use one seed each, and no run used the adaptation of the equalizer or the
+noise statistics, which are not built either.

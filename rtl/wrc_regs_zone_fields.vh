@@ -161,9 +161,9 @@ function [REG_W-1:0] zone_field_reset;
         ZF_AGC_DD_SHIFT: zone_field_reset = 10;
         ZF_ACQ_KP1: zone_field_reset = 3;
         ZF_ACQ_KP2: zone_field_reset = 4;
-        ZF_TRK_KP1: zone_field_reset = 8 * 32 + 10;
-        ZF_TRK_KP2: zone_field_reset = 8 * 32 + 12;
-        ZF_TRK_KI1: zone_field_reset = 8 * 32 + 16;
+        ZF_TRK_KP1: zone_field_reset = 8 * 32 + 9;
+        ZF_TRK_KP2: zone_field_reset = 8 * 32 + 11;
+        ZF_TRK_KI1: zone_field_reset = 8 * 32 + 15;
         ZF_TRK_KI2: zone_field_reset = 8 * 32 + 19;
         default: zone_field_reset = 0;
       endcase

@@ -227,14 +227,14 @@
 
 /* tracking gains {m, s}: m in bits 8:5 and s in bits 4:0 of each field */
 #define WRC_ZONE_TRK_KP                     0x28u
-#define WRC_ZONE_TRK_KP_RESET               0x010c010au
+#define WRC_ZONE_TRK_KP_RESET               0x010b0109u
 #define WRC_ZONE_TRK_KP_KP1_SHIFT           0
 #define WRC_ZONE_TRK_KP_KP1_MASK            0x000001ffu
 #define WRC_ZONE_TRK_KP_KP2_SHIFT           16
 #define WRC_ZONE_TRK_KP_KP2_MASK            0x01ff0000u
 
 #define WRC_ZONE_TRK_KI                     0x2cu
-#define WRC_ZONE_TRK_KI_RESET               0x01130110u
+#define WRC_ZONE_TRK_KI_RESET               0x0113010fu
 #define WRC_ZONE_TRK_KI_KI1_SHIFT           0
 #define WRC_ZONE_TRK_KI_KI1_MASK            0x000001ffu
 #define WRC_ZONE_TRK_KI_KI2_SHIFT           16

@@ -386,9 +386,14 @@ cycle ``k + 3``, and
 where each gain field is ``{m, s}`` with a 4-bit mantissa ``m`` (0 gives a
 zero error) and a 5-bit shift ``s``. The fields are ``trk_kp1`` and
 ``trk_ki1`` while fewer than ``cfg_trk_gear`` tracking cycles of the sector
-came before cycle ``k``, and ``trk_kp2`` and ``trk_ki2`` after. The gains are
-set for the loop delay of about 48 cycles that the tracking loop sees at the
-end of a long sector, where the aligner backlog is largest.
+came before cycle ``k``, and ``trk_kp2`` and ``trk_ki2`` after. The reset
+second-gear gains (``{8, 11}`` and ``{8, 19}``) are set for the loop delay of
+about 48 cycles that the tracking loop sees at the end of a long sector, where
+the aligner backlog is largest. The first gear (``{8, 9}`` and ``{8, 15}``)
+runs while the backlog is still small and pulls in the frequency error that
+the zero-phase start leaves. A higher first-gear proportional gain makes the
+loop unstable, and a lower first-gear integral gain leaves more of the
+frequency error to the second gear.
 
 Loop filter
 -----------
@@ -454,14 +459,14 @@ zones side by side, zone 0 in the least significant bits.
      - 9
      - no
      - zone
-     - ``{8, 10}``, ``{8, 12}``
+     - ``{8, 9}``, ``{8, 11}``
      - no
      - tracking proportional gain ``{m, s}``
    * - ``trk_ki1``, ``trk_ki2``
      - 9
      - no
      - zone
-     - ``{8, 16}``, ``{8, 19}``
+     - ``{8, 15}``, ``{8, 19}``
      - no
      - tracking integral gain ``{m, s}``
    * - ``zps_skip``
@@ -528,8 +533,8 @@ acquisition shift ``kp`` gives a loop gain of about ``370 * 2^(-7-kp)`` per
 cycle (0.36 for 3). ``acq_bits`` of 94 leaves two bits of margin for the
 instant numbering, which can be off by one bit after the load. The tracking
 detector gives about 11,000 per sample of timing error in a four-sample word
-with the ideal levels of a target with ``g1 = g2 = 0``, so ``{8, 10}`` is a
-loop gain of about 0.02 per word.
+with the ideal levels of a target with ``g1 = g2 = 0``, so ``{8, 9}`` is a
+loop gain of about 0.04 per word.
 
 Status events
 -------------

@@ -189,11 +189,11 @@ void wrc_dchain_defaults(wrc_dchain_cfg_t *cfg) {
   cfg->acq_kp[0] = 3;
   cfg->acq_kp[1] = 4;
   cfg->trk_kp[0][0] = 8;
-  cfg->trk_kp[0][1] = 10;
+  cfg->trk_kp[0][1] = 9;
   cfg->trk_kp[1][0] = 8;
-  cfg->trk_kp[1][1] = 12;
+  cfg->trk_kp[1][1] = 11;
   cfg->trk_ki[0][0] = 8;
-  cfg->trk_ki[0][1] = 16;
+  cfg->trk_ki[0][1] = 15;
   cfg->trk_ki[1][0] = 8;
   cfg->trk_ki[1][1] = 19;
   cfg->zps_skip = 1;

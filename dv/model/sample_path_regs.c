@@ -55,8 +55,8 @@ static const reg_entry_t bank_table[] = {
     {0x14, WRC_ACCESS_RW, 0x0a0e0906u, 0x1f1f1f1fu}, /* LOOP_SHIFT */
     {0x20, WRC_ACCESS_RW, 0x00000000u, 0x0000ffffu}, /* FREQ_INIT */
     {0x24, WRC_ACCESS_RW, 0x00000403u, 0x1f1f1f1fu}, /* ACQ_SHIFT */
-    {0x28, WRC_ACCESS_RW, 0x010c010au, 0x01ff01ffu}, /* TRK_KP */
-    {0x2c, WRC_ACCESS_RW, 0x01130110u, 0x01ff01ffu}, /* TRK_KI */
+    {0x28, WRC_ACCESS_RW, 0x010b0109u, 0x01ff01ffu}, /* TRK_KP */
+    {0x2c, WRC_ACCESS_RW, 0x0113010fu, 0x01ff01ffu}, /* TRK_KI */
     {0x40, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu}, /* TAP0 to TAP15 follow */
     {0x44, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x48, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},

@@ -103,9 +103,9 @@ void wrc_tr_zone_reset_values(wrc_tr_zone_t *zone) {
   memset(zone, 0, sizeof(*zone));
   zone->acq_kp1 = 3;
   zone->acq_kp2 = 4;
-  zone->trk_kp1 = (8 << 5) | 10;
-  zone->trk_kp2 = (8 << 5) | 12;
-  zone->trk_ki1 = (8 << 5) | 16;
+  zone->trk_kp1 = (8 << 5) | 9;
+  zone->trk_kp2 = (8 << 5) | 11;
+  zone->trk_ki1 = (8 << 5) | 15;
   zone->trk_ki2 = (8 << 5) | 19;
 }
 

@@ -4,12 +4,46 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../sw/wrc_regs.h"
 #include "channel.h"
 #include "double_model.h"
 #include "metrics.h"
 
 /* adc lsb per saturation unit, so that vga code 64 is close to the agc target */
 #define WRC_TARGET_LSB_PER_UNIT 24.0
+
+/* timing fields at the reset values of the register map */
+static void loop_reset_values(wrc_dchain_cfg_t *cfg) {
+  uint32_t acq_shift = WRC_ZONE_ACQ_SHIFT_RESET;
+  uint32_t trk_kp = WRC_ZONE_TRK_KP_RESET;
+  uint32_t trk_ki = WRC_ZONE_TRK_KI_RESET;
+  uint32_t tr_ctrl = WRC_TR_CTRL_RESET;
+  uint32_t tr_acq = WRC_TR_ACQ_RESET;
+  cfg->acq_kp[0] = (int)((acq_shift & WRC_ZONE_ACQ_SHIFT_KP1_MASK) >> WRC_ZONE_ACQ_SHIFT_KP1_SHIFT);
+  cfg->acq_kp[1] = (int)((acq_shift & WRC_ZONE_ACQ_SHIFT_KP2_MASK) >> WRC_ZONE_ACQ_SHIFT_KP2_SHIFT);
+  cfg->acq_ki[0] = (int)((acq_shift & WRC_ZONE_ACQ_SHIFT_KI1_MASK) >> WRC_ZONE_ACQ_SHIFT_KI1_SHIFT);
+  cfg->acq_ki[1] = (int)((acq_shift & WRC_ZONE_ACQ_SHIFT_KI2_MASK) >> WRC_ZONE_ACQ_SHIFT_KI2_SHIFT);
+  int gains[4] = {
+      (int)((trk_kp & WRC_ZONE_TRK_KP_KP1_MASK) >> WRC_ZONE_TRK_KP_KP1_SHIFT),
+      (int)((trk_kp & WRC_ZONE_TRK_KP_KP2_MASK) >> WRC_ZONE_TRK_KP_KP2_SHIFT),
+      (int)((trk_ki & WRC_ZONE_TRK_KI_KI1_MASK) >> WRC_ZONE_TRK_KI_KI1_SHIFT),
+      (int)((trk_ki & WRC_ZONE_TRK_KI_KI2_MASK) >> WRC_ZONE_TRK_KI_KI2_SHIFT),
+  };
+  for (int gear = 0; gear < 2; gear++) {
+    cfg->trk_kp[gear][0] = gains[gear] >> 5;
+    cfg->trk_kp[gear][1] = gains[gear] & 31;
+    cfg->trk_ki[gear][0] = gains[2 + gear] >> 5;
+    cfg->trk_ki[gear][1] = gains[2 + gear] & 31;
+  }
+  cfg->zps_skip = (int)((tr_ctrl & WRC_TR_CTRL_ZPS_SKIP_MASK) >> WRC_TR_CTRL_ZPS_SKIP_SHIFT);
+  cfg->freq_preset = (int)((tr_ctrl & WRC_TR_CTRL_FREQ_PRESET_MASK) >> WRC_TR_CTRL_FREQ_PRESET_SHIFT);
+  cfg->freq_refine = (int)((tr_ctrl & WRC_TR_CTRL_FREQ_REFINE_MASK) >> WRC_TR_CTRL_FREQ_REFINE_SHIFT);
+  cfg->trk_en = (int)((tr_ctrl & WRC_TR_CTRL_TRK_EN_MASK) >> WRC_TR_CTRL_TRK_EN_SHIFT);
+  cfg->acq_bits = (int)((tr_acq & WRC_TR_ACQ_BITS_MASK) >> WRC_TR_ACQ_BITS_SHIFT);
+  cfg->acq_gear = (int)((tr_acq & WRC_TR_ACQ_GEAR_MASK) >> WRC_TR_ACQ_GEAR_SHIFT);
+  cfg->acq_comp = (int)((tr_acq & WRC_TR_ACQ_COMP_MASK) >> WRC_TR_ACQ_COMP_SHIFT);
+  cfg->trk_gear = (int)((WRC_TR_TRK_GEAR_RESET & WRC_TR_TRK_GEAR_GEAR_MASK) >> WRC_TR_TRK_GEAR_GEAR_SHIFT);
+}
 
 /* a loop field other than its reset value, for exploring gains: name=v[,v...] */
 static int loop_field(wrc_dchain_cfg_t *cfg, const char *text) {
@@ -104,6 +138,7 @@ int main(int argc, char **argv) {
   wrc_dchain_cfg_t cfg;
   wrc_dchain_defaults(&cfg);
   cfg.codeword_length = length;
+  loop_reset_values(&cfg);
   for (int i = 0; i < loops; i++) {
     if (loop_field(&cfg, loop[i]) != 0) {
       usage();

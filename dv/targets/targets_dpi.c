@@ -179,7 +179,12 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
   wrc_mi_init(&mi, 64, 32.0);
   if (end_to_end) {
     sample_path = wrc_sp_new(LSB_PER_UNIT);
+    /* the register model's reset banks, so that the model runs with the design's reset values */
+    wrc_regs_model_t *regs = wrc_regs_new();
+    if (!regs) return -1;
     wrc_settings_reset(&settings);
+    wrc_regs_settings(regs, &settings);
+    wrc_regs_free(regs);
     for (int j = 0; j < WRC_DM_TAPS; j++) settings.eq_zone[0].taps[j] = design.taps[j];
     settings.eq_zone[0].g1 = design.g1;
     settings.eq_zone[0].g2 = design.g2;
