@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 build=${BUILD:-build}/mutants
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+equivalent=dv/mutants/equivalent.tsv
 mkdir -p "$build"
 
 run_one() {
@@ -29,6 +30,8 @@ run_one() {
       verdict="TIMEOUT  $id $file:$line (wall-clock time-out, not a kill)"
     elif [ "$rc" -ne 0 ]; then
       verdict="KILLED   $id $file:$line by test-$test"
+    elif [ -f "$equivalent" ] && grep -q "^$id	" "$equivalent"; then
+      verdict="EQUIVALENT $id $file:$line (proved by $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent"))"
     elif [ -f "$waived" ] && grep -q "^$id	" "$waived"; then
       verdict="WAIVED   $id $file:$line ($(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waived"))"
     else
@@ -42,7 +45,7 @@ if [ $# -gt 0 ]; then
   for id in "$@"; do run_one "$id"; done
 else
   export -f run_one
-  export build table waived
+  export build table waived equivalent
   awk -F'\t' 'NR > 1 {print $1}' "$table" |
     xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}' >/dev/null
   for id in $(awk -F'\t' 'NR > 1 {print $1}' "$table"); do
@@ -53,6 +56,7 @@ fi
 killed=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^KILLED')
 survived=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^SURVIVED\|^TIMEOUT')
 waived_count=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^WAIVED')
+equivalent_count=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^EQUIVALENT')
 broken=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^NOBUILD\|^GONE')
-echo "mutants: $killed killed, $waived_count waived, $survived survived, $broken not built or gone"
+echo "mutants: $killed killed, $equivalent_count equivalent, $waived_count waived, $survived survived, $broken not built or gone"
 [ "$survived" -eq 0 ]

@@ -1,0 +1,20 @@
+Watershed-RDC
+=============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   spec/overview
+   spec/frontend
+   spec/timing
+   spec/aligner
+   spec/equalizer
+   spec/framer
+   spec/detector
+   spec/sova
+   spec/registers
+   design_review
+   verification
+   results
+   mutants

@@ -1,0 +1,421 @@
+Planted faults
+==============
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+faults in the RTL, each with the test that is meant to catch it. They are test
+bugs. ``dv/mutants/apply.py`` writes a fault into a copy of ``rtl/`` in the
+build folder, and the named test runs on that copy. No fault exists in the
+product as a define, parameter or switch.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` draws the lines of one unit at a time and appends them
+to the table. A candidate line holds an assignment or an ``if`` and is none of
+the following: a comment, a declaration, a port, a parameter, a preprocessor
+line, an assertion, a cover or bind statement, or a loop header (``for``,
+``genvar``, ``integer``). A candidate is control logic when it names a
+condition, a state or a handshake (``if``, ``case``, ``state``, ``valid``,
+``ready``, ``last``, ``count``, ``sos``, ``abort`` and similar words), and
+data logic otherwise. Half of a unit's rows, rounded up, come from control
+logic.
+
+The lines are picked by ``shuf -n`` with a fixed random source, the repeated
+string ``watershed-<unit>-<class>``, so a draw can be repeated exactly. The
+fault on a line is the first entry of a fixed operator list that occurs after
+the assignment operator, which itself is never changed. The list swaps
+``==`` and ``!=``, weakens ``<=`` to ``<`` and ``>=`` to ``>``, widens
+``<`` and ``>``, swaps ``&&`` and ``||``, ``+`` and ``-``, ``&`` and ``|``,
+``1'b0`` and ``1'b1``, and drops ``~`` and ``!``.
+
+Rows are drawn once. A later draw only appends rows, and a row leaves the table
+only if it does not build or its line is gone. Loop headers have been excluded
+since the draw of M24 to M30. M01 and M23, which change a loop bound, were
+drawn before that and stay in the table.
+
+Running
+-------
+
+``make mutants`` runs every row, and ``bash dv/mutants/run.sh M07 M08`` runs
+the rows named. ``MUTANT_JOBS`` sets how many rows run at once and ``BUILD``
+the build folder. Each row ends with one of these verdicts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - verdict
+     - meaning
+   * - ``KILLED``
+     - the test was built and then failed
+   * - ``EQUIVALENT``
+     - the test passed, and the row has a proof in
+       ``dv/mutants/equivalent.tsv``
+   * - ``WAIVED``
+     - the test passed, and the row has a reason in ``dv/mutants/waived.tsv``
+   * - ``SURVIVED``
+     - the test passed without a proof or waiver
+   * - ``TIMEOUT``
+     - the run hit the wall-clock limit (``MUTANT_TIMEOUT``, 1200 s)
+   * - ``NOBUILD``
+     - the simulation did not build
+   * - ``GONE``
+     - the line no longer matches the table
+
+A build error or a time-out is not a kill. The script fails while any row
+survives or times out.
+
+Equivalent mutants
+------------------
+
+A fault that cannot change any output of its unit is proved equivalent
+instead of being tested. ``dv/mutants/equivalent.tsv`` lists every such row
+with its tool, the command that repeats the proof and the reason, and
+``make mutant-proofs`` reruns all of them. ``run.sh`` reports a surviving row
+as ``EQUIVALENT`` only when it has a row in that file.
+
+A change to combinational logic is proved with eqy (``dv/mutants/equiv.sh``),
+which matches the original and the mutated module net by net. A change that
+only shows over time, such as a reset value, is proved with SymbiYosys on a
+miter built by ``dv/mutants/miter.py``. The miter holds two copies of the
+module or unit, one of them mutated, drives both with the same inputs, asserts
+reset in the first cycle and asserts every output equal from the second cycle
+on. For k-induction the script can also assert every register of the two
+copies equal (``--state``) and name registers that are equal only under a
+condition (``--invariant``), so that the induction closes. These internal
+assertions are proved along with the outputs. Note the following limits:
+
+* Registers without reset start from zero in both copies, because two free
+  start values would differ from each other.
+* A submodule named with ``--cut`` is taken out of both copies. Its inputs
+  must match, and its outputs become one set of free inputs shared by both
+  copies, which covers any behaviour of the submodule.
+* An input named with ``--hold`` is held high after reset. This is used only
+  where every register of the module loads on that input, so a cycle without
+  it repeats the state.
+* A bounded proof covers every input sequence of the stated number of cycles
+  after reset and no more.
+
+Each proved row, with the reason it cannot change an output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - tool and scope
+     - reason
+   * - M01
+     - eqy, ``wrc_sova_acs``
+     - The extra loop pass writes an element past the end of the array.
+   * - M07
+     - sby, 6-induction on ``wrc_farrow_lane``
+     - The first rounding sum after reset becomes 32767 instead of 32768, and
+       both round to the same sample. The register is reloaded on the next
+       step.
+   * - M11
+     - sby, 2-induction on ``wrc_detector_bank_lane`` with the NP-SOVA engine
+       cut out
+     - The ready bit of a half is read only while the half is busy, and the
+       open that sets busy also clears ready.
+   * - M19
+     - sby, 4-induction on ``wrc_frontend_loop``
+     - The AGC preamble shift is read through the commit bypass until the
+       first commit loads the register, and the loop does not step while it
+       is closed.
+   * - M20
+     - sby, bounded to 8 cycles on ``wrc_frontend``
+     - The extra preamble valid after reset reaches the loop while it is
+       still closed. The proof also shows every register of the two copies
+       equal from the second cycle after reset, so they stay equal after the
+       bound. The loop module alone does differ when a commit follows reset
+       at once, which ``wrc_frontend`` cannot issue.
+   * - M21
+     - sby, 2-induction on ``wrc_aligner``
+     - When the position equals the skip, the other branch takes the same
+       samples from lane 0, because the count is 3 bits wide. eqy cannot
+       prove this row, because it cuts the arithmetic at named wires.
+   * - M23
+     - eqy, ``wrc_aligner``
+     - The extra loop pass writes ``fits_by_count[6]``, past the end of the
+       array.
+   * - M30
+     - sby, 3-induction on ``wrc_framer``
+     - The search passes its stored length on only for words before the
+       first SOS, and the track reads the length only on an SOS word.
+
+Waived mutants
+--------------
+
+At most two rows can be waived, each with a reason in
+``dv/mutants/waived.tsv``, and only where neither a test nor a proof could be
+made. One row is waived.
+
+M08 makes the CORDIC of the zero-phase start emit a window A angle from the
+reset state. The sector's own window A replaces it (about word
+``first_a + 9``) before the preset, the refinement or the load point reads
+it (word ``first_b + 12`` at the earliest), so no output of ``wrc_timing``
+changes and no test of the unit can catch it. The module alone does differ,
+so eqy and a module miter cannot prove it, and a bounded miter on
+``wrc_timing`` reached 18 cycles in the time, short of one sector.
+
+Table and last run
+------------------
+
+The outcomes below are those of the last full run,
+``MUTANT_JOBS=4 bash dv/mutants/run.sh``, which ended with::
+
+   mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
+
+A row is applied only while its line still holds the old text, so the line
+numbers below are those of the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - class
+     - line
+     - old text
+     - new text
+     - test
+     - outcome
+   * - M01
+     - sova
+     - control
+     - ``wrc_sova_acs.v:177``
+     - ``for (s = 0; s < STATES; s = s + 1) begin``
+     - ``for (s = 0; s <= STATES; s = s + 1) begin``
+     - ``test-sova_engine``
+     - equivalent
+   * - M02
+     - sova
+     - control
+     - ``wrc_sova_bm.v:208``
+     - ``if (branch[0] & ~prior[PRIOR_W-1] & (prior != {PRIOR_W{1'b0}})) begin``
+     - ``if (branch[0] & ~prior[PRIOR_W-1] & (prior == {PRIOR_W{1'b0}})) begin``
+     - ``test-sova_engine``
+     - killed
+   * - M03
+     - sova
+     - data
+     - ``wrc_sova_acs.v:148``
+     - ``select_next[s] = {picks[3] | picks[2], picks[3] | picks[1]};``
+     - ``select_next[s] = {picks[3] & picks[2], picks[3] | picks[1]};``
+     - ``test-sova_engine``
+     - killed
+   * - M04
+     - sova
+     - data
+     - ``wrc_sova_survivor.v:178``
+     - ``halved = (magnitude + 1'b1) >> 1;``
+     - ``halved = (magnitude - 1'b1) >> 1;``
+     - ``test-sova_engine``
+     - killed
+   * - M05
+     - timing
+     - control
+     - ``wrc_timing_zps.v:199``
+     - ``if (step == 0) begin``
+     - ``if (step != 0) begin``
+     - ``test-unit_timing``
+     - killed
+   * - M06
+     - timing
+     - control
+     - ``wrc_timing_zps.v:214``
+     - ``iter_y[step+1] = start_y - (start_x >>> step);``
+     - ``iter_y[step+1] = start_y + (start_x >>> step);``
+     - ``test-unit_timing``
+     - killed
+   * - M07
+     - timing
+     - data
+     - ``wrc_farrow_lane.v:67``
+     - ``f1_term1_reg <= {TERM_W{1'b0}};``
+     - ``f1_term1_reg <= {TERM_W{1'b1}};``
+     - ``test-unit_timing``
+     - equivalent
+   * - M08
+     - timing
+     - data
+     - ``wrc_timing_zps.v:158``
+     - ``pre_valid_reg <= 1'b0;``
+     - ``pre_valid_reg <= 1'b1;``
+     - ``test-unit_timing``
+     - waived
+   * - M09
+     - llr_out
+     - control
+     - ``wrc_llr_out.v:68``
+     - ``assign room_data  = (count < DATA_FULL_LEVEL);``
+     - ``assign room_data  = (count <= DATA_FULL_LEVEL);``
+     - ``test-bank_llr_out``
+     - killed
+   * - M10
+     - llr_out
+     - data
+     - ``wrc_llr_out.v:73``
+     - ``push = 1'b0;``
+     - ``push = 1'b1;``
+     - ``test-bank_llr_out``
+     - killed
+   * - M11
+     - detector
+     - control
+     - ``wrc_detector_bank_lane.v:170``
+     - ``ready_reg[half_reg] <= 1'b0;``
+     - ``ready_reg[half_reg] <= 1'b1;``
+     - ``test-det_bank_stream``
+     - equivalent
+   * - M12
+     - detector
+     - control
+     - ``wrc_window_loader.v:270``
+     - ``if (slot_valid_next[slot] & sector_keep) begin``
+     - ``if (slot_valid_next[slot] | sector_keep) begin``
+     - ``test-det_bank_stream``
+     - killed
+   * - M13
+     - detector
+     - data
+     - ``wrc_scheduler.v:102``
+     - ``target_valid  = 1'b1;``
+     - ``target_valid  = 1'b0;``
+     - ``test-det_bank_stream``
+     - killed
+   * - M14
+     - regs
+     - control
+     - ``wrc_regs.v:498``
+     - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
+     - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
+     - ``test-regs_unit``
+     - killed
+   * - M15
+     - regs
+     - control
+     - ``wrc_regs_zones.v:386``
+     - ``if (read_word == zone_field_word(field)) begin``
+     - ``if (read_word != zone_field_word(field)) begin``
+     - ``test-regs_unit``
+     - killed
+   * - M16
+     - regs
+     - data
+     - ``wrc_regs_zones.v:327``
+     - ``seq_active_reg <= {SEQS{1'b0}};``
+     - ``seq_active_reg <= {SEQS{1'b1}};``
+     - ``test-regs_unit``
+     - killed
+   * - M17
+     - frontend
+     - control
+     - ``wrc_frontend_loop.v:489``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-unit_frontend``
+     - killed
+   * - M18
+     - frontend
+     - control
+     - ``wrc_frontend.v:331``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-unit_frontend``
+     - killed
+   * - M19
+     - frontend
+     - data
+     - ``wrc_frontend_loop.v:497``
+     - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
+     - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
+     - ``test-unit_frontend``
+     - equivalent
+   * - M20
+     - frontend
+     - data
+     - ``wrc_frontend_loop.v:236``
+     - ``pre1_valid_reg <= 1'b0;``
+     - ``pre1_valid_reg <= 1'b1;``
+     - ``test-unit_frontend``
+     - equivalent
+   * - M21
+     - aligner
+     - control
+     - ``wrc_aligner.v:142``
+     - ``if ({1'b0, pos_reg} >= skip_wide) begin``
+     - ``if ({1'b0, pos_reg} > skip_wide) begin``
+     - ``test-unit_aligner``
+     - equivalent
+   * - M22
+     - aligner
+     - control
+     - ``wrc_aligner.v:155``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-unit_aligner``
+     - killed
+   * - M23
+     - aligner
+     - data
+     - ``wrc_aligner.v:239``
+     - ``for (j = 0; j < 6; j = j + 1) begin``
+     - ``for (j = 0; j <= 6; j = j + 1) begin``
+     - ``test-unit_aligner``
+     - equivalent
+   * - M24
+     - equalizer
+     - control
+     - ``wrc_tentative_slicer.v:65``
+     - ``isi[state] = (state[1] ? g1 : -g1) + (state[0] ? g2 : -g2);``
+     - ``isi[state] = (state[1] ? g1 : -g1) - (state[0] ? g2 : -g2);``
+     - ``test-unit_equalizer``
+     - killed
+   * - M25
+     - equalizer
+     - control
+     - ``wrc_tentative_slicer.v:102``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-unit_equalizer``
+     - killed
+   * - M26
+     - equalizer
+     - data
+     - ``wrc_equalizer.v:100``
+     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b0}}};``
+     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b1}}};``
+     - ``test-unit_equalizer``
+     - killed
+   * - M27
+     - framer
+     - control
+     - ``wrc_framer_search.v:157``
+     - ``hit_valid_reg           <= 1'b0;``
+     - ``hit_valid_reg           <= 1'b1;``
+     - ``test-unit_framer``
+     - killed
+   * - M28
+     - framer
+     - control
+     - ``wrc_framer_track.v:273``
+     - ``tail_ready_reg <= start_next == start_reg;``
+     - ``tail_ready_reg <= start_next != start_reg;``
+     - ``test-unit_framer``
+     - killed
+   * - M29
+     - framer
+     - data
+     - ``wrc_framer_track.v:212``
+     - ``res_valid_next = 1'b1;``
+     - ``res_valid_next = 1'b0;``
+     - ``test-unit_framer``
+     - killed
+   * - M30
+     - framer
+     - data
+     - ``wrc_framer_search.v:163``
+     - ``length_reg              <= {WRC_CW_LEN_W{1'b0}};``
+     - ``length_reg              <= {WRC_CW_LEN_W{1'b1}};``
+     - ``test-unit_framer``
+     - equivalent
