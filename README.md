@@ -48,11 +48,12 @@ See the known-issues list below for what is not built yet.
 | sw/ | register header `wrc_regs.h` |
 | dv/ | C reference model (`dv/model`), testbenches, test make fragments (`dv/mk`), mutants (`dv/mutants`) |
 | doc/ | interface specification, data path specification, design review, verification plan, results |
-| syn/ | elaboration and synthesis scripts |
+| syn/ | elaboration script for Yosys |
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang, g++ and Python 3.
+The tools are Verilator 5, slang, Yosys with read_slang, g++ and Python 3,
+with SymbiYosys and eqy for the mutant proofs. The test command is `make test`.
 
 | command | what it does |
 |---|---|
@@ -63,8 +64,8 @@ The tools are Verilator 5, slang, Yosys with read_slang, g++ and Python 3.
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
 | `make targets` | measures the accuracy, acquisition, slip and latency targets (long) |
 
-CI runs `bash .ci/run`, which installs what is missing and runs lint, elab
-and `make test`.
+CI runs `bash .ci/run`, which installs what is missing and runs lint, elab,
+`make test` and `make mutants`.
 
 ## Measured results
 
