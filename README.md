@@ -134,6 +134,13 @@ Weaknesses found in review and by the tests:
   two-state simulation.
 - With line traffic alone no line window ever queues behind another, so that
   path of the scheduler has not been exercised.
+- `s_apb_pready` and `s_axis_ext_tready` follow `rst_n` through gates, so the
+  timing constraints must budget an input-to-output path for them.
+- The table pool was sized from the format's shortest spacing of codeword
+  starts without the jitter that the aligner backlog adds to their arrival at
+  the detector.
+- The extrinsic input takes every beat and drops it. A test checks the
+  acceptance after reset, but no prior reaches a detector yet.
 - The framer relies on the previous sector finishing its output no later than
   the cycle in which the next sector's bit 0 arrives. An assertion checks it,
   but no test reaches the exact-same-cycle case.
