@@ -10,15 +10,25 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
+FLOW_HOME   ?= /opt/orfs/flow
 export TMPDIR := /tmp
 
+# verilated c++ goes through ccache when it is there, so a mutant recompiles only what it changed
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# ungrouped c++ files, so that the files do not depend on the job count and ccache can match them
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-	-I$(RTL_DIR) -j $(JOBS) --build-jobs $(JOBS)
+	-I$(RTL_DIR) -j $(JOBS) --build-jobs $(JOBS) --output-groups 0
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants synth clean
 
 all: lint elab test
 
@@ -42,7 +52,7 @@ lint-slang:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test:
 	@mkdir -p $(BUILD)/results
@@ -53,3 +63,16 @@ clean:
 
 mutants:
 	@bash dv/mutants/run.sh
+
+# full-design synthesis in the stock flow, then timing at the slow corner, outside ci
+SYN_WORK := $(abspath $(BUILD))/syn
+
+SYN_FLOW := env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
+
+synth:
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) clean_synth synth >$(SYN_WORK)/flow.log 2>&1 || { tail -n 30 $(SYN_WORK)/flow.log; exit 1; }
+	SYN_WORK=$(SYN_WORK) SYN_LIBS="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		sta -no_init -exit syn/timing.tcl >$(SYN_WORK)/sta.log 2>&1 || { tail -n 30 $(SYN_WORK)/sta.log; exit 1; }
+	python3 syn/report.py $(SYN_WORK) >$(SYN_WORK)/summary.txt
+	@cat $(SYN_WORK)/summary.txt

@@ -10,6 +10,6 @@ yosys hierarchy -check -top wrc_top
 yosys proc
 yosys opt_clean
 
-tee -o build/elab/check.txt check -assert
+tee -o $::env(ELAB_DIR)/check.txt check -assert
 yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
-tee -o build/elab/stat.txt stat
+tee -o $::env(ELAB_DIR)/stat.txt stat

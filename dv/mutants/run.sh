@@ -2,11 +2,24 @@
 # applies each mutant of mutants.tsv to a copy of rtl/ and runs its test
 set -u
 cd "$(dirname "$0")/../.."
-build=${BUILD:-build}/mutants
+root=$(pwd)
+top_build=${BUILD:-build}
+build=$top_build/mutants
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
 mkdir -p "$build"
+
+# each copy builds under the same relative paths as the tree, so ccache serves what the mutant left unchanged
+case $top_build in
+  /*) work_build=build ;;
+  *) work_build=$top_build ;;
+esac
+export CCACHE_DIR=${CCACHE_DIR:-$root/$top_build/ccache}
+
+# the c model does not depend on the rtl, so every copy links the one library
+make -s sp-lib BUILD="$top_build" >"$build/sp-lib.log" 2>&1 || { cat "$build/sp-lib.log"; exit 1; }
+shared_lib=$root/$top_build/sp/libsp_model.a
 
 run_one() {
   local id=$1 row unit klass file line old new test work log rc verdict
@@ -16,15 +29,17 @@ run_one() {
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
+  for item in Makefile dv sw; do ln -s "$root/$item" "$work/$item"; done
   if ! python3 dv/mutants/apply.py "$work/$file" "$line" "$old" "$new"; then
     verdict="GONE     $id $file:$line (line no longer matches the table)"
   else
     log="$work/test.log"
-    timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" RTL_DIR="$work/rtl" BUILD="$work/build" \
-      JOBS="${MUTANT_BUILD_JOBS:-2}" >"$log" 2>&1
+    (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" BUILD="$work_build" \
+      SP_LIB="$shared_lib" JOBS="${MUTANT_BUILD_JOBS:-1}") >"$log" 2>&1
     rc=$?
     # a kill needs a simulation that was built and then failed
-    if ! grep -rqs "Verilator: Built from" "$log" "$work/build" || grep -qE "^make.*\.(o|cpp)\] Error" "$log"; then
+    if ! grep -rqs "Verilator: Built from" "$log" "$work/$work_build" ||
+      grep -qE "^make.*\.(o|cpp)\] Error" "$log"; then
       verdict="NOBUILD  $id $file:$line (did not build, not a kill)"
     elif [ "$rc" -eq 124 ]; then
       verdict="TIMEOUT  $id $file:$line (wall-clock time-out, not a kill)"
@@ -42,21 +57,30 @@ run_one() {
 }
 
 if [ $# -gt 0 ]; then
-  for id in "$@"; do run_one "$id"; done
+  ids="$*"
+  for id in $ids; do run_one "$id" >/dev/null; done
 else
+  ids=$(awk -F'\t' 'NR > 1 {print $1}' "$table")
   export -f run_one
-  export build table waived equivalent
-  awk -F'\t' 'NR > 1 {print $1}' "$table" |
-    xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_one {}' >/dev/null
-  for id in $(awk -F'\t' 'NR > 1 {print $1}' "$table"); do
-    cat "$build/$id/verdict"
-  done
+  export root build work_build shared_lib table waived equivalent
+  rm -f "$build"/*/verdict
+  # slowest tests first, by the durations that make test left behind
+  awk -F'\t' 'NR > 1 {print $1 "\t" $8}' "$table" |
+    while IFS=$'\t' read -r id test; do
+      printf '%s\t%s\n' "$(cat "$top_build/logs/$test.secs" 2>/dev/null || echo 0)" "$id"
+    done | sort -t$'\t' -k1,1nr -k2,2 | cut -f2 |
+    xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' >/dev/null
 fi
 
-killed=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^KILLED')
-survived=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^SURVIVED\|^TIMEOUT')
-waived_count=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^WAIVED')
-equivalent_count=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^EQUIVALENT')
-broken=$(cat "$build"/*/verdict 2>/dev/null | grep -c '^NOBUILD\|^GONE')
+verdicts=$(for id in $ids; do
+  cat "$build/$id/verdict" 2>/dev/null || echo "NOBUILD  $id (no verdict, the run did not finish)"
+done)
+echo "$verdicts"
+
+killed=$(grep -c '^KILLED' <<<"$verdicts")
+survived=$(grep -c '^SURVIVED\|^TIMEOUT' <<<"$verdicts")
+waived_count=$(grep -c '^WAIVED' <<<"$verdicts")
+equivalent_count=$(grep -c '^EQUIVALENT' <<<"$verdicts")
+broken=$(grep -c '^NOBUILD\|^GONE' <<<"$verdicts")
 echo "mutants: $killed killed, $equivalent_count equivalent, $waived_count waived, $survived survived, $broken not built or gone"
-[ "$survived" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

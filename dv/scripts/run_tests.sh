@@ -1,38 +1,135 @@
 #!/usr/bin/env bash
-# runs each named make test target, logs it and prints the closing count
+# runs the named make test targets in parallel and prints the closing count
 set -u
 build=${BUILD:-build}
-mkdir -p "$build/logs"
+logs="$build/logs"
 known_file=dv/known_issues.txt
-passed=0
-failed=0
-known=0
-fixed=0
-for name in "$@"; do
-  log="$build/logs/$name.log"
+cores=${JOBS:-$(nproc)}
+jobs=${TEST_JOBS:-$cores}
+build_jobs=${TEST_BUILD_JOBS:-$(( cores >= 4 ? 2 : 1 ))}
+mkdir -p "$logs"
+rm -f "$logs"/*.status "$logs"/model.*.done "$logs/models.log"
+
+# built prerequisites that two or more tests need are shared models, built once up front
+make -pnq "${@/#/test-}" 2>/dev/null |
+  awk -v list="${*/#/test-}" '
+    function walk(node, parts, count, i) {
+      if (node in seen) return
+      seen[node] = 1
+      count = split(deps[node], parts, " ")
+      for (i = 1; i <= count; i++) walk(parts[i])
+    }
+    /^# Not a target/ { skip = 1; next }
+    /^$/ { current = ""; skip = 0; next }
+    /^\t/ { if (current != "") recipe[current] = 1; next }
+    /^[^#\t ][^:=]*:([^=]|$)/ && !skip {
+      current = $0; sub(/:.*/, "", current)
+      line = $0; sub(/^[^:]*:/, "", line); gsub(/\|/, " ", line)
+      deps[current] = deps[current] " " line
+    }
+    END {
+      count = split(list, tests, " ")
+      for (t = 1; t <= count; t++) {
+        split("", seen)
+        walk(tests[t])
+        for (node in seen) {
+          if (node != tests[t] && node in recipe) print tests[t] "\t" node
+        }
+      }
+    }' >"$logs/prerequisites.tsv"
+
+shared=$(cut -f2 "$logs/prerequisites.tsv" | sort | uniq -c | sort -k1,1nr -k2 | awk '$1 > 1 {print $2}' |
+  tr '\n' ' ')
+skip_args=()
+for model in $shared; do skip_args+=(-o "$model"); done
+
+models_of() {
+  local model
+  for model in $(awk -F'\t' -v t="test-$1" '$1 == t {print $2}' "$build/logs/prerequisites.tsv"); do
+    case " $shared " in *" $model "*) echo "$model" ;; esac
+  done
+}
+
+done_file() {
+  echo "$build/logs/model.$(echo "$1" | tr '/' '_').done"
+}
+
+# longest first, by the durations of the previous run
+order=$(for name in "$@"; do
+  secs=$(cat "$logs/$name.secs" 2>/dev/null || echo 0)
+  [ -n "$(models_of "$name")" ] && group=1 || group=0
+  printf '%s\t%s\t%s\n' "$group" "$secs" "$name"
+done | sort -t$'\t' -k1,1n -k2,2nr | cut -f3)
+
+# one model at a time with every core, while the tests that need none start
+(
+  for model in $shared; do
+    if make -s JOBS="$cores" "$model" >>"$logs/models.log" 2>&1; then
+      echo ok >"$(done_file "$model")"
+    else
+      echo fail >"$(done_file "$model")"
+    fi
+  done
+) &
+
+run_one() {
+  local name=$1 log="$build/logs/$1.log" start status listed secs
   start=$(date +%s)
-  if timeout "${TEST_TIMEOUT:-1800}" make -s "test-$name" >"$log" 2>&1; then
+  status=run
+  for model in $(models_of "$name"); do
+    while [ ! -f "$(done_file "$model")" ]; do sleep 1; done
+    if [ "$(cat "$(done_file "$model")")" != ok ]; then
+      echo "shared model $model failed to build, see $build/logs/models.log" >"$log"
+      tail -n 20 "$build/logs/models.log" >>"$log"
+      status=fail
+    fi
+  done
+  if [ "$status" = fail ]; then
+    :
+  elif timeout "${TEST_TIMEOUT:-1800}" make -s "test-$name" "${skip_args[@]}" JOBS="$build_jobs" \
+    >"$log" 2>&1; then
     status=pass
   else
     status=fail
   fi
   secs=$(( $(date +%s) - start ))
+  echo "$secs" >"$build/logs/$name.secs"
   listed=no
   if [ -f "$known_file" ] && grep -q "^$name[[:space:]]" "$known_file"; then
     listed=yes
   fi
   if [ "$status" = pass ] && [ "$listed" = no ]; then
-    passed=$((passed + 1)); echo "PASS  $name (${secs}s)"
+    echo pass >"$build/logs/$name.status"
+    echo "PASS  $name (${secs}s)"
   elif [ "$status" = pass ]; then
-    passed=$((passed + 1)); fixed=$((fixed + 1))
+    echo fixed >"$build/logs/$name.status"
     echo "PASS  $name (${secs}s), listed as a known issue: remove it from $known_file"
   elif [ "$listed" = yes ]; then
-    known=$((known + 1)); echo "KNOWN $name (${secs}s), fails as listed in $known_file"
-    tail -n 5 "$log" | sed 's/^/      /'
+    echo known >"$build/logs/$name.status"
+    printf 'KNOWN %s (%ss), fails as listed in %s\n%s\n' "$name" "$secs" "$known_file" \
+      "$(tail -n 5 "$log" | sed 's/^/      /')"
   else
-    failed=$((failed + 1)); echo "FAIL  $name (${secs}s)"
-    tail -n 20 "$log" | sed 's/^/      /'
+    echo fail >"$build/logs/$name.status"
+    printf 'FAIL  %s (%ss)\n%s\n' "$name" "$secs" "$(tail -n 20 "$log" | sed 's/^/      /')"
   fi
+}
+
+export -f run_one models_of done_file
+export build known_file shared build_jobs
+export skip_args_text="${skip_args[*]}"
+echo "$order" | grep -v '^$' |
+  xargs -P "$jobs" -I{} bash -c 'skip_args=($skip_args_text); run_one {}'
+wait
+
+passed=0
+failed=0
+known=0
+for name in "$@"; do
+  case $(cat "$logs/$name.status" 2>/dev/null) in
+    pass | fixed) passed=$((passed + 1)) ;;
+    known) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done
 echo "$known known failures listed in $known_file"
 echo "$passed passed, $failed failed"
