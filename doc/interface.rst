@@ -154,9 +154,13 @@ Reset
 -----
 
 The block has one clock domain, and ``rst_n`` resets all of it. While
-``rst_n`` is low, ``s_axis_ext_tready`` and
-``s_apb_pready`` are low, ``m_axis_llr_tvalid``, ``m_axis_rllr_tvalid`` and
-``irq`` are low, and the AFE codes take their reset values. A reset in the
+``rst_n`` is low, ``s_axis_ext_tready``, ``m_axis_llr_tvalid`` and
+``m_axis_rllr_tvalid`` are low. ``s_apb_pready`` and ``irq`` are register
+outputs, so they are low from the first clock edge at which ``rst_n`` is low
+until the release, and the AFE codes take their reset values at that edge. An
+APB access phase in the first cycle of a reset completes at that edge with the
+data of its setup cycle, and the reset then overwrites its write, as the
+register chapter states (APB access). A reset in the
 middle of a sector ends it without a packet, empties every FIFO and leaves the
 registers at their reset values. The first APB access and the first stream
 transfer are accepted in the first cycle after the release.

@@ -286,7 +286,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:498``
+     - ``wrc_regs.v:507``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``

@@ -42,11 +42,16 @@ and for a write to a read-only register. Such an access changes nothing, and
 a refused read returns zero. Bits that hold no field read as zero and ignore
 writes.
 
-While ``rst_n`` is low, ``s_apb_pready`` is low and every register returns to
-its reset value. A transfer whose setup phase falls in the first cycle after
-the release completes without a wait state. A transfer that is held in its
-access phase through the release completes one cycle late, because its setup
-was not seen, and a write then takes effect.
+``s_apb_pready`` and ``s_apb_pslverr`` are driven from registers that are
+loaded at the end of the setup phase. Every register returns to its reset
+value at the first clock edge at which ``rst_n`` is low, and ``s_apb_pready``
+is low from that edge until the release. An access phase that falls in the
+first cycle of a reset still completes at that edge, because its setup was
+taken before the reset. Its read data is the value from the setup cycle, and
+its write is overwritten by the reset values. A transfer whose setup phase
+falls in the first cycle after the release completes without a wait state. A
+transfer that is held in its access phase through the release completes one
+cycle late, because its setup was not seen, and a write then takes effect.
 
 .. list-table:: access types
    :header-rows: 1
@@ -245,9 +250,9 @@ Status registers
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
 occurs, and the bit stays set until software writes 1 to it. An event in the
-same cycle as the clearing write leaves the bit set. ``irq`` is high while any
+same cycle as the clearing write leaves the bit set. ``irq`` is a register output. It is high while any
 bit of IRQ_STATUS is set, from the cycle after the bit was set or unmasked,
-and it is low during reset.
+and it is low from the first clock edge of a reset until the release.
 
 .. list-table:: interrupt sources
    :header-rows: 1

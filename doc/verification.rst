@@ -157,8 +157,8 @@ Bound checkers watch the ports.
        6-bit LLR other than -32; flags only on the last beat; length error
        only on the replay stream; tag constant within a packet
    * - APB checker
-     - ``pready`` and ``irq`` low in reset; AFE codes 64 and 0 from the
-       second reset cycle; setup and access phases in order; response known
+     - ``pready`` and ``irq`` low and AFE codes 64 and 0 from the second
+       reset cycle; setup and access phases in order; response known
        and ``pslverr`` only with ``pready``
 
 Unit harnesses run one unit against its model in unit mode with random
@@ -291,6 +291,50 @@ units outside the sample path.
        complete sectors write back, the next sector starts from the record
      - Register banks and write-back, Write-back; design review R3
      - passes
+
+Running the tests
+-----------------
+
+``make test`` runs every test of ``TESTS`` through ``dv/scripts/run_tests.sh``
+and ends with the line ``N passed, N failed``. A simulation model that two or
+more tests need (the top-level testbench, the detector-bank and target
+harnesses, the timing harness and the C model library) is built once, one
+model at a time with every core, and the tests then run it with make's
+``-o`` so that no test rebuilds it. Tests that need no shared model start at
+once, alongside those builds. Up to ``TEST_JOBS`` tests run in parallel (the
+core count by default), each building its own model with
+``TEST_BUILD_JOBS`` compile jobs (two, or one below four cores). Tests start
+longest first, by the durations that the previous run left in the build
+folder. A test fails when its make target fails, crashes or passes
+``TEST_TIMEOUT`` seconds (1,800 by default), and every test that needs a
+shared model that failed to build fails too. The log of each test is in
+``<build>/logs/<test>.log``.
+
+``make mutants`` (``dv/mutants/run.sh``) applies each row to a copy of
+``rtl/`` and runs the row's test from a directory that mirrors the tree, so
+the generated C++ has the same paths as in ``make test``. Verilator writes
+every C++ file separately (``--output-groups 0``), and the compiles go
+through ccache when it is installed, with the cache in the build folder, so a
+mutant recompiles only the files that its change touches. The C model
+library is built once and linked by every copy. Up to ``MUTANT_JOBS`` rows
+run in parallel (the core count by default), each with ``MUTANT_BUILD_JOBS``
+compile jobs (one by default), slowest test first. A row whose copy does not
+build, or whose run stops at the wall-clock limit, counts as a failure of
+``make mutants``, never as a kill.
+
+Four-state checks
+-----------------
+
+Several checkers assert ``!$isunknown`` on control signals and on data that
+is valid. Verilator simulates two states, with X and Z replaced by random or
+fixed values (``--x-assign unique --x-initial unique``), so ``$isunknown`` is
+always false there and these assertions cannot fail in ``make test``. They
+are not checked anywhere yet, because no four-state run with the checkers
+bound exists. The gate-level run of the routed netlist from X in Icarus
+Verilog, which a release needs, is not built yet. Icarus is four-state but
+does not run concurrent assertions, so that run will check the ports instead:
+every control output must be known once the reset ends. The assertions are
+kept for a four-state simulator that runs them.
 
 Status
 ------

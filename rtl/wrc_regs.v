@@ -198,14 +198,16 @@ module wrc_regs (
   // apb phases
   reg captured_reg;
   reg error_reg;
+  reg ready_reg;
+  reg slverr_reg;
   reg [REG_W-1:0] rdata_reg;
 
   wire capture = s_apb_psel && !captured_reg;
   wire access_done = s_apb_psel && s_apb_penable && captured_reg;
   wire write_now = rst_n && access_done && s_apb_pwrite && !error_reg;
 
-  assign s_apb_pready  = rst_n && access_done;
-  assign s_apb_pslverr = s_apb_pready && error_reg;
+  assign s_apb_pready  = ready_reg;
+  assign s_apb_pslverr = slverr_reg;
   assign s_apb_prdata  = rdata_reg;
 
   // address decode
@@ -379,6 +381,7 @@ module wrc_regs (
   );
 
   // interrupt status
+  reg irq_reg;
   reg [IRQ_BITS-1:0] irq_raw_reg;
   reg [IRQ_BITS-1:0] irq_mask_reg;
   reg [IRQ_BITS-1:0] events;
@@ -413,17 +416,23 @@ module wrc_regs (
   wire [IRQ_BITS-1:0] mask_strobe =
       (status_write && (word == WORD_IRQ_MASK)) ? strobe_mask[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
 
+  wire [IRQ_BITS-1:0] irq_raw_next = (irq_raw_reg & ~irq_clear) | events;
+  wire [IRQ_BITS-1:0] irq_mask_next =
+      (irq_mask_reg & ~mask_strobe) | (s_apb_pwdata[IRQ_BITS-1:0] & mask_strobe);
+
   // an event wins over a clear in the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
+      irq_reg <= 1'b0;
       irq_raw_reg <= {IRQ_BITS{1'b0}};
       irq_mask_reg <= {IRQ_BITS{1'b0}};
       last_result_reg <= 9'd0;
       drop_tag_reg <= 8'd0;
       pool_tag_reg <= 8'd0;
     end else begin
-      irq_raw_reg  <= (irq_raw_reg & ~irq_clear) | events;
-      irq_mask_reg <= (irq_mask_reg & ~mask_strobe) | (s_apb_pwdata[IRQ_BITS-1:0] & mask_strobe);
+      irq_reg <= |(irq_raw_next & irq_mask_next);
+      irq_raw_reg <= irq_raw_next;
+      irq_mask_reg <= irq_mask_next;
       if (res_valid) begin
         last_result_reg <= {1'b1, 2'b00, res_code, 1'b0, res_seq};
       end
@@ -436,7 +445,7 @@ module wrc_regs (
     end
   end
 
-  assign irq = rst_n && |(irq_raw_reg & irq_mask_reg);
+  assign irq = irq_reg;
 
   // counters
   reg [31:0] count_reg[0:COUNTERS-1];
@@ -517,6 +526,17 @@ module wrc_regs (
       rdata_reg <= read_value;
     end else if (access_done || !s_apb_psel) begin
       captured_reg <= 1'b0;
+    end
+  end
+
+  // ready for the cycle after the setup phase, which the protocol makes the access phase
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg  <= 1'b0;
+      slverr_reg <= 1'b0;
+    end else begin
+      ready_reg  <= capture;
+      slverr_reg <= capture && access_error;
     end
   end
 

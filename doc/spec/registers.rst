@@ -304,17 +304,18 @@ macros' LEF and liberty files.
 Checks
 ------
 
-The bound checker of ``wrc_regs`` asserts that ``s_apb_pready`` is high only in
-an access phase and never during reset, that ``s_apb_pslverr`` comes only with
-``s_apb_pready``, that the master holds address, direction, data and strobes
-through the access phase, and that ``irq`` equals the OR of IRQ_RAW and
-IRQ_MASK. For the banks it asserts that only a ``sos_pulse`` copies a bank,
-at most one a cycle, that a live bank changes only by a copy or an applied
-record and a staging bank only by a write, that no record is applied in the
-cycle of a copy of its zone, that a generation steps by one with each copy,
-and that an update request is never lost. The checker of the RAM wrappers
-asserts one access a cycle on ``wrc_ram_sp``, known enables, and known
-addresses below ``DEPTH`` on every access.
+The bound checker of ``wrc_regs`` asserts that ``s_apb_pready`` is high only
+in an access phase and low from the second cycle of a reset on, that
+``s_apb_pslverr`` comes only with ``s_apb_pready``, that the master holds
+address, direction, data and strobes through the access phase, and that
+``irq`` equals the OR of IRQ_RAW and IRQ_MASK and is low from the second cycle
+of a reset on. For the banks it asserts that only a ``sos_pulse`` copies a
+bank, at most one a cycle, that a live bank changes only by a copy or an
+applied record and a staging bank only by a write, that no record is applied
+in the cycle of a copy of its zone, that a generation steps by one with each
+copy, and that an update request is never lost. The checker of the RAM
+wrappers asserts one access a cycle on ``wrc_ram_sp``, known enables, and
+known addresses below ``DEPTH`` on every access.
 
 Verification
 ------------

@@ -841,17 +841,40 @@ task automatic test_reset_mid_access();
   logic [31:0] data;
   model_and_write(A_ZONE_UPDATE, 'hf);
   model_and_write(A_SCRATCH, 'h1234_5678);
+
+  // an interrupt pending when the reset comes
+  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_MASK, 1 << IRQ_ADC_GAP);
+  begin_cycle();
+  evt[IRQ_ADC_GAP] = 1;
+  #4;
+  checks++;
+  if (irq !== 1'b0) fail("irq high before the edge that takes the event");
+  end_cycle();
+  #4;
+  checks++;
+  if (irq !== 1'b1) fail("irq low in the cycle after an unmasked event");
+
+  // an access phase in the first reset cycle completes at the edge that resets the block
   @(negedge clk);
   psel = 1;
   penable = 0;
   pwrite = 1;
   paddr = A_SCRATCH;
-  pwdata = 'hcafe_f00d;
+  pwdata = 'h0bad_cafe;
   pstrb = 4'hf;
   @(negedge clk);
   penable = 1;
   rst_n   = 0;
-  for (int i = 0; i < 4; i++) begin
+  #4;
+  checks++;
+  if (pready !== 1'b1) fail("access phase in the first reset cycle did not complete");
+  checks++;
+  if (irq !== 1'b1) fail("irq fell before the first edge of the reset");
+  @(negedge clk);
+  psel = 0;
+  penable = 0;
+  for (int i = 0; i < 3; i++) begin
     #4;
     checks++;
     if (pready !== 1'b0) fail("pready high during reset");
@@ -859,7 +882,17 @@ task automatic test_reset_mid_access();
     if (irq !== 1'b0) fail("irq high during reset");
     @(negedge clk);
   end
-  // the master keeps the access phase through the release
+
+  // a setup phase in reset, held by the master through the release
+  psel = 1;
+  penable = 0;
+  pwdata = 'hcafe_f00d;
+  @(negedge clk);
+  penable = 1;
+  #4;
+  checks++;
+  if (pready !== 1'b0) fail("pready high during reset");
+  @(negedge clk);
   rst_n = 1;
   #4;
   checks++;

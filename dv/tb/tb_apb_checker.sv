@@ -24,13 +24,13 @@ module tb_apb_checker (
     reset_seen <= !rst_n;
   end
 
-  // reset behaviour of the ports
+  // reset behaviour of the ports, which are registered and so follow one edge into the reset
   a_pready_reset :
-  assert property (@(posedge clk) past_reset && !rst_n |-> !pready)
+  assert property (@(posedge clk) past_reset && !rst_n && reset_seen |-> !pready)
   else $error("apb: pready high while rst_n is low");
 
   a_irq_reset :
-  assert property (@(posedge clk) past_reset && !rst_n |-> !irq)
+  assert property (@(posedge clk) past_reset && !rst_n && reset_seen |-> !irq)
   else $error("irq high while rst_n is low");
 
   // the afe codes reach their reset values one edge into the reset

@@ -39,21 +39,22 @@ module wrc_regs_checker (
     input logic        staging_changed3
 );
 
-  // slave responses
+  // slave responses, registered, so low from the first edge of a reset
   a_ready_in_access :
-  assert property (@(posedge clk) s_apb_pready |-> (s_apb_psel && s_apb_penable))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_apb_pready |-> (s_apb_psel && s_apb_penable))
   else $error("wrc_regs: pready outside an access phase");
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready)
   else $error("wrc_regs: pready high while in reset");
 
   a_error_with_ready :
-  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready)
   else $error("wrc_regs: pslverr without pready");
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) !rst_n |=> !irq)
   else $error("wrc_regs: irq high while in reset");
 
   a_irq_level :

@@ -63,6 +63,7 @@ with SymbiYosys and eqy for the mutant proofs. The test command is `make test`.
 | `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL) |
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
 | `make targets` | measures the accuracy, acquisition, slip and latency targets (long) |
+| `make synth` | synthesizes the whole of `wrc_top` in the OpenROAD flow on ASAP7 and times it at the slow corner, with cells per unit, macros and the worst paths (long, outside CI) |
 
 CI runs `bash .ci/run`, which installs what is missing and runs lint, elab,
 `make test` and `make mutants`.
