@@ -64,15 +64,24 @@ clean:
 mutants:
 	@bash dv/mutants/run.sh
 
-# full-design synthesis in the stock flow, then timing at the slow corner, outside ci
-SYN_WORK := $(abspath $(BUILD))/syn
+# synthesis in the stock flow unit by unit from one config and sdc, then timing at the slow corner,
+# outside ci; the engine is synthesized once and left out of the bank as a black box
+SYN_WORK  := $(abspath $(BUILD))/syn
+SYN_UNITS := wrc_frontend wrc_timing wrc_aligner wrc_equalizer wrc_framer wrc_regs wrc_ext_in \
+	wrc_sova_engine wrc_detector_bank
+SYN_FLOW   = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK)/$(1) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1)
 
-SYN_FLOW := env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
+.PHONY: $(addprefix synth-,$(SYN_UNITS))
 
-synth:
-	@mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) clean_synth synth >$(SYN_WORK)/flow.log 2>&1 || { tail -n 30 $(SYN_WORK)/flow.log; exit 1; }
-	SYN_WORK=$(SYN_WORK) SYN_LIBS="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-		sta -no_init -exit syn/timing.tcl >$(SYN_WORK)/sta.log 2>&1 || { tail -n 30 $(SYN_WORK)/sta.log; exit 1; }
-	python3 syn/report.py $(SYN_WORK) >$(SYN_WORK)/summary.txt
+synth: $(addprefix synth-,$(SYN_UNITS))
+	python3 syn/report.py $(SYN_WORK) $(SYN_UNITS) >$(SYN_WORK)/summary.txt
 	@cat $(SYN_WORK)/summary.txt
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@mkdir -p $(SYN_WORK)/$*
+	$(call SYN_FLOW,$*) clean_synth synth >$(SYN_WORK)/$*/flow.log 2>&1 \
+		|| { tail -n 30 $(SYN_WORK)/$*/flow.log; exit 1; }
+	SYN_WORK=$(SYN_WORK)/$* SYN_TOP=$* SYN_LIBS="$$($(call SYN_FLOW,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		sta -no_init -exit syn/timing.tcl >$(SYN_WORK)/$*/sta.log 2>&1 \
+		|| { tail -n 30 $(SYN_WORK)/$*/sta.log; exit 1; }

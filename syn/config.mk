@@ -32,3 +32,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE   =
+
+# the bank is timed without its engines, which are synthesized once on their own
+ifeq ($(DESIGN_NAME),wrc_detector_bank)
+export SYNTH_BLACKBOXES = wrc_sova_engine
+endif

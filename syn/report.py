@@ -25,7 +25,7 @@ def parse_netlist(path):
     current = None
     for line in read(path).splitlines():
         if line.startswith("module "):
-            current = modules.setdefault(line.split()[1].split("(")[0], [])
+            current = modules.setdefault(line.split()[1].split("(")[0].lstrip("\\"), [])
         elif line.startswith("endmodule"):
             current = None
         elif current is not None:
@@ -80,42 +80,73 @@ def parse_paths(path):
     return paths
 
 
+def internal_slack(path):
+    for line in read(path).splitlines():
+        if line.rstrip().endswith(("slack (VIOLATED)", "slack (MET)")):
+            return float(line.split()[0])
+    if "No paths found" in read(path):
+        return None
+    fail(f"no slack parsed from {path}")
+
+
 def main():
-    work = sys.argv[1]
-    results = os.path.join(work, "results/asap7/wrc_top/base")
-    reports = os.path.join(work, "reports/asap7/wrc_top/base")
-    modules = parse_netlist(os.path.join(results, "1_2_yosys.v"))
-    if "wrc_top" not in modules:
-        fail("wrc_top is not in the netlist")
-    memo = {}
-    cells, macros = totals(modules, "wrc_top", memo)
-    if cells == 0:
-        fail("the netlist has no standard cell")
+    work, units = sys.argv[1], sys.argv[2:]
+    if not units:
+        fail("no unit named")
+    summary = []
+    macro_total = collections.Counter()
+    trees = []
+    worst = []
+    for unit in units:
+        results = os.path.join(work, unit, "results/asap7", unit, "base")
+        reports = os.path.join(work, unit, "reports/asap7", unit, "base")
+        modules = parse_netlist(os.path.join(results, "1_2_yosys.v"))
+        if unit not in modules:
+            fail(f"{unit} is not in its netlist")
+        memo = {}
+        cells, macros = totals(modules, unit, memo)
+        if cells == 0:
+            fail(f"the netlist of {unit} has no standard cell")
+        macro_total.update(macros)
+        rows = []
+        tree(modules, unit, "", 0, memo, rows)
+        trees.append((unit, rows))
 
-    print(f"standard cells: {cells}")
-    print("macros: " + ", ".join(f"{count} {kind}" for kind, count in sorted(macros.items())))
-    print()
-    print(f"{'instance':<48} {'module':<36} {'cells':>9} {'macros':>6}")
-    rows = []
-    tree(modules, "wrc_top", "", 0, memo, rows)
-    for depth, instance, kind, count, macro_count in rows:
-        kind = kind if len(kind) <= 36 else kind[:33] + "..."
-        print(f"{'  ' * depth + instance:<48} {kind:<36} {count:>9} {macro_count:>6}")
+        text = read(os.path.join(reports, "sta_summary.txt"))
+        figures = dict(((name, kind), float(value)) for name, kind, value in
+                       re.findall(r"^(worst slack|tns) (max|min) (-?[\d.]+)", text, re.M))
+        if len(figures) != 3:
+            fail(f"sta summary of {unit} not parsed: {text!r}")
+        failing = read(os.path.join(reports, "sta_setup_endpoints.txt")).count("(VIOLATED)")
+        internal = internal_slack(os.path.join(reports, "sta_internal_path.txt"))
+        summary.append((unit, cells, sum(macros.values()), figures[("worst slack", "max")],
+                        internal, failing, figures[("tns", "max")], figures[("worst slack", "min")]))
+        for slack, start, end in parse_paths(os.path.join(reports, "sta_setup_paths.txt")):
+            if slack < 0:
+                worst.append((slack, unit, start, end))
 
-    summary = read(os.path.join(reports, "sta_summary.txt"))
-    figures = re.findall(r"^(worst slack|tns) (max|min) (-?[\d.]+)", summary, re.M)
-    if len(figures) != 3:
-        fail(f"sta summary not parsed: {summary!r}")
+    print(f"{'unit':<20} {'cells':>9} {'macros':>6} {'setup wns':>10} {'reg-reg':>8} "
+          f"{'failing':>7} {'tns':>10} {'hold wns':>9}")
+    for unit, cells, macro_count, wns, internal, failing, tns, hold in summary:
+        internal_text = "none" if internal is None else f"{internal:.1f}"
+        print(f"{unit:<20} {cells:>9} {macro_count:>6} {wns:>10.1f} {internal_text:>8} "
+              f"{failing:>7} {tns:>10.1f} {hold:>9.1f}")
     print()
-    for name, kind, value in figures:
-        print(f"{name} {'setup' if kind == 'max' else 'hold'}: {value} ps")
-    endpoints = read(os.path.join(reports, "sta_setup_endpoints.txt"))
-    print(f"failing setup endpoints: {endpoints.count('(VIOLATED)')}")
-
+    print("macros: " + (", ".join(f"{count} {kind}" for kind, count in sorted(macro_total.items()))
+                        or "none"))
+    for unit, rows in trees:
+        if not rows:
+            continue
+        print()
+        print(f"{unit}: {'instance':<44} {'module':<36} {'cells':>9} {'macros':>6}")
+        for depth, instance, kind, count, macro_count in rows:
+            print(f"  {'  ' * depth + instance:<50} {kind.split('$')[0]:<36} {count:>9} {macro_count:>6}")
     print()
-    print(f"{'slack':>8}  startpoint -> endpoint")
-    for slack, start, end in parse_paths(os.path.join(reports, "sta_setup_paths.txt")):
-        print(f"{slack:>8.1f}  {start} -> {end}")
+    print(f"{'slack':>8}  {'unit':<20} startpoint -> endpoint")
+    for slack, unit, start, end in sorted(worst)[:40]:
+        print(f"{slack:>8.1f}  {unit:<20} {start} -> {end}")
+    if not worst:
+        print("no failing path")
 
 
 if __name__ == "__main__":

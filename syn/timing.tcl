@@ -1,13 +1,13 @@
-set work $::env(SYN_WORK)
-set results $work/results/asap7/wrc_top/base
-set reports $work/reports/asap7/wrc_top/base
+set top $::env(SYN_TOP)
+set results $::env(SYN_WORK)/results/asap7/$top/base
+set reports $::env(SYN_WORK)/reports/asap7/$top/base
 
 # slow corner, standard cells first so that the units are picoseconds
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 read_verilog $results/1_2_yosys.v
-link_design wrc_top
+link_design $top
 read_sdc [file dirname [info script]]/wrc_top.sdc
 
 # the reset is one unbuffered net with a fanout in the tens of thousands until placement buffers
@@ -20,6 +20,9 @@ report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 -for
   > $reports/sta_setup_endpoints.txt
 report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -format end -digits 1 \
   > $reports/sta_hold_endpoints.txt
+
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -digits 1 > $reports/sta_internal_path.txt
 
 report_worst_slack -max -digits 1 > $reports/sta_summary.txt
 report_tns -max -digits 1 >> $reports/sta_summary.txt
