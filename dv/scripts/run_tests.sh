@@ -54,11 +54,17 @@ done_file() {
   echo "$build/logs/model.$(echo "$1" | tr '/' '_').done"
 }
 
-# longest first, by the durations of the previous run
+# tests that need no model first, the others in the order their models are built, each group
+# longest first by the durations of the previous run
 order=$(for name in "$@"; do
   secs=$(cat "$logs/$name.secs" 2>/dev/null || echo 0)
-  [ -n "$(models_of "$name")" ] && group=1 || group=0
-  printf '%s\t%s\t%s\n' "$group" "$secs" "$name"
+  rank=0
+  index=0
+  for model in $shared; do
+    index=$((index + 1))
+    case " $(models_of "$name" | tr '\n' ' ') " in *" $model "*) rank=$index ;; esac
+  done
+  printf '%s\t%s\t%s\n' "$rank" "$secs" "$name"
 done | sort -t$'\t' -k1,1n -k2,2nr | cut -f3)
 
 # one model at a time with every core, while the tests that need none start
