@@ -97,6 +97,7 @@ def main():
     macro_total = collections.Counter()
     trees = []
     worst = []
+    first = []
     for unit in units:
         results = os.path.join(work, unit, "results/asap7", unit, "base")
         reports = os.path.join(work, unit, "reports/asap7", unit, "base")
@@ -121,7 +122,9 @@ def main():
         internal = internal_slack(os.path.join(reports, "sta_internal_path.txt"))
         summary.append((unit, cells, sum(macros.values()), figures[("worst slack", "max")],
                         internal, failing, figures[("tns", "max")], figures[("worst slack", "min")]))
-        for slack, start, end in parse_paths(os.path.join(reports, "sta_setup_paths.txt")):
+        paths = parse_paths(os.path.join(reports, "sta_setup_paths.txt"))
+        first.append((unit,) + min(paths))
+        for slack, start, end in paths:
             if slack < 0:
                 worst.append((slack, unit, start, end))
 
@@ -142,6 +145,11 @@ def main():
         for depth, instance, kind, count, macro_count in rows:
             print(f"  {'  ' * depth + instance:<50} {kind.split('$')[0]:<36} {count:>9} {macro_count:>6}")
     print()
+    print("worst path of each unit")
+    for unit, slack, start, end in first:
+        print(f"{slack:>8.1f}  {unit:<20} {start} -> {end}")
+    print()
+    print("failing paths")
     print(f"{'slack':>8}  {'unit':<20} startpoint -> endpoint")
     for slack, unit, start, end in sorted(worst)[:40]:
         print(f"{slack:>8.1f}  {unit:<20} {start} -> {end}")
