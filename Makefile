@@ -13,7 +13,7 @@ JOBS        ?= $(shell nproc)
 FLOW_HOME   ?= /opt/orfs/flow
 export TMPDIR := /tmp
 
-# verilated c++ goes through ccache when it is there, so a mutant recompiles only what it changed
+# verilated c++ goes through ccache when it is there, so an unchanged file is not compiled again
 ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE          := ccache
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache

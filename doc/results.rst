@@ -269,6 +269,138 @@ inside the bit's cell to the cycle in which its LLR beat is first presented on
 from the ``fr_*`` word to the beat, is at most 209 cycles in every run, which
 is the figure of its chapter.
 
+Synthesis and timing
+--------------------
+
+``make synth`` runs the synthesis of the OpenROAD flow on ASAP7 (Yosys with
+the slang front end, RVT cells, the fake SRAM and register-file macros from
+the platform) and then OpenSTA on the synthesized netlist with the
+slow-corner libraries (``syn/config.mk``, ``syn/wrc_top.sdc``,
+``syn/timing.tcl``). The SDC sets the 1,739 ps clock and separate maximum
+and minimum input and output delays on every port (520 ps and 50 ps on
+inputs, 520 ps and -20 ps on outputs). It holds no exception. Before
+placement the reset is one unbuffered net with a fanout in the tens of
+thousands, so the timing script leaves the paths from ``rst_n`` out and
+times every data pin. ``syn/report.py`` turns the netlists and reports into
+the summary in ``<build>/syn/summary.txt`` and fails when a netlist or a
+report is missing or cannot be parsed.
+
+The whole of ``wrc_top`` could not be synthesized at once here. The flow
+gives every instance its own copy of its module, so the four engines are
+mapped four times, and a run of the whole design was stopped after 88
+minutes, still in technology mapping before ABC, on a machine shared with
+other jobs (load average about 20 on 8 cores). ``make synth`` therefore
+synthesizes the units separately from the same config and SDC:
+``wrc_sova_engine`` once, ``wrc_detector_bank`` with the engine as a black
+box, and every other unit of ``wrc_top``, which itself holds only wiring.
+The unit ports carry the delays of the top-level SDC, which budgets a path
+between units more tightly than the design needs, so the table also gives the
+worst path between registers inside each unit.
+
+.. list-table:: make synth, slow corner, slack in ps
+   :header-rows: 1
+
+   * - unit
+     - standard cells
+     - macros
+     - worst slack
+     - worst slack between registers
+     - failing endpoints
+     - worst hold slack
+   * - ``wrc_frontend``
+     - 11,797
+     - 0
+     - 2.0
+     - 297.5
+     - 0
+     - 35.9
+   * - ``wrc_aligner``
+     - 20,419
+     - 0
+     - 646.6
+     - 1,075.9
+     - 0
+     - 35.9
+   * - ``wrc_framer``
+     - 8,341
+     - 0
+     - 612.4
+     - 713.7
+     - 0
+     - 71.9
+   * - ``wrc_regs``
+     - 41,941
+     - 0
+     - 508.4
+     - 894.0
+     - 0
+     - 63.9
+   * - ``wrc_ext_in``
+     - 8
+     - 0
+     - 1,109.4
+     - 1,557.6
+     - 0
+     - 61.6
+   * - ``wrc_timing``, ``wrc_equalizer``, ``wrc_detector_bank``, ``wrc_sova_engine``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+
+Every finished unit meets 1,739 ps before placement, and no path of them
+fails. The worst slack of the front end (2.0 ps) is a path from the
+``zone_agc_ref`` port, which carries the 520 ps input delay of the SDC. In
+``wrc_top`` that port is driven straight from a register of the live zone
+bank, and the worst path between registers of the front end has 297.5 ps of
+slack. ``wrc_regs_zones`` holds 39,107 of the 41,941 cells of ``wrc_regs``.
+``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` leave ``wrc_regs`` straight
+from flip-flops.
+
+The timing unit, the equalizer, the detector bank and the engine did not
+finish synthesis in this run, because of the machine load. A run of the engine
+alone reached ABC for the last of its modules after 88 minutes and was then
+stopped. Its figures, the cells of each engine and of its submodules, and the
+pre-placement check of its register exchange, which earlier missed the clock
+by about 2 ps on two paths, are therefore not measured by ``make synth`` yet,
+and no change was made to the engine.
+
+The register-file macros are unchanged by this work. The coefficient table
+pool stores 16 table sets of 1,152 bits in one ``wrc_ram_1r1w``, which maps
+to 26 ``fakeregfile_32x46`` macros (2,143 square microns of macro area).
+Read over several cycles from a narrower array, the same 18,432 bits fit 13
+of the same macros as 32 words of 576 bits (two reads a set, 1,071 square
+microns), five ``fakeregfile_64x64`` as 64 words of 288 bits (four reads,
+1,147 square microns) or three ``fakeregfile_128x64`` as 128 words of 144
+bits (eight reads, 826 square microns). The figures are the macro areas of
+the platform's liberty files, the tiling that ``wrc_ram_1r1w`` chooses and no
+synthesis run. The narrowing is not done, because the table pool, the window
+loader and the scheduler that must fetch a set ahead of the window start
+belong to the replay work, which is rewriting them.
+
+Test and CI run time
+--------------------
+
+``make test`` builds each shared simulation model once and runs the tests in
+parallel, and ``make mutants`` runs the rows in parallel with one compile job
+each (Verification, Running the tests). A clean ``bash .ci/run`` with the
+earlier serial runner took 24 minutes on an 8-core machine.
+
+The new runners have not been timed on an idle machine, so the CI time on 8
+and on 2 cores is not measured yet. The commands that measure it are
+``/usr/bin/time -v bash .ci/run`` and ``taskset -c 0,1 /usr/bin/time -v bash
+.ci/run`` on a clean clone. The only runs so far were made on a machine shared
+with other jobs at a load average of 20 to 44 on 8 cores. There,
+``make test TEST_JOBS=2 JOBS=2`` took about 75 minutes for its first 17 tests, and
+two tests (``bank_detector`` and ``regs_unit``) reached the 1,800 s time-out
+while still compiling. Both pass when run alone, and the top-level tests pass
+on the shared model. A single mutant (M14) reached its 1,200 s limit while
+compiling. In that run ccache served 5 of the 19 compiles that it reached, because a change in
+one module also changes the generated root header that most C++ files
+include.
+
 What was not run
 ----------------
 

@@ -314,8 +314,10 @@ shared model that failed to build fails too. The log of each test is in
 ``rtl/`` and runs the row's test from a directory that mirrors the tree, so
 the generated C++ has the same paths as in ``make test``. Verilator writes
 every C++ file separately (``--output-groups 0``), and the compiles go
-through ccache when it is installed, with the cache in the build folder, so a
-mutant recompiles only the files that its change touches. The C model
+through ccache when it is installed, with the cache in the build folder, so
+a file that a rebuild leaves unchanged is not compiled again. A change in one
+module usually also changes the generated root header that most files
+include, so a mutant still compiles most of its model. The C model
 library is built once and linked by every copy. Up to ``MUTANT_JOBS`` rows
 run in parallel (the core count by default), each with ``MUTANT_BUILD_JOBS``
 compile jobs (one by default), slowest test first. A row whose copy does not

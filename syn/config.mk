@@ -34,6 +34,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE   =
 
 # the bank is timed without its engines, which are synthesized once on their own
+# keep_hierarchy has no size estimate for a black box, so the bank keeps every module
 ifeq ($(DESIGN_NAME),wrc_detector_bank)
-export SYNTH_BLACKBOXES = wrc_sova_engine
+export SYNTH_BLACKBOXES        = wrc_sova_engine
+export SYNTH_MINIMUM_KEEP_SIZE =
 endif
