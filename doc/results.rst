@@ -342,6 +342,13 @@ worst path between registers inside each unit.
      - 1,557.6
      - 0
      - 61.6
+   * - ``wrc_sova_survivor`` (one engine's register exchange, alone)
+     - 114,547
+     - 0
+     - 395.9
+     - 893.9
+     - 0
+     - 35.9
    * - ``wrc_timing``, ``wrc_equalizer``, ``wrc_detector_bank``, ``wrc_sova_engine``
      - not finished
      -
@@ -359,13 +366,25 @@ slack. ``wrc_regs_zones`` holds 39,107 of the 41,941 cells of ``wrc_regs``.
 ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` leave ``wrc_regs`` straight
 from flip-flops.
 
-The timing unit, the equalizer, the detector bank and the engine did not
-finish synthesis in this run, because of the machine load. A run of the engine
-alone reached ABC for the last of its modules after 88 minutes and was then
-stopped. Its figures, the cells of each engine and of its submodules, and the
-pre-placement check of its register exchange, which earlier missed the clock
-by about 2 ps on two paths, are therefore not measured by ``make synth`` yet,
-and no change was made to the engine.
+The survivor unit of the engine, which holds the register exchange, was
+synthesized alone from the same config and SDC (``DESIGN_NAME`` set to
+``wrc_sova_survivor``). Every path of it meets the clock: the worst path
+between its registers has 893.9 ps of slack, and the worst path overall
+(395.9 ps) starts at the ``delta`` port, which in the engine is driven
+straight from a register of the ACS. The earlier pre-placement miss of about
+2 ps on two paths of the register exchange does not appear in this flow, so
+no pipeline change was made to the engine, and its latency stays 37 cycles.
+With 114,547 cells the survivor unit alone is large, and four engines hold
+four of them.
+
+The timing unit, the equalizer, the detector bank and the whole engine did
+not finish in this run, because of the machine load. A run of the whole
+engine reached ABC for the last of its modules after 88 minutes and was then
+stopped, so the cells of each engine and of its branch-metric and ACS units
+are not measured yet. The run of the bank stops when the flow reads its
+netlist, because the black-box instance of the engine keeps its parameters,
+which the netlist reader of OpenROAD and OpenSTA rejects, so ``make synth``
+fails at that step until the bank is synthesized with its engines.
 
 The register-file macros are unchanged by this work. The coefficient table
 pool stores 16 table sets of 1,152 bits in one ``wrc_ram_1r1w``, which maps
