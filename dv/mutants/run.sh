@@ -30,6 +30,8 @@ run_one() {
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
   for item in Makefile dv sw; do ln -s "$root/$item" "$work/$item"; done
+  # the unit harnesses log into the folder that the library rule would have made
+  mkdir -p "$work/$work_build/sp"
   if ! python3 dv/mutants/apply.py "$work/$file" "$line" "$old" "$new"; then
     verdict="GONE     $id $file:$line (line no longer matches the table)"
   else
