@@ -342,6 +342,20 @@ worst path between registers inside each unit.
      - 1,557.6
      - 0
      - 61.6
+   * - ``wrc_timing``
+     - 66,632
+     - 0
+     - 237.1
+     - 237.1
+     - 0
+     - 62.2
+   * - ``wrc_equalizer``
+     - 54,396
+     - 0
+     - 476.9
+     - 476.9
+     - 0
+     - 64.2
    * - ``wrc_sova_survivor`` (one engine's register exchange, alone)
      - 114,547
      - 0
@@ -349,7 +363,7 @@ worst path between registers inside each unit.
      - 893.9
      - 0
      - 35.9
-   * - ``wrc_timing``, ``wrc_equalizer``, ``wrc_detector_bank``, ``wrc_sova_engine``
+   * - ``wrc_detector_bank``, ``wrc_sova_engine``
      - not finished
      -
      -
@@ -364,7 +378,10 @@ fails. The worst slack of the front end (2.0 ps) is a path from the
 bank, and the worst path between registers of the front end has 297.5 ps of
 slack. ``wrc_regs_zones`` holds 39,107 of the 41,941 cells of ``wrc_regs``.
 ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` leave ``wrc_regs`` straight
-from flip-flops.
+from flip-flops. The equalizer's FIR holds 51,003 of its 54,396 cells, and
+the five Farrow lanes hold 6,248 cells each. The tightest unit is the timing
+unit, whose worst path (237.1 ps of slack) runs from ``tr_count`` to the
+proportional path of its loop.
 
 The survivor unit of the engine, which holds the register exchange, was
 synthesized alone from the same config and SDC (``DESIGN_NAME`` set to
@@ -377,8 +394,8 @@ no pipeline change was made to the engine, and its latency stays 37 cycles.
 With 114,547 cells the survivor unit alone is large, and four engines hold
 four of them.
 
-The timing unit, the equalizer, the detector bank and the whole engine did
-not finish in this run, because of the machine load. A run of the whole
+The detector bank and the whole engine did not finish in this run, because
+of the machine load. A run of the whole
 engine reached ABC for the last of its modules after 88 minutes and was then
 stopped, so the cells of each engine and of its branch-metric and ACS units
 are not measured yet. The run of the bank stops when the flow reads its
