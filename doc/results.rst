@@ -432,7 +432,13 @@ with other jobs at a load average of 20 to 44 on 8 cores. There,
 ``make test TEST_JOBS=2 JOBS=2`` took about 75 minutes for its first 17 tests, and
 two tests (``bank_detector`` and ``regs_unit``) reached the 1,800 s time-out
 while still compiling. Both pass when run alone, and the top-level tests pass
-on the shared model. The whole mutant table was not run with the new
+on the shared model. That run ended with ``46 passed, 0 failed`` after 1 hour
+47 minutes and used 2,647 s of CPU time (``/usr/bin/time -v``). The runner
+script was edited while it ran, so bash ran its test list a second time for
+16 tests whose models were already built, and the CPU figure is somewhat
+high. It still puts the test run on an idle machine at no less than about 22
+minutes on 2 cores and 5.5 minutes on 8, against the ten minutes that CI aims
+at for the whole of ``.ci/run``. The whole mutant table was not run with the new
 runner. Of the two rows tried, M14 reached its 1,200 s limit while compiling,
 and M22 was killed by ``test-unit_aligner`` within three minutes. In that run ccache served 5 of the 19 compiles that it reached, because a change in
 one module also changes the generated root header that most C++ files
