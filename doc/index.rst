@@ -13,6 +13,7 @@ Watershed-RDC
    spec/framer
    spec/detector
    spec/sova
+   spec/noise_stats
    spec/registers
    design_review
    verification

@@ -74,9 +74,9 @@ Global registers
 ~~~~~~~~~~~~~~~~
 
 The fields drive the ``cfg_<field>`` inputs of the units, whose chapters of the
-specification give their meaning (Front end, Timing recovery, Aligner and
-Framer, each under Configuration fields). A field name in parentheses is the
-``cfg_`` port it drives.
+specification give their meaning (Front end, Timing recovery, Aligner, Framer
+and Noise statistics, each under Configuration fields). A field name in
+parentheses is the ``cfg_`` port it drives.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +165,18 @@ Framer, each under Configuration fields). A field name in parentheses is the
      - RW
      - ``0x00009000``
      - ``15:0`` LENGTH (``codeword_length``)
+   * - ``0x080``
+     - NS_CTRL
+     - RW
+     - ``0x00080400``
+     - ``0`` FREEZE (``ns_freeze``), ``10:8`` PRED_STEP (``ns_pred_step``),
+       ``19:16`` VAR_SHIFT (``ns_var_shift``)
+   * - ``0x084``
+     - TA_CTRL
+     - RW
+     - ``0x00401400``
+     - ``0`` EN (``ta_en``), ``12:4`` THRESHOLD (``ta_threshold``),
+       ``25:16`` HANGOVER (``ta_hangover``)
 
 ID holds the device code ``0x575243`` and the register map version, 1. CTRL
 enables the write-back of each adapting unit: the front end (WB_FE), timing
@@ -190,17 +202,17 @@ Status registers
      - IRQ_RAW
      - W1C
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``22:0`` one bit per source
    * - ``0x104``
      - IRQ_MASK
      - RW
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``22:0`` one bit per source
    * - ``0x108``
      - IRQ_STATUS
      - RO
      - ``0x00000000``
-     - ``16:0`` IRQ_RAW and IRQ_MASK
+     - ``22:0`` IRQ_RAW and IRQ_MASK
    * - ``0x10C``
      - LAST_RESULT
      - RO
@@ -242,6 +254,26 @@ Status registers
      - RO
      - ``0x00000000``
      - ``31:0`` COUNT
+   * - ``0x160``
+     - NS_SNR
+     - RO
+     - ``0x00000000``
+     - ``15:0`` SNR, ``18:16`` SEQ, ``24`` VALID
+   * - ``0x164``
+     - NS_BITS
+     - RO
+     - ``0x00000000``
+     - ``16:0`` BITS
+   * - ``0x168``
+     - TA_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x180 + 4 * c``
+     - NS_MSE\ ``c``, ``c`` = 0 to 7
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
 occurs, and the bit stays set until software writes 1 to it. An event in the
@@ -308,10 +340,29 @@ and it is low during reset.
    * - 16
      - PHASE_SAT
      - the timing loop phase saturated
+   * - 20
+     - TA
+     - the front end detected a thermal asperity
+   * - 21
+     - NS_DONE
+     - the noise statistics reported a sector in NS_SNR, NS_BITS and NS_MSE
+   * - 22
+     - NS_DISCARD
+     - the noise statistics discarded the statistics of an aborted sector
 
 LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
 set by the first result after reset. DROP_TAGS keeps the tag of the latest
 codeword dropped whole and of the latest sector dropped by the detector bank.
+
+NS_SNR, NS_BITS and NS_MSE\ ``c`` hold the status of the latest sector
+reported by the noise statistics, all taken from one report and stored at the
+end of the cycle in which it is presented. SNR is the estimate in 1/16 dB as
+a 16-bit two's complement value, SEQ the sector's SEQ, and VALID is set by
+the first report after reset. BITS counts the bits that entered the
+statistics, and MSE is the adapted mean square whitened error of pattern
+``c`` in units of 2^-8 squared sample. The chapter Noise statistics defines
+each value exactly. TA_COUNT counts the thermal asperities detected by the
+front end and wraps. It is cleared only by reset.
 
 The counters are 32 bits wide and wrap. SECTOR_COUNT counts sector starts,
 SYNC_MISS_COUNT results with code 1, ABORT_COUNT results with code 2 or 3,

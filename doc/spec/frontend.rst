@@ -71,10 +71,10 @@ Ports
      - out
      - 1, 3, 7, 7, 16
      - write-back record at the sector end
-   * - ``evt_adc_gap``
+   * - ``evt_adc_gap``, ``evt_ta``
      - out
-     - 1
-     - one-cycle event, see `Status events`_
+     - 1, 1
+     - one-cycle events, see `Status events`_
 
 Pipeline
 --------
@@ -109,9 +109,8 @@ A word is named after the cycle ``c`` in which its samples are on
      - output register (``fe_*``)
 
 The eight-word delay line sits between the input register and the first
-correction. A thermal-asperity detector that looks at S1 can therefore take up
-to seven cycles to raise its flag and still mark the word before it reaches
-S10, where the correction is applied, and before any loop sees it.
+correction. The thermal-asperity detector looks at S1 and marks a word before
+it reaches S10, where the correction is applied, and before any loop sees it.
 
 Sector marking
 --------------
@@ -138,9 +137,9 @@ bits are zero.
 ``sos_pulse`` is high for one cycle while the SOS word is in S1, with
 ``sos_zone`` and ``sos_seq`` of that sector.
 
-A word whose ``adc_valid`` is low is emitted with every lane 0 and every
-``fe_erase`` bit set, provided it is emitted at all. Every other word has
-``fe_erase`` clear.
+A word whose ``adc_valid`` is low, or that lies in a thermal asperity, is
+emitted with every lane 0 and every ``fe_erase`` bit set, provided it is
+emitted at all. Every other word has ``fe_erase`` clear.
 
 Sample correction
 -----------------
@@ -162,6 +161,48 @@ overflows. Lanes of an erased word leave as 0 and take no correction.
 The coefficient ``a`` is 0 after reset. It is loaded from ``zone_asym`` of the
 word's zone in the cycle the SOS word is in S11, and the SOS word and every
 later word use the new value.
+
+Thermal-asperity detection
+--------------------------
+
+A thermal asperity lifts the baseline of the read-back by more than the
+signal for some hundreds of bits. The detector low-passes the raw ADC codes
+over four words and compares the result with a threshold. Words are counted
+in cycles, whether emitted or not, and word ``c`` is the word in S1 in cycle
+``c + 1``, with all lanes 0 when ``adc_valid`` was low.
+
+* Word sum, in cycle ``c + 1``: ``s(c) = x0 + x1 + x2 + x3``, the four 6-bit
+  codes of word ``c``.
+* Baseline, in cycle ``c + 2``: ``b(c) = s(c) + s(c-1) + s(c-2) + s(c-3)``,
+  the sum of the last 16 samples, with ``s`` = 0 for words before the
+  release of reset.
+* Detection, in cycle ``c + 3``: ``D(c)`` is 1 when ``ta_en`` is set and
+  ``b(c) > ta_threshold`` or ``b(c) < -ta_threshold``.
+* Hangover counter, in cycle ``c + 4``: ``K(c - 4) = ta_hangover + 5`` when
+  ``D(c)`` is 1, else ``max(K(c - 5) - 1, 0)``, with ``K`` = 0 after reset.
+
+The fields are read in the cycle of the step that uses them. ``K(j)`` is the
+11-bit counter register in cycle ``j + 9``, the cycle in which word ``j`` is
+in S9, and word ``j`` lies in the asperity when ``K(j) > 0``. That is the case
+exactly when ``D(c)`` is 1 for some ``c`` from ``j - ta_hangover`` to
+``j + 4``. A detection in word ``c`` therefore erases the four words before
+it, the word itself and ``ta_hangover`` words after it, and overlapping
+detections extend the erasure.
+
+The baseline of word ``c`` covers words ``c - 3`` to ``c``. When the
+baseline first crosses the threshold while the word of the onset is still in
+that span, the flag leads the first affected sample, and every word from the
+one before the onset on is erased. The detection latency is three cycles
+from S1, and the four words of lead plus that latency fit the eight-word delay
+line. An asperity whose baseline takes longer than four words to cross the
+threshold loses its first words to the lead.
+
+An erased word leaves with every lane 0 and ``fe_erase`` set, like a gap
+word, and the erasure then travels inside every later stream as the -128
+sample code. The timing, equalizer, noise-statistics and detector units act
+on it as their chapters state. The front end's own loops are held directly,
+as stated under `Loop timing and order of updates`_. With ``ta_en`` clear and
+``K`` at 0, the sample path is the same as without the detector.
 
 DC loop
 -------
@@ -257,7 +298,12 @@ decision-directed error is pending in cycle ``u`` when its word (on the inputs
 in ``u - 3``) had ``eq_valid`` high and the latched SEQ. A pending error that
 is not applied is discarded. ``cfg_dc_freeze`` and ``cfg_agc_freeze`` in
 cycle ``u`` hold ``F`` and ``G`` respectively in place of rules 5 and 6, and
-do not affect commit or write-back.
+do not affect commit or write-back. In the same way ``F`` and ``G`` both
+hold in every cycle ``u`` in which the hangover counter is above zero, which
+is from the cycle the first erased word of an asperity is in S9 to the cycle
+the last one is. The erased words give no preamble error and no
+decision-directed error, because their lanes are 0 with ``fe_erase`` set on
+``fe_*`` and -128 on ``eq_*``.
 
 A decision-directed error of a sector arrives long after its word left S2.
 The last errors of a sector therefore come after the write-back and are
@@ -392,6 +438,27 @@ least significant bits. Global fields are read every cycle.
      - 0
      - no
      - hold ``G``
+   * - ``ta_en``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - thermal-asperity detection on
+   * - ``ta_threshold``
+     - 9
+     - no
+     - global
+     - 320
+     - no
+     - baseline threshold, sum of 16 ADC codes
+   * - ``ta_hangover``
+     - 10
+     - no
+     - global
+     - 64
+     - no
+     - words erased after the last detection
 
 The default preamble shifts give a loop gain of about 1/16 for the DC
 (``4 * 2^-6`` per word at eight cycles of delay) and about 1/23 for the AGC at
@@ -408,13 +475,17 @@ Status events
    * - ``evt_adc_gap``
      - in the cycle a word with ``adc_valid`` low and ``read_gate`` high is in
        S1
+   * - ``evt_ta``
+     - in the cycle the hangover counter rises from 0, so once for each
+       asperity, when its first erased word is in S9
 
 Reset
 -----
 
 Reset clears every valid, marker and event output, the sequence counter, the
-sector fields, the loop states as listed above, the offset code history and
-``a``. The AFE codes are 64 and 0 from the cycle after the first clock edge
-with ``rst_n`` low, and the offset code history counts as 0. The first
-word accepted after the release is the one on ``adc_data`` in the first cycle
-with ``rst_n`` high, and it leaves in S13 13 cycles later.
+sector fields, the loop states as listed above, the offset code history,
+``a``, the word sums of the asperity detector and its hangover counter. The
+AFE codes are 64 and 0 from the cycle after the first clock edge with
+``rst_n`` low, and the offset code history counts as 0. The first word
+accepted after the release is the one on ``adc_data`` in the first cycle with
+``rst_n`` high, and it leaves in S13 13 cycles later.

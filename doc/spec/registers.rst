@@ -73,6 +73,12 @@ Ports
      - 1, 3, 80, 80, 56
      - noise-statistics record, pattern ``c`` in bits ``10c+9:10c`` of
        ``wb_ns_p1`` and ``wb_ns_p2`` and ``7c+6:7c`` of ``wb_ns_var``
+   * - ``ns_stat_valid``, ``ns_stat_seq``, ``ns_stat_snr``,
+       ``ns_stat_bits``, ``ns_stat_mse``
+     - in
+     - 1, 3, 16, 17, 192
+     - noise-statistics report (``stat_*`` of the unit), stored in NS_SNR,
+       NS_BITS and NS_MSE at the end of the cycle
    * - ``evt_<name>``
      - in
      - 1
@@ -235,6 +241,12 @@ Status events
    * - ``evt_freq_sat``, ``evt_phase_sat``
      - timing recovery
      - FREQ_SAT, PHASE_SAT
+   * - ``evt_ta``
+     - front end
+     - TA, and TA_COUNT counts it
+   * - ``evt_ns_done``, ``evt_ns_discard``
+     - noise statistics ``evt_done``, ``evt_discard``
+     - NS_DONE, NS_DISCARD
 
 The framer's ``evt_sync_miss``, ``evt_abort`` and ``evt_abort_early`` are the
 same events as its results and are not connected.

@@ -1,0 +1,341 @@
+Noise statistics
+================
+
+``wrc_noise_stats`` adapts the noise predictors and the variances of the
+eight conditioning patterns from the line-rate decisions of the detector bank
+and the equalized samples of the same bits. It keeps the samples of every
+sector in a ring of its own from the ``fr_*`` stream until the decisions of
+that sector arrive on ``ns_*``. At the end of each complete sector it writes
+the adapted ``np_p1``, ``np_p2`` and ``np_var`` back to the sector's zone
+through the write-back of ``wrc_regs``, and it reports the per-pattern mean
+square error and an SNR estimate in the status registers. The unit never
+stalls either input.
+
+Bits, samples, decisions and patterns are numbered as in the NP-SOVA engine
+chapter. ``y[k]`` is the equalized sample of codeword bit ``k`` (-128 when
+erased), ``a[k]`` its decision from ``ns_dec`` and ``A[k] = 2 a[k] - 1``. All
+arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor),
+``sat(v, lo, hi)`` clamps ``v`` to ``[lo, hi]`` and ``sgn(v)`` is -1, 0 or +1.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock and synchronous active-low reset
+   * - ``fr_valid``, ``fr_data``, ``fr_sb``, ``fr_desc``
+     - in
+     - 1, 32, 22, 36
+     - framer stream, as on the detector bank
+   * - ``ns_valid``, ``ns_dec``, ``ns_keep``, ``ns_first``, ``ns_last``
+     - in
+     - 1, 4, 4, 1, 1
+     - line-rate decisions from the detector bank
+   * - ``ns_tag``
+     - in
+     - 8
+     - not used
+   * - ``evt_pool_exhausted``
+     - in
+     - 1
+     - the detector bank dropped the sector whose SOS word it took last
+   * - ``zone_np_p1``, ``zone_np_p2``, ``zone_np_var``
+     - in
+     - 320, 320, 224
+     - live noise-predictor fields of the four zones, as on the detector bank
+   * - ``cfg_ns_freeze``, ``cfg_ns_pred_step``, ``cfg_ns_var_shift``
+     - in
+     - 1, 3, 4
+     - settings, see `Configuration fields`_
+   * - ``wb_valid``, ``wb_seq``, ``wb_p1``, ``wb_p2``, ``wb_var``
+     - out
+     - 1, 3, 80, 80, 56
+     - write-back record, connected to ``wb_ns_*`` of ``wrc_regs``, pattern
+       ``c`` in bits ``10c+9:10c`` of ``wb_p1`` and ``wb_p2`` and
+       ``7c+6:7c`` of ``wb_var``
+   * - ``stat_valid``, ``stat_seq``, ``stat_snr``, ``stat_bits``,
+       ``stat_mse``
+     - out
+     - 1, 3, 16, 17, 192
+     - status of a reported sector, ``stat_mse`` holding ``MSE(c)`` in bits
+       ``24c+23:24c``
+   * - ``evt_done``, ``evt_discard``
+     - out
+     - 1, 1
+     - one-cycle events, see `Status and events`_
+
+Sectors
+-------
+
+A sector of the ``fr_*`` stream is taken by the unit at its CWS word, unless
+``evt_pool_exhausted`` was high in a cycle from its SOS word to the cycle
+before its CWS word. The detector bank raises that event two cycles after the
+SOS word, well before the CWS word eight words later, so a sector that the
+bank drops is never taken and sends no decisions. Every taken sector gets
+exactly one run of ``ns_*`` beats, and the runs arrive in the order in which
+the sectors were taken. Beat ``n`` of a run (``ns_first`` on beat 0,
+``ns_last`` on the last) holds bits ``4n`` to ``4n + 3``, bit ``4n + i`` in
+lane ``i`` when ``ns_keep[i]`` is set.
+
+In the cycle in which a sector's SOS word is on ``fr_*``, the unit commits:
+it latches ``np_p1``, ``np_p2`` and ``np_var`` of the zone named by the
+word's ZONE field from ``zone_np_*``, the SEQ, the target ``g1`` and ``g2``
+from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, and the three
+settings. These are the same coefficients that the detector bank derives its
+table set from for the sector. The committed values of a taken sector are
+used when its decisions arrive, however many sectors are in flight.
+
+The unit keeps the samples of the words from CWS to CWE in its ring, and
+lanes 2 and 3 of the word before CWS as ``y[-2]`` and ``y[-1]``. Decisions
+``a[-1]`` to ``a[-4]`` are bits 0 to 3 of the start state (the alternate
+mark's last four bits). The tail words are not stored. A sector aborts when
+its last word carries ABORT, and its statistics are then discarded.
+
+Noise of one bit
+----------------
+
+For each bit ``k`` of the run, with ``g1``, ``g2`` of the sector:
+
+* ideal level in half sample units,
+  ``I(k) = 64 A[k] + g1 A[k-1] + g2 A[k-2]``;
+* error in half sample units, ``E(k) = 2 y[k] - I(k)``;
+* pattern ``c(k) = a[k] + 2 a[k-1] + 4 a[k-2]``, the conditioning pattern of
+  the NP-SOVA engine chapter.
+
+Bit ``k`` is used when its lane has ``ns_keep`` set and none of ``y[k]``,
+``y[k-1]`` and ``y[k-2]`` is -128, which is the rule by which the detector
+leaves the bit's channel term out. A bit that is not used adds nothing to any
+sum or count below. ``y[-1]`` and ``y[-2]`` take part in this rule for bits 0
+and 1.
+
+With the 10-bit predictor codes ``P1`` and ``P2`` in use for pattern
+``c(k)`` (see `Blocks`_), the whitened error is
+
+``W(k) = 256 E(k) - P1 E(k-1) - P2 E(k-2)``
+
+in units of 1/512 sample, and the rounded whitened error in half samples is
+
+``R(k) = sat((W(k) + 128) >>> 8, -1023, 1023)``.
+
+``|E|`` is at most 574 and ``|W|`` at most 734,720, so nothing else
+saturates.
+
+Blocks
+------
+
+The bits of a run are grouped in blocks of 64: block ``b`` holds bits
+``64b`` to ``64b + 63``, which are beats ``16b`` to ``16b + 15``. The last
+block of a run ends with the ``ns_last`` beat and can be shorter. For each
+pattern ``c`` a block gives, over its used bits with ``c(k) = c``,
+
+* ``n(c)``, the number of bits (0 to 64);
+* ``S1(c) = sum sgn(W(k)) sgn(E(k-1))`` and
+  ``S2(c) = sum sgn(W(k)) sgn(E(k-2))``;
+* ``X(c) = sum R(k)^2``.
+
+The unit keeps for each pattern a predictor state ``Q1(c)``, ``Q2(c)``
+(18-bit two's complement, ``p = Q / 65536``) and a variance state ``V(c)``
+(24-bit unsigned, in units of 2^-8 squared sample). Their values after the
+update of block ``b`` are written with the index ``b``, and index -1 and -2
+both stand for the committed values:
+
+``Q1_-1(c) = Q1_-2(c) = 256 np_p1(c)``, likewise ``Q2`` from ``np_p2``,
+
+``V_-1(c) = V_-2(c) = M[v mod 8] * 2^(v div 8)`` with ``v = np_var(c)`` and
+``M = {256, 279, 304, 332, 362, 395, 431, 470}``.
+
+Every input of block ``b`` that depends on the state is taken from the state
+after block ``b - 2``, so each update has a whole block of time to complete.
+The predictor codes of block ``b`` are
+
+``P1(c) = code(Q1_b-2(c))``, ``P2(c) = code(Q2_b-2(c))``,
+``code(Q) = sat((Q + 128) >>> 8, -512, 511)``.
+
+At the end of block ``b`` every pattern is updated at once, with the step
+``t = cfg_ns_pred_step`` and the shift ``s = max(7, cfg_ns_var_shift)``
+latched at the commit:
+
+``Q1_b(c) = sat(Q1_b-1(c) + S1(c) * 2^t, -131072, 131071)``
+
+``Q2_b(c) = sat(Q2_b-1(c) + S2(c) * 2^t, -131072, 131071)``
+
+``V_b(c) = sat(V_b-1(c) + ((64 X(c) - n(c) V_b-2(c)) >>> s), 0, 16777215)``
+
+A pattern without used bits in the block keeps its state. The predictor
+update is a sign-sign LMS on ``W``, whose fixed point for Gaussian noise is
+the minimum mean square error predictor, with a step of ``2^(t-16)`` per bit.
+The variance update is an exponential average of ``R^2`` with a weight of
+``2^-s`` per bit, in which the decay term lags by one block. With ``n(c)``
+at most 64 and ``s`` at least 7 the loop gain stays at or below one half, so
+the lag cannot make it oscillate.
+
+A sector that committed with ``cfg_ns_freeze`` set makes no update: every
+``Q`` and ``V`` keeps its committed value through the run.
+
+Results
+-------
+
+After the update of a run's last block ``B`` the unit forms, for every
+pattern,
+
+``p1(c) = code(Q1_B(c))``, ``p2(c) = code(Q2_B(c))``,
+``v(c) = vcode(V_B(c))``, ``MSE(c) = V_B(c)``,
+
+where ``vcode(V) = sat((LOG(V) - 254) >>> 2, 0, 127)`` is the variance code
+of ``V / 256`` rounded to the nearest eighth of an octave. ``LOG`` is the
+base-2 logarithm in 1/32 octave, taken from the leading-one position and a
+32-entry table:
+
+* ``LOG(0) = 0``;
+* otherwise, with ``m`` the position of the leading one of ``x`` and ``f``
+  the five bits of ``x`` below it (zero-filled when ``m < 5``),
+  ``LOG(x) = 32 m + T[f]``;
+* ``T[f] = round(32 log2(1 + (2f + 1) / 64))``, which is
+  1, 2, 3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22,
+  23, 24, 25, 25, 26, 27, 28, 29, 29, 30, 31, 32 for ``f`` = 0 to 31.
+
+No entry of ``T`` lies within 0.02 of a rounding tie. A variance code that is
+committed and not adapted comes back unchanged, because
+``vcode(M[v mod 8] * 2^(v div 8)) = v`` for every ``v`` from 0 to 127, and a
+predictor code comes back unchanged because ``code(256 p) = p``.
+
+The SNR estimate of the run is formed from its used bits, with
+``SE = sum E(k)^2`` and ``SI = sum I(k)^2`` over every used bit of the run
+(36-bit sums, both in quarter squared samples):
+
+``SNR = (1541 (LOG(SI) - LOG(SE)) + 512) >>> 10``
+
+in units of 1/16 dB (``1541 / 1024`` is ``10 log10(2) / 2`` to four digits).
+``BITS`` is the number of used bits of the run. A run without used bits gives
+an SNR and a BITS of 0.
+
+Write-back and timing
+---------------------
+
+Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
+``ns_*`` inputs. In cycle ``t + 12``:
+
+* a sector that did not abort and did not commit with ``cfg_ns_freeze`` set
+  presents its record, ``wb_valid`` high with ``wb_seq`` the committed SEQ and
+  ``wb_p1``, ``wb_p2`` and ``wb_var`` the results above;
+* a sector that did not abort presents its status, ``stat_valid`` and
+  ``evt_done`` high with ``stat_seq``, ``stat_snr``, ``stat_bits`` and
+  ``stat_mse``, whether frozen or not;
+* a sector that aborted presents nothing but ``evt_discard``.
+
+``wrc_regs`` applies the record to the zone under the write-back rules of the
+register chapter, so CTRL.WB_NS, the sector's result and the zone generation
+decide whether it lands. With the framer's result long known, the record is
+decided in cycle ``t + 13`` and the live bank carries it from ``t + 14``. A
+sector of the same zone whose SOS word reaches the detector bank and this unit
+from ``t + 14`` on takes the new values. The next sector is usually already
+committed by then, so in back-to-back reading of one zone the results of
+sector ``n`` are first used by sector ``n + 2``, and the zone adapts as two
+interleaved chains of sectors.
+
+Convergence
+-----------
+
+With the reset settings (step ``2^-12`` a bit, variance weight ``2^-8`` a
+bit) the variance states settle within a few hundred bits of each pattern,
+and the predictors move by at most ``2^-12`` for each bit of their pattern.
+From ``p1 = p2 = 0`` and any variance code, complete sectors of 36,864 bits
+in one zone with write-back on bring every ``p1`` and ``p2`` within 8 codes
+and every ``v`` within 2 codes of the values at which the model settles in
+at most 12 sectors (six in each chain). This is a design estimate from the
+step sizes and the noise correlation of the reference channel at the BER
+1e-3 point. Shorter codewords take proportionally more sectors, or a larger
+``cfg_ns_pred_step``.
+
+Sample ring
+-----------
+
+The ring holds 1,024 words of four samples in a ``wrc_ram_1r1w`` of 1,024 by
+32 bits (32,768 bits), written with every stored ``fr_*`` word and read one
+word for each ``ns_*`` beat. The detector chapter bounds the delay from an
+``fr_*`` word to the decisions of its bits at 529 cycles with replay traffic,
+and the framer sends at most one word a cycle, so the ring never holds more
+than 530 unread words. The committed values of up to 32 taken sectors are
+kept in a second ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits). The two
+replace a read-back of the samples from the sample buffer, which would share
+that buffer's single port with replays. The detector bank holds at most 16
+table sets, so at most 17 sectors can be taken and not yet reported.
+
+Status and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+   * - ``stat_snr``
+     - ``SNR``, 16-bit two's complement
+   * - ``stat_bits``
+     - ``BITS``
+   * - ``stat_mse``
+     - ``MSE(c)`` for ``c`` = 0 to 7, unsigned, 2^-8 squared sample
+   * - ``evt_done``
+     - the status of a sector was presented
+   * - ``evt_discard``
+     - the statistics of an aborted sector were discarded
+
+Configuration fields
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - scope
+     - reset
+     - meaning
+   * - ``ns_freeze``
+     - 1
+     - global
+     - 0
+     - sectors committed while set make no update and send no record
+   * - ``ns_pred_step``
+     - 3
+     - global
+     - 4
+     - predictor step ``2^(t-16)`` a bit
+   * - ``ns_var_shift``
+     - 4
+     - global
+     - 8
+     - variance weight ``2^-s`` a bit; values below 7 run as 7
+
+The settings are latched at the commit, so a change takes effect with the
+next sector whose SOS word is on ``fr_*``. The zone fields ``np_p1``,
+``np_p2`` and ``np_var`` are listed in the NP-SOVA engine chapter.
+
+Reset
+-----
+
+``rst_n`` clears the queue of taken sectors, the ring pointers, the pipeline
+and every output. A sector whose SOS word or decisions are in flight at the
+reset is not reported. The first ``fr_*`` word after the release is taken as
+a sector start only if it carries SOS, and the first ``ns_*`` beat is
+expected to carry ``ns_first``. Both ports have no backpressure, and nothing
+is accepted while ``rst_n`` is low.
+
+Checkers
+--------
+
+The bound checker asserts that no word is written to the ring while it holds
+1,024 unread words, that no sector is taken while 32 are queued, that every
+``ns_*`` run opens with ``ns_first`` on a taken sector and closes with
+``ns_last``, that the last ``fr_*`` word of a sector arrives before its
+``ns_last`` beat, that ``wb_valid``, ``stat_valid``, ``evt_done`` and
+``evt_discard`` come exactly 12 cycles after an ``ns_last`` beat, and that a
+record is never sent for an aborted or frozen sector.
