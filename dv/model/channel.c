@@ -298,6 +298,12 @@ int wrc_channel_add_asperity(wrc_channel_t *ch, const wrc_asperity_t *asperity) 
   return ch->asperity_count++;
 }
 
+const wrc_asperity_t *wrc_channel_asperity(const wrc_channel_t *ch, int index) {
+  return index >= 0 && index < ch->asperity_count ? &ch->asperities[index] : NULL;
+}
+
+int wrc_channel_asperity_count(const wrc_channel_t *ch) { return ch->asperity_count; }
+
 void wrc_channel_set_offset(wrc_channel_t *ch, double offset) {
   ch->time_base = sample_time(ch, ch->sample);
   ch->sample_base = ch->sample;
@@ -371,7 +377,7 @@ static double asperity_value(const wrc_channel_t *ch, double t) {
   for (int i = 0; i < ch->asperity_count; i++) {
     const wrc_asperity_t *ta = &ch->asperities[i];
     double age = t - (double)ta->bit;
-    if (age < 0.0) {
+    if (age < 0.0 || age > 60.0 * ta->decay) {
       continue;
     }
     double shape = ta->decay > 0.0 ? exp(-age / ta->decay) : 0.0;

@@ -9,7 +9,7 @@
 #define WRC_CHANNEL_MIN_GAP_BITS 64
 #define WRC_CHANNEL_CW_MAX 36864
 #define WRC_CHANNEL_NO_DROP INT32_MIN
-#define WRC_CHANNEL_MAX_ASPERITIES 8
+#define WRC_CHANNEL_MAX_ASPERITIES 256
 
 typedef struct {
   /* times are in bit periods, and sample n is taken at phase + n * (1 + offset) */
@@ -106,6 +106,8 @@ void wrc_channel_free(wrc_channel_t *ch);
 /* sectors are laid out on the media in the order they are added */
 int wrc_channel_add_sector(wrc_channel_t *ch, const wrc_sector_cfg_t *sector);
 int wrc_channel_add_asperity(wrc_channel_t *ch, const wrc_asperity_t *asperity);
+const wrc_asperity_t *wrc_channel_asperity(const wrc_channel_t *ch, int index);
+int wrc_channel_asperity_count(const wrc_channel_t *ch);
 void wrc_channel_set_offset(wrc_channel_t *ch, double offset);
 
 void wrc_channel_step(wrc_channel_t *ch, wrc_channel_cycle_t *out);

@@ -122,8 +122,27 @@ static int set_sector_field(wrc_sector_cfg_t *sec, const char *key, double value
   return 0;
 }
 
-static int set_asperity_field(wrc_asperity_t *ta, const char *key, double value) {
-  if (!strcmp(key, "bit")) {
+/* onset either as a media bit or relative to a part of an earlier sector */
+typedef struct {
+  wrc_asperity_t ta;
+  int sector;
+  int part;                 /* 0 media bit, 1 preamble, 2 primary mark, 3 alternate mark, 4 codeword */
+  int64_t at;
+} asperity_place_t;
+
+static int set_asperity_field(asperity_place_t *place, const char *key, double value) {
+  wrc_asperity_t *ta = &place->ta;
+  const char *const parts[] = {"preamble", "primary", "alternate", "codeword"};
+  for (int i = 0; i < 4; i++) {
+    if (!strcmp(key, parts[i])) {
+      place->part = i + 1;
+      place->at = (int64_t)value;
+      return 0;
+    }
+  }
+  if (!strcmp(key, "sector")) {
+    place->sector = (int)value;
+  } else if (!strcmp(key, "bit")) {
     ta->bit = (int64_t)value;
   } else if (!strcmp(key, "amplitude")) {
     ta->amplitude = value;
@@ -309,13 +328,27 @@ int sp_sector_add(const char *pairs) {
 }
 
 int sp_asperity_add(const char *pairs) {
-  wrc_asperity_t ta = {0, 0.0, 0.0, 100.0};
+  asperity_place_t place = {{0, 0.0, 0.0, 100.0}, 0, 0, 0};
   char text[CASE_LINE];
   snprintf(text, sizeof(text), "%s", pairs);
-  if (!state.channel || parse_pairs(text, apply_asperity, &ta)) {
+  if (!state.channel || parse_pairs(text, apply_asperity, &place)) {
     return -1;
   }
-  return wrc_channel_add_asperity(state.channel, &ta);
+  if (place.part) {
+    const wrc_sector_t *sec = wrc_channel_sector(state.channel, place.sector);
+    if (!sec) {
+      return -1;
+    }
+    const int64_t base[4] = {sec->start_bit, sec->primary_bit, sec->alternate_bit, sec->cw_bit};
+    place.ta.bit = base[place.part - 1] + place.at;
+  }
+  return wrc_channel_add_asperity(state.channel, &place.ta);
+}
+
+/* media bit of the onset of asperity n, or -1 */
+long long sp_asperity_bit(int index) {
+  const wrc_asperity_t *ta = state.channel ? wrc_channel_asperity(state.channel, index) : NULL;
+  return ta ? (long long)ta->bit : -1;
 }
 
 /*

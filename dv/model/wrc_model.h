@@ -3,6 +3,8 @@
 
 #include <stdint.h>
 
+#include "noise_model.h"
+
 /* same values as the shared verilog header */
 #define WRC_LANES 4
 #define WRC_TR_LANES 5
@@ -237,6 +239,9 @@ typedef struct {
   int pre_words;
   int dc_freeze;
   int agc_freeze;
+  int ta_en;
+  int ta_threshold;
+  int ta_hangover;
 } wrc_fe_cfg_t;
 
 typedef struct {
@@ -264,6 +269,8 @@ typedef struct {
   int sos_seq;
   wrc_fe_wb_t wb;
   int evt_adc_gap;
+  int evt_ta;
+  int ta_hold;              /* hangover counter above zero: f and g hold */
 } wrc_fe_out_t;
 
 typedef struct wrc_fe_model wrc_fe_model_t;
@@ -282,6 +289,21 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
                  wrc_fe_out_t *out);
 int wrc_fe_state_f(const wrc_fe_model_t *m);
 int wrc_fe_state_g(const wrc_fe_model_t *m);
+
+/* thermal-asperity detector of the front end */
+#define WRC_TA_RING 16
+
+typedef struct {
+  int sum[WRC_TA_RING];     /* s(c), by word */
+  int baseline[WRC_TA_RING];
+  int detect[WRC_TA_RING];
+  int counter;              /* hangover counter register */
+  int counter_before;
+} wrc_ta_model_t;
+
+void wrc_ta_reset(wrc_ta_model_t *m);
+/* step of cycle u: x holds the codes of word u - 1, the word in s1 */
+void wrc_ta_step(wrc_ta_model_t *m, int64_t u, const int x[WRC_LANES], const wrc_fe_cfg_t *cfg);
 
 /* timing recovery */
 #define WRC_TR_NCO_DELAY 12
@@ -350,6 +372,8 @@ typedef struct {
   wrc_eq_set_t eq_zone[WRC_ZONES];
   int eq_freeze;
   wrc_fr_cfg_t fr;
+  wrc_ns_coef_t np_zone[WRC_ZONES];
+  wrc_ns_cfg_t ns;
 } wrc_settings_t;
 
 void wrc_settings_reset(wrc_settings_t *settings);
@@ -376,6 +400,9 @@ void wrc_sp_free(wrc_sp_t *sp);
  */
 void wrc_sp_step(wrc_sp_t *sp, const double analog[WRC_LANES], const wrc_adc_in_t *ports,
                  const wrc_settings_t *settings, int reset, wrc_sp_cycle_t *out);
+/* unit states of the closed loop, for the loop-hold checks */
+const wrc_fe_model_t *wrc_sp_fe(const wrc_sp_t *sp);
+const wrc_tr_model_t *wrc_sp_tr(const wrc_sp_t *sp);
 
 /* registers, zone banks and write-back */
 #define WRC_REG_CTRL 0x008
@@ -405,6 +432,11 @@ enum {
   WRC_IRQ_SOURCES
 };
 
+#define WRC_IRQ_TA 20
+#define WRC_IRQ_NS_DONE 21
+#define WRC_IRQ_NS_DISCARD 22
+#define WRC_IRQ_BITS 0x007fffffu
+
 /* the sample-path events and records of one cycle */
 typedef struct {
   int sos_pulse;
@@ -417,6 +449,8 @@ typedef struct {
   wrc_fe_wb_t fe;
   wrc_tr_wb_t tr;
   wrc_eq_wb_t eq;
+  wrc_ns_wb_t ns;
+  wrc_ns_stat_t ns_stat;
 } wrc_regs_in_t;
 
 typedef struct {
@@ -447,5 +481,35 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
 int wrc_regs_list(int index, int *addr, int *access, uint32_t *reset, uint32_t *mask);
 enum { WRC_ACCESS_RW, WRC_ACCESS_RO, WRC_ACCESS_W1C, WRC_ACCESS_W1S, WRC_ACCESS_WO };
 uint32_t wrc_regs_peek(const wrc_regs_model_t *m, int addr);
+
+/* noise statistics */
+typedef struct {
+  int valid;
+  int dec;
+  int keep;
+  int first;
+  int last;
+} wrc_ns_beat_t;
+
+typedef struct {
+  wrc_ns_wb_t wb;
+  wrc_ns_stat_t stat;
+  int evt_done;
+  int evt_discard;
+} wrc_ns_out_t;
+
+typedef struct wrc_ns_model wrc_ns_model_t;
+
+wrc_ns_model_t *wrc_ns_new(void);
+void wrc_ns_free(wrc_ns_model_t *m);
+void wrc_ns_reset(wrc_ns_model_t *m);
+/* one clock: the fr_ word, ns_ beat and pool event of this cycle in, the outputs of this cycle out */
+void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
+                 const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out);
+const char *wrc_ns_error(const wrc_ns_model_t *m);
+int wrc_ns_log(uint64_t x);
+int wrc_ns_code(int64_t q);
+int wrc_ns_vcode(int64_t v);
+int64_t wrc_ns_variance_state(int code);
 
 #endif

@@ -1,0 +1,240 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "channel.h"
+#include "wrc_model.h"
+
+static int failures;
+
+static void check(int ok, const char *what) {
+  printf("%s %s\n", ok ? "ok  " : "FAIL", what);
+  failures += !ok;
+}
+
+static uint64_t rng_state = 0x9e3779b97f4a7c15ULL;
+
+static double uniform(void) {
+  rng_state = rng_state * 6364136223846793005ULL + 1442695040888963407ULL;
+  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gauss(void) { return sqrt(-2.0 * log(uniform())) * cos(2.0 * M_PI * uniform()); }
+
+/* noise of pattern c: e[k] = w + p1 e[k-1] + p2 e[k-2], w of standard deviation sigma */
+static const double true_p1[8] = {0.45, 0.30, 0.20, 0.10, 0.35, -0.10, 0.25, 0.15};
+static const double true_p2[8] = {-0.10, 0.05, 0.15, -0.20, 0.00, 0.10, -0.05, 0.20};
+static const double true_sigma[8] = {4.0, 5.0, 6.0, 4.5, 5.5, 7.0, 3.5, 6.5};
+
+typedef struct {
+  int length;
+  int state;
+  int g1;
+  int g2;
+  uint8_t *bits;            /* from -4 */
+  int *y;                   /* from -4 */
+} sector_data_t;
+
+static void make_sector(sector_data_t *d, int length, int g1, int g2) {
+  d->length = length;
+  d->g1 = g1;
+  d->g2 = g2;
+  d->bits = calloc((size_t)length + 4, 1);
+  d->y = calloc((size_t)length + 4, sizeof(int));
+  double e1 = 0.0;
+  double e2 = 0.0;
+  for (int k = -4; k < length; k++) {
+    d->bits[k + 4] = uniform() < 0.5;
+  }
+  d->state = d->bits[3] | d->bits[2] << 1 | d->bits[1] << 2 | d->bits[0] << 3;
+  for (int k = -2; k < length; k++) {
+    int a0 = d->bits[k + 4];
+    int a1 = d->bits[k + 3];
+    int a2 = d->bits[k + 2];
+    int c = a0 | a1 << 1 | a2 << 2;
+    double e = true_sigma[c] * gauss() + true_p1[c] * e1 + true_p2[c] * e2;
+    double level = 32.0 * ((2 * a0 - 1) + g1 / 64.0 * (2 * a1 - 1) + g2 / 64.0 * (2 * a2 - 1));
+    double y = floor(level + e + 0.5);
+    d->y[k + 4] = y > 127 ? 127 : y < -127 ? -127 : (int)y;
+    e2 = e1;
+    e1 = d->y[k + 4] - level;
+  }
+  d->y[2] = d->y[2];
+}
+
+static void free_sector(sector_data_t *d) {
+  free(d->bits);
+  free(d->y);
+}
+
+static void add_reference(wrc_dns_t *acc, const sector_data_t *d) {
+  double *sample = calloc((size_t)d->length + 4, sizeof(double));
+  uint8_t *erased = calloc((size_t)d->length + 4, 1);
+  for (int k = 0; k < d->length + 4; k++) {
+    sample[k] = d->y[k];
+  }
+  wrc_dns_add(acc, sample + 4, erased + 4, d->bits + 4, 0, d->length, d->g1, d->g2);
+  free(sample);
+  free(erased);
+}
+
+/* one sector through the bit-exact model: fr_ words, then its decisions on ns_ */
+static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_coef_t *coef,
+                      const wrc_ns_cfg_t *cfg, int abort, wrc_ns_out_t *result) {
+  wrc_ns_coef_t zone[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    zone[z] = *coef;
+  }
+  int cw_words = (d->length + 3) / 4;
+  int words = 8 + cw_words + 16;
+  wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+  wrc_word_t none;
+  memset(&none, 0, sizeof(none));
+  wrc_ns_out_t out;
+  int got = 0;
+  for (int w = 0; w < words; w++) {
+    wrc_word_t word;
+    memset(&word, 0, sizeof(word));
+    word.valid = 1;
+    word.sb = wrc_sb_sector(seq, 1, 7);
+    if (w == 0) {
+      word.sb |= 1u << WRC_SB_SOS;
+      word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
+                  (uint64_t)d->state << 32;
+    }
+    if (w == 8) word.sb |= 1u << WRC_SB_CWS;
+    if (w == 8 + cw_words - 1) word.sb |= 1u << WRC_SB_CWE;
+    if (w == words - 1) word.sb |= 1u << WRC_SB_EOS | (uint32_t)abort << WRC_SB_ABORT;
+    for (int i = 0; i < 4; i++) {
+      int b = 4 * w + i - 32;
+      word.data[i] = b >= -4 && b < d->length ? d->y[b + 4] : 0;
+    }
+    wrc_ns_step(m, &word, &idle, 0, zone, cfg, 0, &out);
+  }
+  int beats = (d->length + 3) / 4;
+  for (int n = 0; n < beats + 20; n++) {
+    wrc_ns_beat_t beat = {0, 0, 0, 0, 0};
+    if (n < beats) {
+      beat.valid = 1;
+      beat.first = n == 0;
+      beat.last = n == beats - 1;
+      for (int i = 0; i < 4; i++) {
+        int b = 4 * n + i;
+        if (b < d->length) {
+          beat.keep |= 1 << i;
+          beat.dec |= d->bits[b + 4] << i;
+        }
+      }
+    }
+    wrc_ns_step(m, &none, &beat, 0, zone, cfg, 0, &out);
+    if (out.evt_done || out.evt_discard) {
+      *result = out;
+      got = n - (beats - 1);
+    }
+  }
+  return got;
+}
+
+int main(void) {
+  setvbuf(stdout, NULL, _IOLBF, 0);
+
+  /* constant tables of the chapter */
+  int bad = 0;
+  for (int v = 0; v < 128; v++) bad += wrc_ns_vcode(wrc_ns_variance_state(v)) != v;
+  check(bad == 0, "a committed variance code comes back unchanged for every code from 0 to 127");
+  bad = 0;
+  for (int p = -512; p < 512; p++) bad += wrc_ns_code(256 * (int64_t)p) != p;
+  check(bad == 0, "a committed predictor code comes back unchanged");
+  bad = 0;
+  for (int f = 0; f < 32; f++) {
+    uint64_t x = (uint64_t)(64 + 2 * f) << 20;
+    int expected = (int)lround(32.0 * log2(1.0 + (2.0 * f + 1.0) / 64.0));
+    bad += wrc_ns_log(x) - 32 * 26 != expected;
+  }
+  check(bad == 0, "the log table is round(32 log2(1 + (2f + 1) / 64))");
+  double worst = 0.0;
+  for (uint64_t x = 1; x < (1ULL << 36); x = x * 3 + 1) {
+    double error = fabs(wrc_ns_log(x) / 32.0 - log2((double)x));
+    worst = error > worst ? error : worst;
+  }
+  printf("     log error at most %.4f octave\n", worst);
+  check(worst < 0.04, "the log stays within 1/25 octave of log2 above 1");
+
+  /* the double-precision estimate recovers a known predictor */
+  wrc_dns_t acc;
+  wrc_dns_clear(&acc);
+  sector_data_t big;
+  make_sector(&big, 400000, 56, 16);
+  add_reference(&acc, &big);
+  wrc_dns_result_t result;
+  wrc_dns_solve(&acc, &result);
+  double worst_p = 0.0;
+  double worst_v = 0.0;
+  for (int c = 0; c < 8; c++) {
+    worst_p = fmax(worst_p, fabs(result.p1[c] - true_p1[c]));
+    worst_p = fmax(worst_p, fabs(result.p2[c] - true_p2[c]));
+    worst_v = fmax(worst_v, fabs(8.0 * log2(result.variance[c] / (true_sigma[c] * true_sigma[c] + 1.0 / 12.0))));
+  }
+  printf("     least squares: worst predictor error %.4f, worst variance error %.3f codes\n", worst_p, worst_v);
+  check(worst_p < 0.02 && worst_v < 0.25, "the double-precision estimate recovers the predictors and variances");
+  free_sector(&big);
+
+  /* the bit-exact statistics converge from wrong values, fed back as by write-back */
+  wrc_ns_model_t *m = wrc_ns_new();
+  wrc_ns_cfg_t cfg = {0, 4, 8};
+  wrc_ns_coef_t coef;
+  for (int c = 0; c < 8; c++) {
+    coef.p1[c] = c & 1 ? 200 : -200;
+    coef.p2[c] = c & 2 ? 150 : -150;
+    coef.var[c] = c & 4 ? 90 : 20;
+  }
+  wrc_dns_clear(&acc);
+  int delay_ok = 1;
+  wrc_ns_out_t out;
+  wrc_ns_coef_t last = coef;
+  for (int s = 0; s < 24; s++) {
+    sector_data_t d;
+    make_sector(&d, 36864, 56, 16);
+    int delay = run_sector(m, &d, s & 7, &coef, &cfg, 0, &out);
+    delay_ok &= delay == 12 && out.evt_done && out.wb.valid && out.stat.bits == d.length;
+    if (s >= 12) add_reference(&acc, &d);
+    last = coef;
+    coef = out.wb.coef;
+    free_sector(&d);
+  }
+  check(delay_ok, "every report comes 12 cycles after ns_last with its record and every bit used");
+  wrc_ns_coef_t reference;
+  wrc_dns_solve(&acc, &result);
+  wrc_dns_codes(&result, &reference);
+  int dp = 0;
+  int dv = 0;
+  for (int c = 0; c < 8; c++) {
+    dp = abs(coef.p1[c] - reference.p1[c]) > dp ? abs(coef.p1[c] - reference.p1[c]) : dp;
+    dp = abs(coef.p2[c] - reference.p2[c]) > dp ? abs(coef.p2[c] - reference.p2[c]) : dp;
+    dv = abs(coef.var[c] - reference.var[c]) > dv ? abs(coef.var[c] - reference.var[c]) : dv;
+    printf("     pattern %d: p1 %d (least squares %d), p2 %d (%d), var %d (%d)\n", c, coef.p1[c], reference.p1[c],
+           coef.p2[c], reference.p2[c], coef.var[c], reference.var[c]);
+  }
+  (void)last;
+  printf("     after 24 sectors of 36,864 bits: worst distance %d predictor and %d variance codes\n", dp, dv);
+  check(dp <= 8 && dv <= 2, "the bit-exact statistics settle within 8 predictor and 2 variance codes of least squares");
+
+  /* an aborted sector is discarded, a frozen one reports without a record */
+  sector_data_t d;
+  make_sector(&d, 4096, 56, 16);
+  run_sector(m, &d, 3, &coef, &cfg, 1, &out);
+  check(out.evt_discard && !out.evt_done && !out.wb.valid && !out.stat.valid, "an aborted sector is discarded");
+  wrc_ns_cfg_t frozen = cfg;
+  frozen.freeze = 1;
+  run_sector(m, &d, 4, &coef, &frozen, 0, &out);
+  int same = 1;
+  for (int c = 0; c < 8; c++) same &= out.stat.mse[c] == (uint32_t)wrc_ns_variance_state(coef.var[c]);
+  check(out.evt_done && !out.wb.valid && out.stat.valid && same, "a frozen sector reports its committed variances");
+  free_sector(&d);
+  check(wrc_ns_error(m) == NULL, "the model accepted every input");
+  wrc_ns_free(m);
+
+  printf("noise model check: %s\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
