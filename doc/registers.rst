@@ -269,8 +269,43 @@ Status registers
      - RO
      - ``0x00000000``
      - ``31:0`` COUNT
-   * - ``0x180 + 4 * c``
-     - NS_MSE\ ``c``, ``c`` = 0 to 7
+   * - ``0x180``
+     - NS_MSE0
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x184``
+     - NS_MSE1
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x188``
+     - NS_MSE2
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x18C``
+     - NS_MSE3
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x190``
+     - NS_MSE4
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x194``
+     - NS_MSE5
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x198``
+     - NS_MSE6
+     - RO
+     - ``0x00000000``
+     - ``23:0`` MSE
+   * - ``0x19C``
+     - NS_MSE7
      - RO
      - ``0x00000000``
      - ``23:0`` MSE
@@ -354,13 +389,13 @@ LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
 set by the first result after reset. DROP_TAGS keeps the tag of the latest
 codeword dropped whole and of the latest sector dropped by the detector bank.
 
-NS_SNR, NS_BITS and NS_MSE\ ``c`` hold the status of the latest sector
+NS_SNR, NS_BITS and NS_MSE0 to NS_MSE7 hold the status of the latest sector
 reported by the noise statistics, all taken from one report and stored at the
 end of the cycle in which it is presented. SNR is the estimate in 1/16 dB as
 a 16-bit two's complement value, SEQ the sector's SEQ, and VALID is set by
 the first report after reset. BITS counts the bits that entered the
-statistics, and MSE is the adapted mean square whitened error of pattern
-``c`` in units of 2^-8 squared sample. The chapter Noise statistics defines
+statistics, and MSE of NS_MSE\ ``c`` is the adapted mean square whitened error of
+pattern ``c`` in units of 2^-8 squared sample. The chapter Noise statistics defines
 each value exactly. TA_COUNT counts the thermal asperities detected by the
 front end and wraps. It is cleared only by reset.
 

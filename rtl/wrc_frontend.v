@@ -33,6 +33,9 @@ module wrc_frontend (
     input wire        cfg_dc_freeze,
     input wire        cfg_agc_freeze,
     input wire [ 7:0] cfg_pre_words,
+    input wire        cfg_ta_en,
+    input wire [ 8:0] cfg_ta_threshold,
+    input wire [ 9:0] cfg_ta_hangover,
     input wire [27:0] zone_vga_init,
     input wire [27:0] zone_offset_init,
     input wire [63:0] zone_dc_fine,
@@ -53,7 +56,8 @@ module wrc_frontend (
     output wire [ 6:0] wb_offset,
     output wire [15:0] wb_dc_fine,
 
-    output wire evt_adc_gap
+    output wire evt_adc_gap,
+    output wire evt_ta
 );
 
   // only some of the shared definitions are used here
@@ -73,6 +77,10 @@ module wrc_frontend (
   localparam DC_FINE_W = 16;
   localparam AGC_REF_W = 16;
   localparam SHIFT_W = 5;
+  localparam WORD_SUM_W = 8;
+  localparam BASELINE_W = 10;
+  localparam COUNT_W = 11;
+  localparam COVER_WORDS = 5;
 
   // unsigned strides for the zone field selects
   localparam [31:0] VGA_STRIDE = WRC_VGA_W;
@@ -163,6 +171,80 @@ module wrc_frontend (
   assign sos_seq     = s1_sb_reg[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
   assign evt_adc_gap = gap_event_reg;
 
+  // thermal-asperity detector on the S1 word
+  reg                          s1_live_reg;
+  reg         [WORD_SUM_W-1:0] word_sum_reg;
+  reg         [WORD_SUM_W-1:0] word_sum_1_reg;
+  reg         [WORD_SUM_W-1:0] word_sum_2_reg;
+  reg         [WORD_SUM_W-1:0] word_sum_3_reg;
+  reg         [BASELINE_W-1:0] baseline_reg;
+  reg                          detect_reg;
+  reg         [   COUNT_W-1:0] ta_count_reg;
+  reg                          ta_event_reg;
+
+  reg         [WORD_SUM_W-1:0] word_sum_next;
+  reg         [   COUNT_W-1:0] ta_count_next;
+  wire        [BASELINE_W-1:0] baseline_next;
+  wire signed [  BASELINE_W:0] threshold_value;
+  wire signed [  BASELINE_W:0] baseline_wide;
+  wire                         ta_active;
+
+  always @(*) begin
+    word_sum_next = {WORD_SUM_W{1'b0}};
+    if (s1_live_reg) begin
+      for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+        word_sum_next = word_sum_next + {{(WORD_SUM_W - WRC_ADC_W) {s1_data_reg[lane*WRC_ADC_W+WRC_ADC_W-1]}},
+                                         s1_data_reg[lane*WRC_ADC_W+:WRC_ADC_W]};
+      end
+    end
+  end
+
+  assign baseline_next = {{(BASELINE_W - WORD_SUM_W) {word_sum_reg[WORD_SUM_W-1]}}, word_sum_reg} +
+      {{(BASELINE_W - WORD_SUM_W) {word_sum_1_reg[WORD_SUM_W-1]}}, word_sum_1_reg} +
+      {{(BASELINE_W - WORD_SUM_W) {word_sum_2_reg[WORD_SUM_W-1]}}, word_sum_2_reg} +
+      {{(BASELINE_W - WORD_SUM_W) {word_sum_3_reg[WORD_SUM_W-1]}}, word_sum_3_reg};
+  assign threshold_value = $signed({2'b00, cfg_ta_threshold});
+  assign baseline_wide = $signed({baseline_reg[BASELINE_W-1], baseline_reg});
+
+  // the counter covers the lead words, the detecting word and the hangover
+  always @(*) begin
+    if (detect_reg) begin
+      ta_count_next = {1'b0, cfg_ta_hangover} + COVER_WORDS[COUNT_W-1:0];
+    end else if (ta_count_reg != {COUNT_W{1'b0}}) begin
+      ta_count_next = ta_count_reg - 1'b1;
+    end else begin
+      ta_count_next = {COUNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_live_reg    <= 1'b0;
+      word_sum_reg   <= {WORD_SUM_W{1'b0}};
+      word_sum_1_reg <= {WORD_SUM_W{1'b0}};
+      word_sum_2_reg <= {WORD_SUM_W{1'b0}};
+      word_sum_3_reg <= {WORD_SUM_W{1'b0}};
+      baseline_reg   <= {BASELINE_W{1'b0}};
+      detect_reg     <= 1'b0;
+      ta_count_reg   <= {COUNT_W{1'b0}};
+      ta_event_reg   <= 1'b0;
+    end else begin
+      s1_live_reg <= 1'b1;
+      word_sum_reg <= word_sum_next;
+      word_sum_1_reg <= word_sum_reg;
+      word_sum_2_reg <= word_sum_1_reg;
+      word_sum_3_reg <= word_sum_2_reg;
+      baseline_reg <= baseline_next;
+      detect_reg     <= cfg_ta_en && ((baseline_wide > threshold_value) ||
+                                      (baseline_wide < -threshold_value));
+      ta_count_reg <= ta_count_next;
+      ta_event_reg <= (ta_count_next != {COUNT_W{1'b0}}) && (ta_count_reg == {COUNT_W{1'b0}});
+    end
+  end
+
+  assign ta_active = (ta_count_reg != {COUNT_W{1'b0}});
+  assign evt_ta    = ta_event_reg;
+
   // asperity delay line (S2 to S9)
   reg                  delay_valid_reg[0:DELAY_WORDS-1];
   reg [ADC_WORD_W-1:0] delay_data_reg [0:DELAY_WORDS-1];
@@ -246,6 +328,7 @@ module wrc_frontend (
       .cfg_dc_freeze       (cfg_dc_freeze),
       .cfg_agc_freeze      (cfg_agc_freeze),
       .cfg_pre_words       (cfg_pre_words),
+      .hold                (ta_active),
       .out_valid           (fe_valid),
       .out_data            (fe_data),
       .out_erase           (fe_erase),
@@ -277,12 +360,17 @@ module wrc_frontend (
   reg signed [WRC_ADC_W-1:0] sample;
   reg signed [      Y_W+1:0] corrected;
 
+  // the word in S9 lies in an asperity while the counter runs
+  wire                       s9_erase;
+
+  assign s9_erase = delay_erase_reg[S9] || ta_active;
+
   always @(*) begin
     for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
       sample = $signed(delay_data_reg[S9][lane*WRC_ADC_W+:WRC_ADC_W]);
       corrected = $signed({{(Y_W - WRC_ADC_W) {sample[WRC_ADC_W-1]}}, sample, 2'b00} -
                           {corr[CORR_W-1], corr});
-      if (delay_erase_reg[S9]) begin
+      if (s9_erase) begin
         y_data_next[lane*Y_W+:Y_W] = {Y_W{1'b0}};
       end else if (corrected > Y_MAX) begin
         y_data_next[lane*Y_W+:Y_W] = Y_MAX[Y_W-1:0];
@@ -306,7 +394,7 @@ module wrc_frontend (
 
   always @(posedge clk) begin
     y_data_reg  <= y_data_next;
-    y_erase_reg <= delay_erase_reg[S9];
+    y_erase_reg <= s9_erase;
   end
 
   // squarer (S11)

@@ -18,6 +18,7 @@ module wrc_frontend_loop (
     input wire       cfg_dc_freeze,
     input wire       cfg_agc_freeze,
     input wire [7:0] cfg_pre_words,
+    input wire       hold,
 
     // front end output words
     input wire        out_valid,
@@ -436,9 +437,9 @@ module wrc_frontend_loop (
   wire agc_step;
 
   assign pre_pending = pre2_valid_reg && (pre2_seq_reg == seq_reg);
-  assign dd_pending  = dd3_valid_reg && (dd3_seq_reg == seq_reg);
-  assign dc_step     = open_reg && !close && !cfg_dc_freeze && (pre_pending || dd_pending);
-  assign agc_step    = open_reg && !close && !cfg_agc_freeze && (pre_pending || dd_pending);
+  assign dd_pending = dd3_valid_reg && (dd3_seq_reg == seq_reg);
+  assign dc_step = open_reg && !close && !cfg_dc_freeze && !hold && (pre_pending || dd_pending);
+  assign agc_step = open_reg && !close && !cfg_agc_freeze && !hold && (pre_pending || dd_pending);
 
   wire signed [DELTA_W-1:0] dc_delta;
   wire signed [DELTA_W-1:0] agc_delta;

@@ -46,6 +46,12 @@ module wrc_regs (
     output wire [ 4:0] cfg_acq_gear,
     output wire [ 2:0] cfg_acq_comp,
     output wire [11:0] cfg_trk_gear,
+    output wire        cfg_ns_freeze,
+    output wire [ 2:0] cfg_ns_pred_step,
+    output wire [ 3:0] cfg_ns_var_shift,
+    output wire        cfg_ta_en,
+    output wire [ 8:0] cfg_ta_threshold,
+    output wire [ 9:0] cfg_ta_hangover,
 
     // zone settings, four zones side by side
     output wire [ 27:0] zone_vga_init,
@@ -93,6 +99,13 @@ module wrc_regs (
     input wire [ 79:0] wb_ns_p2,
     input wire [ 55:0] wb_ns_var,
 
+    // noise statistics report
+    input wire         ns_stat_valid,
+    input wire [  2:0] ns_stat_seq,
+    input wire [ 15:0] ns_stat_snr,
+    input wire [ 16:0] ns_stat_bits,
+    input wire [191:0] ns_stat_mse,
+
     // status events
     input wire       evt_adc_gap,
     input wire       evt_freq_sat,
@@ -106,7 +119,10 @@ module wrc_regs (
     input wire       evt_pool_exhausted,
     input wire [7:0] evt_pool_tag,
     input wire       evt_ext_drop,
-    input wire       evt_ext_length
+    input wire       evt_ext_length,
+    input wire       evt_ta,
+    input wire       evt_ns_done,
+    input wire       evt_ns_discard
 );
 
   `include "wrc_regs_global_fields.vh"
@@ -132,6 +148,14 @@ module wrc_regs (
   localparam [5:0] WORD_COUNT_CLEAR = 6'd5;
   localparam [5:0] WORD_COUNT_FIRST = 6'd8;
   localparam [5:0] WORD_COUNT_LAST = 6'd12;
+  localparam [5:0] WORD_NS_SNR = 6'd24;
+  localparam [5:0] WORD_NS_BITS = 6'd25;
+  localparam [5:0] WORD_TA_COUNT = 6'd26;
+  localparam [5:0] WORD_NS_MSE_FIRST = 6'd32;
+  localparam [5:0] WORD_NS_MSE_LAST = 6'd39;
+  localparam PATTERNS = 8;
+  localparam MSE_W = 24;
+  localparam [31:0] MSE_STRIDE = MSE_W;
 
   // interrupt sources
   localparam IRQ_SECTOR = 0;
@@ -151,7 +175,11 @@ module wrc_regs (
   localparam IRQ_SEQ_OVERRUN = 14;
   localparam IRQ_FREQ_SAT = 15;
   localparam IRQ_PHASE_SAT = 16;
-  localparam IRQ_BITS = 17;
+  localparam IRQ_TA = 20;
+  localparam IRQ_NS_DONE = 21;
+  localparam IRQ_NS_DISCARD = 22;
+  localparam IRQ_BITS = 23;
+  localparam [IRQ_BITS-1:0] IRQ_DEFINED = 23'h71_ffff;
 
   // counters
   localparam COUNT_SECTOR = 0;
@@ -231,7 +259,9 @@ module wrc_regs (
   wire global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
   wire status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||
       (word == WORD_DROP_TAGS) ||
-      ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST));
+      ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) ||
+      (word == WORD_NS_SNR) || (word == WORD_NS_BITS) || (word == WORD_TA_COUNT) ||
+      ((word >= WORD_NS_MSE_FIRST) && (word <= WORD_NS_MSE_LAST));
   wire status_defined = status_ro || (word == WORD_IRQ_RAW) || (word == WORD_IRQ_MASK) ||
       (word == WORD_COUNT_CLEAR);
   wire bank_defined;
@@ -297,6 +327,12 @@ module wrc_regs (
   assign cfg_acq_gear = global_reg[global_field_lsb(GF_ACQ_GEAR)+:5];
   assign cfg_acq_comp = global_reg[global_field_lsb(GF_ACQ_COMP)+:3];
   assign cfg_trk_gear = global_reg[global_field_lsb(GF_TRK_GEAR)+:12];
+  assign cfg_ns_freeze = global_reg[global_field_lsb(GF_NS_FREEZE)];
+  assign cfg_ns_pred_step = global_reg[global_field_lsb(GF_NS_PRED_STEP)+:3];
+  assign cfg_ns_var_shift = global_reg[global_field_lsb(GF_NS_VAR_SHIFT)+:4];
+  assign cfg_ta_en = global_reg[global_field_lsb(GF_TA_EN)];
+  assign cfg_ta_threshold = global_reg[global_field_lsb(GF_TA_THRESHOLD)+:9];
+  assign cfg_ta_hangover = global_reg[global_field_lsb(GF_TA_HANGOVER)+:10];
 
   wire [WB_UNITS-1:0] wb_enable = global_reg[global_field_lsb(GF_WB_ENABLE)+:WB_UNITS];
   wire [ZONES-1:0] update_request =
@@ -405,13 +441,17 @@ module wrc_regs (
     events[IRQ_SEQ_OVERRUN] = evt_seq_overrun;
     events[IRQ_FREQ_SAT] = evt_freq_sat;
     events[IRQ_PHASE_SAT] = evt_phase_sat;
+    events[IRQ_TA] = evt_ta;
+    events[IRQ_NS_DONE] = evt_ns_done;
+    events[IRQ_NS_DISCARD] = evt_ns_discard;
   end
 
   wire status_write = write_now && in_status;
   wire [IRQ_BITS-1:0] irq_clear =
       (status_write && (word == WORD_IRQ_RAW)) ? set_bits[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
   wire [IRQ_BITS-1:0] mask_strobe =
-      (status_write && (word == WORD_IRQ_MASK)) ? strobe_mask[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
+      (status_write && (word == WORD_IRQ_MASK)) ? (strobe_mask[IRQ_BITS-1:0] & IRQ_DEFINED) :
+      {IRQ_BITS{1'b0}};
 
   // an event wins over a clear in the same cycle
   always @(posedge clk) begin
@@ -437,6 +477,28 @@ module wrc_regs (
   end
 
   assign irq = rst_n && |(irq_raw_reg & irq_mask_reg);
+
+  // noise statistics report and asperity count
+  reg [              24:0] ns_snr_reg;
+  reg [              16:0] ns_bits_reg;
+  reg [PATTERNS*MSE_W-1:0] ns_mse_reg;
+  reg [              31:0] ta_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ns_snr_reg   <= 25'd0;
+      ns_bits_reg  <= 17'd0;
+      ns_mse_reg   <= {(PATTERNS * MSE_W) {1'b0}};
+      ta_count_reg <= 32'd0;
+    end else begin
+      if (ns_stat_valid) begin
+        ns_snr_reg  <= {1'b1, 5'd0, ns_stat_seq, ns_stat_snr};
+        ns_bits_reg <= ns_stat_bits;
+        ns_mse_reg  <= ns_stat_mse;
+      end
+      ta_count_reg <= ta_count_reg + {31'd0, evt_ta};
+    end
+  end
 
   // counters
   reg [31:0] count_reg[0:COUNTERS-1];
@@ -494,9 +556,15 @@ module wrc_regs (
       WORD_IRQ_STATUS: status_rdata[IRQ_BITS-1:0] = irq_raw_reg & irq_mask_reg;
       WORD_LAST_RESULT: status_rdata[8:0] = last_result_reg;
       WORD_DROP_TAGS: status_rdata[15:0] = {pool_tag_reg, drop_tag_reg};
+      WORD_NS_SNR: status_rdata[24:0] = ns_snr_reg;
+      WORD_NS_BITS: status_rdata[16:0] = ns_bits_reg;
+      WORD_TA_COUNT: status_rdata = ta_count_reg;
       default: begin
         if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin
           status_rdata = count_reg[word[2:0]];
+        end
+        if ((word >= WORD_NS_MSE_FIRST) && (word <= WORD_NS_MSE_LAST)) begin
+          status_rdata[MSE_W-1:0] = ns_mse_reg[{29'd0, word[2:0]}*MSE_STRIDE+:MSE_W];
         end
       end
     endcase

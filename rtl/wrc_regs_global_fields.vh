@@ -25,7 +25,13 @@ localparam GF_ACQ_BITS = 16;
 localparam GF_ACQ_GEAR = 17;
 localparam GF_ACQ_COMP = 18;
 localparam GF_TRK_GEAR = 19;
-localparam GLOBAL_FIELDS = 20;
+localparam GF_NS_FREEZE = 20;
+localparam GF_NS_PRED_STEP = 21;
+localparam GF_NS_VAR_SHIFT = 22;
+localparam GF_TA_EN = 23;
+localparam GF_TA_THRESHOLD = 24;
+localparam GF_TA_HANGOVER = 25;
+localparam GLOBAL_FIELDS = 26;
 
 function [REG_WORD_W-1:0] global_field_word;
   input integer field;
@@ -54,6 +60,12 @@ function [REG_WORD_W-1:0] global_field_word;
       GF_ACQ_BITS: offset = 13;
       GF_ACQ_GEAR: offset = 13;
       GF_ACQ_COMP: offset = 13;
+      GF_NS_FREEZE: offset = 32;
+      GF_NS_PRED_STEP: offset = 32;
+      GF_NS_VAR_SHIFT: offset = 32;
+      GF_TA_EN: offset = 33;
+      GF_TA_THRESHOLD: offset = 33;
+      GF_TA_HANGOVER: offset = 33;
       default: offset = 14;
     endcase
     global_field_word = offset[REG_WORD_W-1:0];
@@ -72,6 +84,10 @@ function integer global_field_pos;
       GF_TRK_EN: global_field_pos = 6;
       GF_ACQ_GEAR: global_field_pos = 8;
       GF_ACQ_COMP: global_field_pos = 16;
+      GF_NS_PRED_STEP: global_field_pos = 8;
+      GF_NS_VAR_SHIFT: global_field_pos = 16;
+      GF_TA_THRESHOLD: global_field_pos = 4;
+      GF_TA_HANGOVER: global_field_pos = 16;
       default: global_field_pos = 0;
     endcase
   end
@@ -100,6 +116,12 @@ function integer global_field_width;
       GF_ACQ_BITS: global_field_width = 8;
       GF_ACQ_GEAR: global_field_width = 5;
       GF_ACQ_COMP: global_field_width = 3;
+      GF_NS_FREEZE: global_field_width = 1;
+      GF_NS_PRED_STEP: global_field_width = 3;
+      GF_NS_VAR_SHIFT: global_field_width = 4;
+      GF_TA_EN: global_field_width = 1;
+      GF_TA_THRESHOLD: global_field_width = 9;
+      GF_TA_HANGOVER: global_field_width = 10;
       default: global_field_width = 12;
     endcase
   end
@@ -125,6 +147,10 @@ function [REG_W-1:0] global_field_reset;
       GF_ACQ_GEAR: global_field_reset = 10;
       GF_ACQ_COMP: global_field_reset = 2;
       GF_TRK_GEAR: global_field_reset = 512;
+      GF_NS_PRED_STEP: global_field_reset = 4;
+      GF_NS_VAR_SHIFT: global_field_reset = 8;
+      GF_TA_THRESHOLD: global_field_reset = 320;
+      GF_TA_HANGOVER: global_field_reset = 64;
       default: global_field_reset = 0;
     endcase
   end

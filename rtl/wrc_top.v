@@ -177,6 +177,22 @@ module wrc_top (
     wire [35:0] zone_trk_kp2;
     wire [27:0] zone_vga_init;
 
+    // noise statistics and thermal-asperity detection
+    wire cfg_ns_freeze;
+    wire [2:0] cfg_ns_pred_step;
+    wire [3:0] cfg_ns_var_shift;
+    wire cfg_ta_en;
+    wire [8:0] cfg_ta_threshold;
+    wire [9:0] cfg_ta_hangover;
+    wire evt_ta;
+    wire evt_ns_done;
+    wire evt_ns_discard;
+    wire ns_stat_valid;
+    wire [2:0] ns_stat_seq;
+    wire [15:0] ns_stat_snr;
+    wire [16:0] ns_stat_bits;
+    wire [191:0] ns_stat_mse;
+
     wrc_frontend u_frontend (
         .clk(clk),
         .rst_n(rst_n),
@@ -199,6 +215,9 @@ module wrc_top (
         .cfg_dc_freeze(cfg_dc_freeze),
         .cfg_agc_freeze(cfg_agc_freeze),
         .cfg_pre_words(cfg_pre_words),
+        .cfg_ta_en(cfg_ta_en),
+        .cfg_ta_threshold(cfg_ta_threshold),
+        .cfg_ta_hangover(cfg_ta_hangover),
         .zone_vga_init(zone_vga_init),
         .zone_offset_init(zone_offset_init),
         .zone_dc_fine(zone_dc_fine),
@@ -216,7 +235,8 @@ module wrc_top (
         .wb_vga(wb_fe_vga),
         .wb_offset(wb_fe_offset),
         .wb_dc_fine(wb_fe_dc_fine),
-        .evt_adc_gap(evt_adc_gap)
+        .evt_adc_gap(evt_adc_gap),
+        .evt_ta(evt_ta)
     );
 
     wrc_timing u_timing (
@@ -416,6 +436,12 @@ module wrc_top (
         .cfg_acq_gear(cfg_acq_gear),
         .cfg_acq_comp(cfg_acq_comp),
         .cfg_trk_gear(cfg_trk_gear),
+        .cfg_ns_freeze(cfg_ns_freeze),
+        .cfg_ns_pred_step(cfg_ns_pred_step),
+        .cfg_ns_var_shift(cfg_ns_var_shift),
+        .cfg_ta_en(cfg_ta_en),
+        .cfg_ta_threshold(cfg_ta_threshold),
+        .cfg_ta_hangover(cfg_ta_hangover),
         .zone_vga_init(zone_vga_init),
         .zone_offset_init(zone_offset_init),
         .zone_dc_fine(zone_dc_fine),
@@ -458,6 +484,11 @@ module wrc_top (
         .wb_ns_p1(wb_ns_p1),
         .wb_ns_p2(wb_ns_p2),
         .wb_ns_var(wb_ns_var),
+        .ns_stat_valid(ns_stat_valid),
+        .ns_stat_seq(ns_stat_seq),
+        .ns_stat_snr(ns_stat_snr),
+        .ns_stat_bits(ns_stat_bits),
+        .ns_stat_mse(ns_stat_mse),
         .evt_adc_gap(evt_adc_gap),
         .evt_freq_sat(evt_freq_sat),
         .evt_phase_sat(evt_phase_sat),
@@ -470,15 +501,46 @@ module wrc_top (
         .evt_pool_exhausted(evt_pool_exhausted),
         .evt_pool_tag(evt_pool_tag),
         .evt_ext_drop(evt_ext_drop),
-        .evt_ext_length(evt_ext_length)
+        .evt_ext_length(evt_ext_length),
+        .evt_ta(evt_ta),
+        .evt_ns_done(evt_ns_done),
+        .evt_ns_discard(evt_ns_discard)
     );
 
-    // noise statistics is not built: its write-back is held inactive
-    assign wb_ns_valid        = 1'b0;
-    assign wb_ns_seq          = {WRC_SEQ_W{1'b0}};
-    assign wb_ns_p1           = {80{1'b0}};
-    assign wb_ns_p2           = {80{1'b0}};
-    assign wb_ns_var          = {56{1'b0}};
+    wrc_noise_stats u_noise_stats (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fr_valid(fr_valid),
+        .fr_data(fr_data),
+        .fr_sb(fr_sb),
+        .fr_desc(fr_desc),
+        .ns_valid(ns_valid),
+        .ns_dec(ns_dec),
+        .ns_keep(ns_keep),
+        .ns_first(ns_first),
+        .ns_last(ns_last),
+        .ns_tag(ns_tag),
+        .evt_pool_exhausted(evt_pool_exhausted),
+        .zone_np_p1(zone_np_p1),
+        .zone_np_p2(zone_np_p2),
+        .zone_np_var(zone_np_var),
+        .cfg_ns_freeze(cfg_ns_freeze),
+        .cfg_ns_pred_step(cfg_ns_pred_step),
+        .cfg_ns_var_shift(cfg_ns_var_shift),
+        .wb_valid(wb_ns_valid),
+        .wb_seq(wb_ns_seq),
+        .wb_p1(wb_ns_p1),
+        .wb_p2(wb_ns_p2),
+        .wb_var(wb_ns_var),
+        .stat_valid(ns_stat_valid),
+        .stat_seq(ns_stat_seq),
+        .stat_snr(ns_stat_snr),
+        .stat_bits(ns_stat_bits),
+        .stat_mse(ns_stat_mse),
+        .evt_done(evt_ns_done),
+        .evt_discard(evt_ns_discard)
+    );
+
     assign evt_ext_length     = 1'b0;
 
     // outputs kept for later units and for the testbench probes
@@ -488,12 +550,6 @@ module wrc_top (
                          evt_abort,
                          evt_abort_early,
                          evt_sync_miss,
-                         ns_valid,
-                         ns_dec,
-                         ns_keep,
-                         ns_first,
-                         ns_last,
-                         ns_tag,
                          tr_index,
                          tr_mu};
 

@@ -103,6 +103,24 @@
 #define WRC_TR_TRK_GEAR_GEAR_SHIFT          0
 #define WRC_TR_TRK_GEAR_GEAR_MASK           0x00000fffu
 
+#define WRC_NS_CTRL                         0x080u
+#define WRC_NS_CTRL_RESET                   0x00080400u
+#define WRC_NS_CTRL_FREEZE_SHIFT            0
+#define WRC_NS_CTRL_FREEZE_MASK             0x00000001u
+#define WRC_NS_CTRL_PRED_STEP_SHIFT         8
+#define WRC_NS_CTRL_PRED_STEP_MASK          0x00000700u
+#define WRC_NS_CTRL_VAR_SHIFT_SHIFT         16
+#define WRC_NS_CTRL_VAR_SHIFT_MASK          0x000f0000u
+
+#define WRC_TA_CTRL                         0x084u
+#define WRC_TA_CTRL_RESET                   0x00401400u
+#define WRC_TA_CTRL_EN_SHIFT                0
+#define WRC_TA_CTRL_EN_MASK                 0x00000001u
+#define WRC_TA_CTRL_THRESHOLD_SHIFT         4
+#define WRC_TA_CTRL_THRESHOLD_MASK          0x00001ff0u
+#define WRC_TA_CTRL_HANGOVER_SHIFT          16
+#define WRC_TA_CTRL_HANGOVER_MASK           0x03ff0000u
+
 /* status, interrupts and counters */
 #define WRC_IRQ_RAW                         0x100u
 #define WRC_IRQ_RAW_RESET                   0x00000000u
@@ -129,7 +147,10 @@
 #define WRC_IRQ_SEQ_OVERRUN                 0x00004000u
 #define WRC_IRQ_FREQ_SAT                    0x00008000u
 #define WRC_IRQ_PHASE_SAT                   0x00010000u
-#define WRC_IRQ_ALL                         0x0001ffffu
+#define WRC_IRQ_TA                          0x00100000u
+#define WRC_IRQ_NS_DONE                     0x00200000u
+#define WRC_IRQ_NS_DISCARD                  0x00400000u
+#define WRC_IRQ_ALL                         0x0071ffffu
 
 #define WRC_LAST_RESULT                     0x10cu
 #define WRC_LAST_RESULT_RESET               0x00000000u
@@ -166,6 +187,64 @@
 #define WRC_LLR_OVERFLOW_COUNT_RESET        0x00000000u
 #define WRC_AL_OVERFLOW_COUNT               0x130u
 #define WRC_AL_OVERFLOW_COUNT_RESET         0x00000000u
+
+#define WRC_NS_SNR                          0x160u
+#define WRC_NS_SNR_RESET                    0x00000000u
+#define WRC_NS_SNR_SNR_SHIFT                0
+#define WRC_NS_SNR_SNR_MASK                 0x0000ffffu
+#define WRC_NS_SNR_SEQ_SHIFT                16
+#define WRC_NS_SNR_SEQ_MASK                 0x00070000u
+#define WRC_NS_SNR_VALID_SHIFT              24
+#define WRC_NS_SNR_VALID_MASK               0x01000000u
+
+#define WRC_NS_BITS                         0x164u
+#define WRC_NS_BITS_RESET                   0x00000000u
+#define WRC_NS_BITS_BITS_SHIFT              0
+#define WRC_NS_BITS_BITS_MASK               0x0001ffffu
+
+#define WRC_TA_COUNT                        0x168u
+#define WRC_TA_COUNT_RESET                  0x00000000u
+
+#define WRC_NS_MSE0                        0x180u
+#define WRC_NS_MSE0_RESET                  0x00000000u
+#define WRC_NS_MSE0_MSE_SHIFT              0
+#define WRC_NS_MSE0_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE1                        0x184u
+#define WRC_NS_MSE1_RESET                  0x00000000u
+#define WRC_NS_MSE1_MSE_SHIFT              0
+#define WRC_NS_MSE1_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE2                        0x188u
+#define WRC_NS_MSE2_RESET                  0x00000000u
+#define WRC_NS_MSE2_MSE_SHIFT              0
+#define WRC_NS_MSE2_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE3                        0x18cu
+#define WRC_NS_MSE3_RESET                  0x00000000u
+#define WRC_NS_MSE3_MSE_SHIFT              0
+#define WRC_NS_MSE3_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE4                        0x190u
+#define WRC_NS_MSE4_RESET                  0x00000000u
+#define WRC_NS_MSE4_MSE_SHIFT              0
+#define WRC_NS_MSE4_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE5                        0x194u
+#define WRC_NS_MSE5_RESET                  0x00000000u
+#define WRC_NS_MSE5_MSE_SHIFT              0
+#define WRC_NS_MSE5_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE6                        0x198u
+#define WRC_NS_MSE6_RESET                  0x00000000u
+#define WRC_NS_MSE6_MSE_SHIFT              0
+#define WRC_NS_MSE6_MSE_MASK               0x00ffffffu
+
+#define WRC_NS_MSE7                        0x19cu
+#define WRC_NS_MSE7_RESET                  0x00000000u
+#define WRC_NS_MSE7_MSE_SHIFT              0
+#define WRC_NS_MSE7_MSE_MASK               0x00ffffffu
+#define WRC_NS_MSE(c)                       (0x180u + 4u * (c))
 
 /* zone banks: staging is read/write, live is read-only */
 #define WRC_ZONES                           4

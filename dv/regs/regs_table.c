@@ -96,6 +96,7 @@ static void add_bank(int zone, int live) {
 
 static void build(void) {
   int zone;
+  int pattern;
 
   if (count) return;
   add("ID", WRC_ID, ACC_RO, WRC_ID_RESET, WRC_ID_DEVICE_MASK | WRC_ID_VERSION_MASK);
@@ -126,6 +127,10 @@ static void build(void) {
   add("TR_ACQ", WRC_TR_ACQ, ACC_RW, WRC_TR_ACQ_RESET,
       WRC_TR_ACQ_BITS_MASK | WRC_TR_ACQ_GEAR_MASK | WRC_TR_ACQ_COMP_MASK);
   add("TR_TRK_GEAR", WRC_TR_TRK_GEAR, ACC_RW, WRC_TR_TRK_GEAR_RESET, WRC_TR_TRK_GEAR_GEAR_MASK);
+  add("NS_CTRL", WRC_NS_CTRL, ACC_RW, WRC_NS_CTRL_RESET,
+      WRC_NS_CTRL_FREEZE_MASK | WRC_NS_CTRL_PRED_STEP_MASK | WRC_NS_CTRL_VAR_SHIFT_MASK);
+  add("TA_CTRL", WRC_TA_CTRL, ACC_RW, WRC_TA_CTRL_RESET,
+      WRC_TA_CTRL_EN_MASK | WRC_TA_CTRL_THRESHOLD_MASK | WRC_TA_CTRL_HANGOVER_MASK);
 
   add("IRQ_RAW", WRC_IRQ_RAW, ACC_W1C, WRC_IRQ_RAW_RESET, WRC_IRQ_ALL);
   add("IRQ_MASK", WRC_IRQ_MASK, ACC_RW, WRC_IRQ_MASK_RESET, WRC_IRQ_ALL);
@@ -142,6 +147,15 @@ static void build(void) {
       0xffffffffu);
   add("AL_OVERFLOW_COUNT", WRC_AL_OVERFLOW_COUNT, ACC_RO, WRC_AL_OVERFLOW_COUNT_RESET,
       0xffffffffu);
+  add("NS_SNR", WRC_NS_SNR, ACC_RO, WRC_NS_SNR_RESET,
+      WRC_NS_SNR_SNR_MASK | WRC_NS_SNR_SEQ_MASK | WRC_NS_SNR_VALID_MASK);
+  add("NS_BITS", WRC_NS_BITS, ACC_RO, WRC_NS_BITS_RESET, WRC_NS_BITS_BITS_MASK);
+  add("TA_COUNT", WRC_TA_COUNT, ACC_RO, WRC_TA_COUNT_RESET, 0xffffffffu);
+  for (pattern = 0; pattern < 8; pattern++) {
+    char label[16];
+    snprintf(label, sizeof label, "NS_MSE%d", pattern);
+    add(label, WRC_NS_MSE(pattern), ACC_RO, WRC_NS_MSE0_RESET, WRC_NS_MSE0_MSE_MASK);
+  }
 
   for (zone = 0; zone < WRC_ZONES; zone++) add_bank(zone, 0);
   for (zone = 0; zone < WRC_ZONES; zone++) add_bank(zone, 1);

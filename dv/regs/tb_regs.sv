@@ -28,6 +28,10 @@ module tb_regs;
   localparam int A_IRQ_STATUS = 'h108;
   localparam int A_LAST_RESULT = 'h10c;
   localparam int A_DROP_TAGS = 'h110;
+  localparam int A_NS_SNR = 'h160;
+  localparam int A_NS_BITS = 'h164;
+  localparam int A_TA_COUNT = 'h168;
+  localparam int A_NS_MSE0 = 'h180;
   localparam int A_COUNT_CLEAR = 'h114;
   localparam int A_SECTOR_COUNT = 'h120;
   localparam int A_SYNC_MISS_COUNT = 'h124;
@@ -102,6 +106,12 @@ module tb_regs;
   logic [4:0] cfg_acq_gear;
   logic [2:0] cfg_acq_comp;
   logic [11:0] cfg_trk_gear;
+  logic cfg_ns_freeze;
+  logic [2:0] cfg_ns_pred_step;
+  logic [3:0] cfg_ns_var_shift;
+  logic cfg_ta_en;
+  logic [8:0] cfg_ta_threshold;
+  logic [9:0] cfg_ta_hangover;
 
   logic [27:0] zone_vga_init;
   logic [27:0] zone_offset_init;
@@ -147,7 +157,12 @@ module tb_regs;
   logic [79:0] wb_ns_p2 = '0;
   logic [55:0] wb_ns_var = '0;
 
-  logic [16:0] evt = '0;
+  logic [22:0] evt = '0;
+  logic ns_stat_valid = 0;
+  logic [2:0] ns_stat_seq = '0;
+  logic [15:0] ns_stat_snr = '0;
+  logic [16:0] ns_stat_bits = '0;
+  logic [191:0] ns_stat_mse = '0;
   logic [7:0] evt_llr_drop_tag = '0;
   logic [7:0] evt_pool_tag = '0;
 
@@ -169,7 +184,11 @@ module tb_regs;
   localparam int IRQ_SEQ_OVERRUN = 14;
   localparam int IRQ_FREQ_SAT = 15;
   localparam int IRQ_PHASE_SAT = 16;
-  localparam int IRQ_SOURCES = 17;
+  localparam int IRQ_TA = 20;
+  localparam int IRQ_NS_DONE = 21;
+  localparam int IRQ_NS_DISCARD = 22;
+  localparam int IRQ_SOURCES = 23;
+  localparam int IRQ_ALL = 'h71ffff;
 
   wrc_regs dut (
       .clk                    (clk),
@@ -209,6 +228,12 @@ module tb_regs;
       .cfg_acq_gear           (cfg_acq_gear),
       .cfg_acq_comp           (cfg_acq_comp),
       .cfg_trk_gear           (cfg_trk_gear),
+      .cfg_ns_freeze          (cfg_ns_freeze),
+      .cfg_ns_pred_step       (cfg_ns_pred_step),
+      .cfg_ns_var_shift       (cfg_ns_var_shift),
+      .cfg_ta_en              (cfg_ta_en),
+      .cfg_ta_threshold       (cfg_ta_threshold),
+      .cfg_ta_hangover        (cfg_ta_hangover),
       .zone_vga_init          (zone_vga_init),
       .zone_offset_init       (zone_offset_init),
       .zone_dc_fine           (zone_dc_fine),
@@ -251,6 +276,11 @@ module tb_regs;
       .wb_ns_p1               (wb_ns_p1),
       .wb_ns_p2               (wb_ns_p2),
       .wb_ns_var              (wb_ns_var),
+      .ns_stat_valid          (ns_stat_valid),
+      .ns_stat_seq            (ns_stat_seq),
+      .ns_stat_snr            (ns_stat_snr),
+      .ns_stat_bits           (ns_stat_bits),
+      .ns_stat_mse            (ns_stat_mse),
       .evt_adc_gap            (evt[IRQ_ADC_GAP]),
       .evt_freq_sat           (evt[IRQ_FREQ_SAT]),
       .evt_phase_sat          (evt[IRQ_PHASE_SAT]),
@@ -263,7 +293,10 @@ module tb_regs;
       .evt_pool_exhausted     (evt[IRQ_POOL_EXHAUSTED]),
       .evt_pool_tag           (evt_pool_tag),
       .evt_ext_drop           (evt[IRQ_EXT_DROP]),
-      .evt_ext_length         (evt[IRQ_EXT_LENGTH])
+      .evt_ext_length         (evt[IRQ_EXT_LENGTH]),
+      .evt_ta                 (evt[IRQ_TA]),
+      .evt_ns_done            (evt[IRQ_NS_DONE]),
+      .evt_ns_discard         (evt[IRQ_NS_DISCARD])
   );
 
   // expected register contents, by address
@@ -454,6 +487,11 @@ module tb_regs;
     expect_equal({label, " timing acquisition"}, {
                  13'd0, cfg_acq_comp, 3'd0, cfg_acq_gear, cfg_acq_bits}, model['h034]);
     expect_equal({label, " cfg_trk_gear"}, 32'(cfg_trk_gear), model['h038]);
+    expect_equal({label, " noise statistics controls"}, {
+                 12'd0, cfg_ns_var_shift, 5'd0, cfg_ns_pred_step, 7'd0, cfg_ns_freeze},
+                 model['h080]);
+    expect_equal({label, " asperity controls"}, {
+                 6'd0, cfg_ta_hangover, 3'd0, cfg_ta_threshold, 3'd0, cfg_ta_en}, model['h084]);
   endtask
 
   // write-back records: random values, placed into the model on request

@@ -146,6 +146,7 @@ task automatic end_cycle();
   wb_tr_valid = 0;
   wb_eq_valid = 0;
   wb_ns_valid = 0;
+  ns_stat_valid = 0;
   evt = '0;
   release_time = $time;
 endtask
@@ -632,7 +633,7 @@ endtask
 // a second record before the first one's result, and a seq restarted without its result
 task automatic test_overrun();
   int errors_at_start = errors;
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   start_sector(0, 1);
   start_sector(1, 2);
   send_record(0, 1, random_record());
@@ -644,7 +645,7 @@ task automatic test_overrun();
   checks++;
   if (!model[A_IRQ_RAW][IRQ_WB_OVERRUN]) fail("model expected a write-back overrun");
 
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   start_sector(3, 4);
   send_record(2, 4, random_record());
   start_sector(3, 4);
@@ -659,9 +660,10 @@ endtask
 task automatic test_interrupts();
   int errors_at_start = errors;
   model_and_write(A_IRQ_MASK, 0);
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   for (int source = 0; source < IRQ_SOURCES; source++) begin
     int expected_bits;
+    if (!IRQ_ALL[source]) continue;
     // drive the source
     if (source == IRQ_WB_OVERRUN) begin
       start_sector(0, 5);
@@ -690,6 +692,7 @@ task automatic test_interrupts();
           end
           if (source == IRQ_AL_OVERFLOW) model[A_AL_OVERFLOW_COUNT]++;
           if (source == IRQ_LLR_OVERFLOW) model[A_LLR_OVERFLOW_COUNT]++;
+          if (source == IRQ_TA) model[A_TA_COUNT]++;
         end
       endcase
       end_cycle();
@@ -708,7 +711,7 @@ task automatic test_interrupts();
     check_read(A_IRQ_STATUS, 1 << source, $sformatf("status of source %0d", source));
     model_and_write(A_IRQ_RAW, 1 << source, 4'h0);
     check_read(A_IRQ_RAW, expected_bits, "raw after a clear with no strobe");
-    model_and_write(A_IRQ_RAW, 'h1ffff);
+    model_and_write(A_IRQ_RAW, IRQ_ALL);
     #4;
     checks++;
     if (irq !== 1'b0) fail($sformatf("irq high after clearing source %0d", source));
@@ -721,7 +724,7 @@ task automatic test_interrupts();
   penable = 0;
   pwrite = 1;
   paddr = A_IRQ_RAW;
-  pwdata = 'h1ffff;
+  pwdata = IRQ_ALL;
   pstrb = 4'hf;
   @(negedge clk);
   penable = 1;
@@ -731,11 +734,44 @@ task automatic test_interrupts();
   penable = 0;
   evt = '0;
   release_time = $time;
-  model_write(A_IRQ_RAW, 'h1ffff, 4'hf);
+  model_write(A_IRQ_RAW, IRQ_ALL, 4'hf);
   model_irq(1 << IRQ_ADC_GAP);
   check_read(A_IRQ_RAW, 1 << IRQ_ADC_GAP, "event racing a clear");
   settle_and_check("interrupts");
   $display("test interrupts: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
+endtask
+
+// noise statistics report and the asperity counter
+task automatic test_noise_status();
+  int errors_at_start = errors;
+  for (int i = 0; i < 12; i++) begin
+    begin_cycle();
+    ns_stat_valid = $urandom % 3 != 0;
+    ns_stat_seq = $urandom;
+    ns_stat_snr = $urandom;
+    ns_stat_bits = $urandom;
+    for (int c = 0; c < 8; c++) ns_stat_mse[24*c+:24] = $urandom;
+    evt[IRQ_TA] = $urandom;
+    if (ns_stat_valid) begin
+      model[A_NS_SNR] = {7'd0, 1'b1, 5'd0, ns_stat_seq, ns_stat_snr};
+      model[A_NS_BITS] = 32'(ns_stat_bits);
+      for (int c = 0; c < 8; c++) model[A_NS_MSE0+4*c] = 32'(ns_stat_mse[24*c+:24]);
+    end
+    if (evt[IRQ_TA]) begin
+      model[A_TA_COUNT]++;
+      model_irq(1 << IRQ_TA);
+    end
+    end_cycle();
+    begin_cycle();
+    end_cycle();
+    check_read(A_NS_SNR, model[A_NS_SNR], "NS_SNR after a report");
+    check_read(A_NS_BITS, model[A_NS_BITS], "NS_BITS after a report");
+    for (int c = 0; c < 8; c++)
+      check_read(A_NS_MSE0 + 4 * c, model[A_NS_MSE0+4*c], $sformatf("NS_MSE%0d", c));
+    check_read(A_TA_COUNT, model[A_TA_COUNT], "TA_COUNT");
+  end
+  settle_and_check("noise statistics status");
+  $display("test noise status: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
 endtask
 
 // counters and their clear
@@ -913,6 +949,7 @@ initial begin
   test_overrun();
   test_interrupts();
   test_counters();
+  test_noise_status();
   test_random();
   test_reset_mid_access();
 

@@ -101,6 +101,9 @@ module tb_unit_fe;
       .cfg_dc_freeze     (cfg_dc_freeze),
       .cfg_agc_freeze    (cfg_agc_freeze),
       .cfg_pre_words     (cfg_pre_words),
+      .cfg_ta_en         (1'b0),
+      .cfg_ta_threshold  (9'd320),
+      .cfg_ta_hangover   (10'd64),
       .zone_vga_init     (zone_vga_init),
       .zone_offset_init  (zone_offset_init),
       .zone_dc_fine      (zone_dc_fine),
@@ -118,7 +121,8 @@ module tb_unit_fe;
       .wb_vga            (wb_vga),
       .wb_offset         (wb_offset),
       .wb_dc_fine        (wb_dc_fine),
-      .evt_adc_gap       (evt_adc_gap)
+      .evt_adc_gap       (evt_adc_gap),
+      .evt_ta            ()
   );
 
   int cycles;

@@ -1,0 +1,139 @@
+module wrc_noise_stats_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fr_valid,
+    input logic [21:0] fr_sb,
+    input logic        ns_valid,
+    input logic        ns_first,
+    input logic        ns_last,
+    input logic        take,
+    input logic        ring_write,
+    input logic [ 9:0] ring_write_ptr,
+    input logic [ 9:0] free_base,
+    input logic [ 5:0] write_entry,
+    input logic [ 5:0] beat_entry,
+    input logic [ 5:0] free_entry,
+    input logic        report_now,
+    input logic        report_abort,
+    input logic        report_freeze,
+    input logic        wb_valid,
+    input logic        stat_valid,
+    input logic        evt_done,
+    input logic        evt_discard
+);
+
+  // only some of the shared definitions are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "wrc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned REPORT_DELAY = 12;
+
+  logic                    run_open;
+  logic [REPORT_DELAY-1:0] last_history;
+  logic                    sector_taken;
+  logic                    sector_ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_open     <= 1'b0;
+      last_history <= '0;
+      sector_taken <= 1'b0;
+      sector_ended <= 1'b0;
+    end else begin
+      if (ns_valid && ns_last) run_open <= 1'b0;
+      else if (ns_valid && ns_first) run_open <= 1'b1;
+      last_history <= {last_history[REPORT_DELAY-2:0], ns_valid && ns_last};
+      if (fr_valid && fr_sb[WRC_SB_EOS]) begin
+        sector_ended <= 1'b1;
+      end else if (fr_valid && fr_sb[WRC_SB_SOS]) begin
+        sector_ended <= 1'b0;
+      end
+      if (fr_valid && fr_sb[WRC_SB_SOS]) sector_taken <= 1'b0;
+      if (take) sector_taken <= 1'b1;
+    end
+  end
+
+  // queue and ring
+  a_queue_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> ((write_entry - free_entry) < 6'd32))
+  else $error("wrc_noise_stats: sector taken with the queue full");
+
+  // the oldest queued sector's first word is the oldest word still needed
+  a_ring_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ring_write && (write_entry != free_entry)) |-> (ring_write_ptr != free_base))
+  else $error("wrc_noise_stats: ring overrun");
+
+  // runs of decisions
+  a_run_opens_on_taken_sector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ns_valid && ns_first) |-> (!run_open && beat_entry != write_entry))
+  else $error("wrc_noise_stats: decisions for a sector that was not taken");
+
+  a_run_has_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (ns_valid && !ns_first) |-> run_open)
+  else $error("wrc_noise_stats: decision beat outside a run");
+
+  a_sector_end_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ns_valid && ns_last && beat_entry == (write_entry - 6'd1)) |->
+          (!sector_taken || sector_ended))
+  else $error("wrc_noise_stats: last decision before the sector's last word");
+
+  // report timing and content
+  a_report_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_valid || stat_valid || evt_done || evt_discard) |-> last_history[REPORT_DELAY-1])
+  else $error("wrc_noise_stats: report not 12 cycles after the last decision");
+
+  a_report_every_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_history[REPORT_DELAY-1] |-> (evt_done ^ evt_discard))
+  else $error("wrc_noise_stats: run without a report");
+
+  a_no_record_when_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) report_now |=> !(wb_valid && ($past(
+      report_abort
+  ) || $past(
+      report_freeze
+  ))))
+  else $error("wrc_noise_stats: record for an aborted or frozen sector");
+
+  a_report_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_now |-> ((beat_entry - free_entry) != 6'd0))
+  else $error("wrc_noise_stats: report for a sector whose decisions have not ended");
+
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {wb_valid, stat_valid, evt_done, evt_discard}
+  ))
+  else $error("wrc_noise_stats: unknown control output");
+
+endmodule
+
+bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fr_valid      (fr_valid),
+    .fr_sb         (fr_sb),
+    .ns_valid      (ns_valid),
+    .ns_first      (ns_first),
+    .ns_last       (ns_last),
+    .take          (take),
+    .ring_write    (ring_write),
+    .ring_write_ptr(ring_write_reg[9:0]),
+    .free_base     (entry_base_reg[free_entry_reg[4:0]]),
+    .write_entry   (write_entry_reg),
+    .beat_entry    (beat_entry_reg),
+    .free_entry    (free_entry_reg),
+    .report_now    (report_now),
+    .report_abort  (entry_abort_reg[report_entry]),
+    .report_freeze (entry_freeze_reg[report_entry]),
+    .wb_valid      (wb_valid),
+    .stat_valid    (stat_valid),
+    .evt_done      (evt_done),
+    .evt_discard   (evt_discard)
+);

@@ -1,0 +1,1 @@
+checkers/wrc_noise_stats_checker.sv
