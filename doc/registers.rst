@@ -174,7 +174,7 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x084``
      - TA_CTRL
      - RW
-     - ``0x00401400``
+     - ``0x00401C00``
      - ``0`` EN (``ta_en``), ``12:4`` THRESHOLD (``ta_threshold``),
        ``25:16`` HANGOVER (``ta_hangover``)
 

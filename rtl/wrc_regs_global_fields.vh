@@ -149,7 +149,7 @@ function [REG_W-1:0] global_field_reset;
       GF_TRK_GEAR: global_field_reset = 512;
       GF_NS_PRED_STEP: global_field_reset = 4;
       GF_NS_VAR_SHIFT: global_field_reset = 8;
-      GF_TA_THRESHOLD: global_field_reset = 320;
+      GF_TA_THRESHOLD: global_field_reset = 448;
       GF_TA_HANGOVER: global_field_reset = 64;
       default: global_field_reset = 0;
     endcase

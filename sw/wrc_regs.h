@@ -113,7 +113,7 @@
 #define WRC_NS_CTRL_VAR_SHIFT_MASK          0x000f0000u
 
 #define WRC_TA_CTRL                         0x084u
-#define WRC_TA_CTRL_RESET                   0x00401400u
+#define WRC_TA_CTRL_RESET                   0x00401c00u
 #define WRC_TA_CTRL_EN_SHIFT                0
 #define WRC_TA_CTRL_EN_MASK                 0x00000001u
 #define WRC_TA_CTRL_THRESHOLD_SHIFT         4

@@ -197,6 +197,14 @@ from S1, and the four words of lead plus that latency fit the eight-word delay
 line. An asperity whose baseline takes longer than four words to cross the
 threshold loses its first words to the lead.
 
+The baseline also carries the low-frequency content of the data. A run of 13
+or more equal bits drives 16 samples close to the AFE's limit of about 26
+codes, so its baseline approaches 416 on the reference channel. The threshold
+must lie above the largest baseline of data, which is why its reset value is
+448, and an asperity is detected only once it lifts the average of 16 samples
+above the threshold. A smaller asperity goes undetected, and a lower threshold
+erases long data runs and holds the loops without cause.
+
 An erased word leaves with every lane 0 and ``fe_erase`` set, like a gap
 word, and the erasure then travels inside every later stream as the -128
 sample code. The timing, equalizer, noise-statistics and detector units act
@@ -449,7 +457,7 @@ least significant bits. Global fields are read every cycle.
      - 9
      - no
      - global
-     - 320
+     - 448
      - no
      - baseline threshold, sum of 16 ADC codes
    * - ``ta_hangover``

@@ -247,13 +247,21 @@ Convergence
 With the reset settings (step ``2^-12`` a bit, variance weight ``2^-8`` a
 bit) the variance states settle within a few hundred bits of each pattern,
 and the predictors move by at most ``2^-12`` for each bit of their pattern.
+What converges is the whitened error, and with it the variance codes. For a
+pattern whose errors ``E(k-1)`` and ``E(k-2)`` are nearly equal only
+``p1 + p2`` is determined, so the pair at which a pattern settles depends on
+where it started and can drift along that line without changing the noise.
+
+The settled values of a run are the mean of its records over later sectors.
 From ``p1 = p2 = 0`` and any variance code, complete sectors of 36,864 bits
-in one zone with write-back on bring every ``p1`` and ``p2`` within 8 codes
-and every ``v`` within 2 codes of the values at which the model settles in
-at most 12 sectors (six in each chain). This is a design estimate from the
-step sizes and the noise correlation of the reference channel at the BER
-1e-3 point. Shorter codewords take proportionally more sectors, or a larger
-``cfg_ns_pred_step``.
+in one zone with write-back on bring every ``v`` within 2 codes and every
+``p1`` and ``p2`` within 8 codes of the settled values in at most 20
+sectors, ten in each chain, on the reference channel at the BER 1e-3 point.
+From predictor codes 128 or more away from them the same holds after at most
+40 sectors, relative to the values at which that run settles, which need not
+be those of a run from zero. These figures were measured on the bit-exact
+model by ``make test-top_ns_converge``. Shorter codewords take
+proportionally more sectors, or a larger ``cfg_ns_pred_step``.
 
 Sample ring
 -----------

@@ -102,7 +102,7 @@ module tb_unit_fe;
       .cfg_agc_freeze    (cfg_agc_freeze),
       .cfg_pre_words     (cfg_pre_words),
       .cfg_ta_en         (1'b0),
-      .cfg_ta_threshold  (9'd320),
+      .cfg_ta_threshold  (9'd448),
       .cfg_ta_hangover   (10'd64),
       .zone_vga_init     (zone_vga_init),
       .zone_offset_init  (zone_offset_init),
