@@ -77,10 +77,6 @@ module wrc_frontend (
   localparam DC_FINE_W = 16;
   localparam AGC_REF_W = 16;
   localparam SHIFT_W = 5;
-  localparam WORD_SUM_W = 8;
-  localparam BASELINE_W = 10;
-  localparam COUNT_W = 11;
-  localparam COVER_WORDS = 5;
 
   // unsigned strides for the zone field selects
   localparam [31:0] VGA_STRIDE = WRC_VGA_W;
@@ -172,78 +168,18 @@ module wrc_frontend (
   assign evt_adc_gap = gap_event_reg;
 
   // thermal-asperity detector on the S1 word
-  reg                          s1_live_reg;
-  reg         [WORD_SUM_W-1:0] word_sum_reg;
-  reg         [WORD_SUM_W-1:0] word_sum_1_reg;
-  reg         [WORD_SUM_W-1:0] word_sum_2_reg;
-  reg         [WORD_SUM_W-1:0] word_sum_3_reg;
-  reg         [BASELINE_W-1:0] baseline_reg;
-  reg                          detect_reg;
-  reg         [   COUNT_W-1:0] ta_count_reg;
-  reg                          ta_event_reg;
+  wire ta_active;
 
-  reg         [WORD_SUM_W-1:0] word_sum_next;
-  reg         [   COUNT_W-1:0] ta_count_next;
-  wire        [BASELINE_W-1:0] baseline_next;
-  wire signed [  BASELINE_W:0] threshold_value;
-  wire signed [  BASELINE_W:0] baseline_wide;
-  wire                         ta_active;
-
-  always @(*) begin
-    word_sum_next = {WORD_SUM_W{1'b0}};
-    if (s1_live_reg) begin
-      for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
-        word_sum_next = word_sum_next + {{(WORD_SUM_W - WRC_ADC_W) {s1_data_reg[lane*WRC_ADC_W+WRC_ADC_W-1]}},
-                                         s1_data_reg[lane*WRC_ADC_W+:WRC_ADC_W]};
-      end
-    end
-  end
-
-  assign baseline_next = {{(BASELINE_W - WORD_SUM_W) {word_sum_reg[WORD_SUM_W-1]}}, word_sum_reg} +
-      {{(BASELINE_W - WORD_SUM_W) {word_sum_1_reg[WORD_SUM_W-1]}}, word_sum_1_reg} +
-      {{(BASELINE_W - WORD_SUM_W) {word_sum_2_reg[WORD_SUM_W-1]}}, word_sum_2_reg} +
-      {{(BASELINE_W - WORD_SUM_W) {word_sum_3_reg[WORD_SUM_W-1]}}, word_sum_3_reg};
-  assign threshold_value = $signed({2'b00, cfg_ta_threshold});
-  assign baseline_wide = $signed({baseline_reg[BASELINE_W-1], baseline_reg});
-
-  // the counter covers the lead words, the detecting word and the hangover
-  always @(*) begin
-    if (detect_reg) begin
-      ta_count_next = {1'b0, cfg_ta_hangover} + COVER_WORDS[COUNT_W-1:0];
-    end else if (ta_count_reg != {COUNT_W{1'b0}}) begin
-      ta_count_next = ta_count_reg - 1'b1;
-    end else begin
-      ta_count_next = {COUNT_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_live_reg    <= 1'b0;
-      word_sum_reg   <= {WORD_SUM_W{1'b0}};
-      word_sum_1_reg <= {WORD_SUM_W{1'b0}};
-      word_sum_2_reg <= {WORD_SUM_W{1'b0}};
-      word_sum_3_reg <= {WORD_SUM_W{1'b0}};
-      baseline_reg   <= {BASELINE_W{1'b0}};
-      detect_reg     <= 1'b0;
-      ta_count_reg   <= {COUNT_W{1'b0}};
-      ta_event_reg   <= 1'b0;
-    end else begin
-      s1_live_reg <= 1'b1;
-      word_sum_reg <= word_sum_next;
-      word_sum_1_reg <= word_sum_reg;
-      word_sum_2_reg <= word_sum_1_reg;
-      word_sum_3_reg <= word_sum_2_reg;
-      baseline_reg <= baseline_next;
-      detect_reg     <= cfg_ta_en && ((baseline_wide > threshold_value) ||
-                                      (baseline_wide < -threshold_value));
-      ta_count_reg <= ta_count_next;
-      ta_event_reg <= (ta_count_next != {COUNT_W{1'b0}}) && (ta_count_reg == {COUNT_W{1'b0}});
-    end
-  end
-
-  assign ta_active = (ta_count_reg != {COUNT_W{1'b0}});
-  assign evt_ta    = ta_event_reg;
+  wrc_ta_detector u_ta (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .word_data       (s1_data_reg),
+      .cfg_ta_en       (cfg_ta_en),
+      .cfg_ta_threshold(cfg_ta_threshold),
+      .cfg_ta_hangover (cfg_ta_hangover),
+      .active          (ta_active),
+      .evt_ta          (evt_ta)
+  );
 
   // asperity delay line (S2 to S9)
   reg                  delay_valid_reg[0:DELAY_WORDS-1];

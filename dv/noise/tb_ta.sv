@@ -208,7 +208,7 @@ module tb_ta;
 
   always @(negedge clk) begin
     if (cycle < CYCLES) begin
-      count_seen[cycle] = int'(dut.ta_count_reg);
+      count_seen[cycle] = int'(dut.u_ta.count_reg);
       erase_seen[cycle] = fe_erase != 4'h0;
       fe_valid_seen[cycle] = fe_valid;
       event_seen[cycle] = evt_ta;
