@@ -166,7 +166,8 @@ Thermal-asperity detection
 --------------------------
 
 A thermal asperity lifts the baseline of the read-back by more than the
-signal for some hundreds of bits. The detector low-passes the raw ADC codes
+signal for some hundreds of bits. The detector (``wrc_ta_detector``, inside
+the front end) low-passes the raw ADC codes
 over four words and compares the result with a threshold. Words are counted
 in cycles, whether emitted or not, and word ``c`` is the word in S1 in cycle
 ``c + 1``, with all lanes 0 when ``adc_valid`` was low.
@@ -204,6 +205,13 @@ must lie above the largest baseline of data, which is why its reset value is
 448, and an asperity is detected only once it lifts the average of 16 samples
 above the threshold. A smaller asperity goes undetected, and a lower threshold
 erases long data runs and holds the loops without cause.
+
+A bound checker asserts that the counter stays below 1,029, that
+``evt_ta`` comes exactly when the flag rises, and that neither loop steps
+while the flag is up. ``make test-noise_unit_ta`` compares the flag of every
+word, its erasure on ``fe_*``, ``evt_ta`` and the loop hold with a reference
+written from this section, over 24,000 cycles with ten asperities of either
+sign, ADC gaps, sector gates, settings changed in mid-stream and a reset.
 
 An erased word leaves with every lane 0 and ``fe_erase`` set, like a gap
 word, and the erasure then travels inside every later stream as the -128

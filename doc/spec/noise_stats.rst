@@ -17,6 +17,11 @@ erased), ``a[k]`` its decision from ``ns_dec`` and ``A[k] = 2 a[k] - 1``. All
 arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor),
 ``sat(v, lo, hi)`` clamps ``v`` to ``[lo, hi]`` and ``sgn(v)`` is -1, 0 or +1.
 
+The unit is split into ``wrc_noise_stats`` (sector capture, queue, sample
+ring and beat sequencing), ``wrc_noise_stats_bits`` (the per-bit pipeline and
+the block sums), ``wrc_noise_stats_update`` (block updates, results and
+report) and ``wrc_noise_stats_log`` (the logarithm below).
+
 Ports
 -----
 
@@ -267,12 +272,13 @@ Sample ring
 -----------
 
 The ring holds 1,024 words of four samples in a ``wrc_ram_1r1w`` of 1,024 by
-32 bits (32,768 bits), written with every stored ``fr_*`` word and read one
-word for each ``ns_*`` beat. The detector chapter bounds the delay from an
+32 bits (32,768 bits, eight fakeregfile_128x64), written with every stored
+``fr_*`` word and read one word for each ``ns_*`` beat. The detector chapter bounds the delay from an
 ``fr_*`` word to the decisions of its bits at 529 cycles with replay traffic,
 and the framer sends at most one word a cycle, so the ring never holds more
 than 530 unread words. The committed values of up to 32 taken sectors are
-kept in a second ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits). The two
+kept in a second ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits, six
+fakeregfile_32x46). The two
 replace a read-back of the samples from the sample buffer, which would share
 that buffer's single port with replays. The detector bank holds at most 16
 table sets, so at most 17 sectors can be taken and not yet reported.
@@ -337,6 +343,23 @@ a sector start only if it carries SOS, and the first ``ns_*`` beat is
 expected to carry ``ns_first``. Both ports have no backpressure, and nothing
 is accepted while ``rst_n`` is low.
 
+Pipeline
+--------
+
+A beat on ``ns_*`` in cycle ``t`` reads its samples from the ring in the same
+cycle and moves through eight stages: errors and patterns (``t + 1``),
+predictor products (``t + 2``), whitened error (``t + 3``), rounding, signs and
+squares (``t + 4``), the square of ``R`` and the sums of the beat
+(``t + 5``), the variance terms (``t + 6``), the pattern sums (``t + 7``) and
+the block accumulators (``t + 8``). A block is updated in ``t + 9``, its codes
+are ready for the beat pipeline in ``t + 11``, and the report leaves in
+``t + 12``. The variance term of every bit is ``64 R^2 - V_b-2(c)``, so the
+block sum needs no multiplier and the only loop is the accumulate of ``V``
+and ``Q``. A block of 16 beats takes at least 16 cycles, which leaves every
+state of block ``b - 2`` in place before block ``b`` uses it. The last block
+of a run can be a single beat, and it still needs only the state of the
+block two back, because the block before it is full.
+
 Checkers
 --------
 
@@ -347,3 +370,18 @@ The bound checker asserts that no word is written to the ring while it holds
 ``ns_last`` beat, that ``wb_valid``, ``stat_valid``, ``evt_done`` and
 ``evt_discard`` come exactly 12 cycles after an ``ns_last`` beat, and that a
 record is never sent for an aborted or frozen sector.
+
+Verification
+------------
+
+``make test-noise_unit_stats`` drives the unit with framer words and decision
+runs and compares every record and report, and its cycle, with a reference
+written from this chapter inside the testbench. The 56 sectors mix lengths
+from 64 to 2,100 bits, aborts at any bit, sectors dropped by the pool event,
+erased samples (up to a quarter of them), full-scale samples, extreme
+targets, random predictor and variance codes that change after every commit,
+frozen sectors and every step and shift setting. Decision runs lag the words
+by a random delay, so runs of one sector overlap the words of the next, and
+a reset in the middle of a sector is followed by more sectors. The top-level
+tests of the noise statistics use the C model and are listed in the
+verification plan.
