@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 36 deliberate one-line
 faults in the RTL, each with the test that is meant to catch it. They are test
 bugs. ``dv/mutants/apply.py`` writes a fault into a copy of ``rtl/`` in the
 build folder, and the named test runs on that copy. No fault exists in the
@@ -31,7 +31,10 @@ the assignment operator, which itself is never changed. The list swaps
 Rows are drawn once. A later draw only appends rows, and a row leaves the table
 only if it does not build or its line is gone. Loop headers have been excluded
 since the draw of M24 to M30. M01 and M23, which change a loop bound, were
-drawn before that and stay in the table.
+drawn before that and stay in the table. M33 of the noise statistics left the
+table because it did not build: its line assigns to a part select with a cast
+in the index, which the assignment pattern of the draw does not recognize, so
+the nonblocking assignment itself was changed. M37 was drawn after it.
 
 Running
 -------
@@ -141,13 +144,20 @@ Each proved row, with the reason it cannot change an output:
      - sby, 3-induction on ``wrc_framer``
      - The search passes its stored length on only for words before the
        first SOS, and the track reads the length only on an SOS word.
+   * - M34
+     - sby, bounded to 12 cycles on ``wrc_noise_stats_bits``
+     - The block-end flags set by the changed reset value leave the pipeline
+       while every valid flag is still low, and no output uses a block-end
+       flag without its valid flag. The proof also shows every other register
+       equal in every cycle and the block-end flags equal from the eighth
+       cycle after reset, so the copies are identical from then on.
 
 Waived mutants
 --------------
 
 At most two rows can be waived, each with a reason in
 ``dv/mutants/waived.tsv``, and only where neither a test nor a proof could be
-made. One row is waived.
+made. Two rows are waived.
 
 M08 makes the CORDIC of the zero-phase start emit a window A angle from the
 reset state. The sector's own window A replaces it (about word
@@ -157,6 +167,12 @@ changes and no test of the unit can catch it. The module alone does differ,
 so eqy and a module miter cannot prove it, and a bounded miter on
 ``wrc_timing`` reached 18 cycles in the time, short of one sector.
 
+M31 changes the saturation test of the variance update from ``>`` to
+``>=``. A sum equal to the saturation value gives that value through either
+branch, so no output can change. A 1-induction on a miter of
+``wrc_noise_stats_update`` did not close, on a register that the line does
+not feed, and was not pursued further.
+
 Table and last run
 ------------------
 
@@ -164,6 +180,11 @@ The outcomes below are those of the last full run,
 ``MUTANT_JOBS=4 bash dv/mutants/run.sh``, which ended with::
 
    mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
+
+Rows M31 to M37 were added later and were run one at a time with
+``bash dv/mutants/run.sh`` on the RTL of their landing. M32, M35, M36 and M37
+were killed, M34 survived its test and is proved equivalent, M31 survived and
+is waived, and M33 did not build.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
@@ -286,7 +307,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:498``
+     - ``wrc_regs.v:563``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -310,7 +331,7 @@ numbers below are those of the current RTL.
    * - M17
      - frontend
      - control
-     - ``wrc_frontend_loop.v:489``
+     - ``wrc_frontend_loop.v:490``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -318,7 +339,7 @@ numbers below are those of the current RTL.
    * - M18
      - frontend
      - control
-     - ``wrc_frontend.v:331``
+     - ``wrc_frontend.v:355``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -326,7 +347,7 @@ numbers below are those of the current RTL.
    * - M19
      - frontend
      - data
-     - ``wrc_frontend_loop.v:497``
+     - ``wrc_frontend_loop.v:498``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
      - ``test-unit_frontend``
@@ -334,7 +355,7 @@ numbers below are those of the current RTL.
    * - M20
      - frontend
      - data
-     - ``wrc_frontend_loop.v:236``
+     - ``wrc_frontend_loop.v:237``
      - ``pre1_valid_reg <= 1'b0;``
      - ``pre1_valid_reg <= 1'b1;``
      - ``test-unit_frontend``
@@ -419,3 +440,51 @@ numbers below are those of the current RTL.
      - ``length_reg              <= {WRC_CW_LEN_W{1'b1}};``
      - ``test-unit_framer``
      - equivalent
+   * - M31
+     - noise_stats
+     - control
+     - ``wrc_noise_stats_update.v:129``
+     - ``if (v_sum > V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
+     - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
+     - ``test-noise_unit_stats``
+     - waived
+   * - M32
+     - noise_stats
+     - control
+     - ``wrc_noise_stats.v:382``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M34
+     - noise_stats
+     - data
+     - ``wrc_noise_stats_bits.v:102``
+     - ``block_end_reg[stage] <= 1'b0;``
+     - ``block_end_reg[stage] <= 1'b1;``
+     - ``test-noise_unit_stats``
+     - equivalent
+   * - M35
+     - ta_detector
+     - control
+     - ``wrc_ta_detector.v:64``
+     - ``count_next = {1'b0, cfg_ta_hangover} + COVER_WORDS[COUNT_W-1:0];``
+     - ``count_next = {1'b0, cfg_ta_hangover} - COVER_WORDS[COUNT_W-1:0];``
+     - ``test-noise_unit_ta``
+     - killed
+   * - M36
+     - ta_detector
+     - data
+     - ``wrc_ta_detector.v:45``
+     - ``word_sum_next = {WORD_SUM_W{1'b0}};``
+     - ``word_sum_next = {WORD_SUM_W{1'b1}};``
+     - ``test-noise_unit_ta``
+     - killed
+   * - M37
+     - noise_stats
+     - control
+     - ``wrc_noise_stats_update.v:180``
+     - ``shifted = ($signed({state[Q_W-1], state}) + 19'sd128) >>> 8;``
+     - ``shifted = ($signed({state[Q_W-1], state}) - 19'sd128) >>> 8;``
+     - ``test-noise_unit_stats``
+     - killed

@@ -80,14 +80,14 @@ module wrc_noise_stats_bits #(
   integer pattern;
 
   // pipeline flags
-  reg valid_reg[2:8];
-  reg first_reg[2:8];
-  reg last_reg[2:8];
-  reg block_first_reg[2:8];
-  reg block_end_reg[2:8];
-  reg block_low_reg[2:8];
-  reg block_zero_reg[2:8];
-  reg parity_reg[2:8];
+  reg [8:2] valid_reg;
+  reg [8:2] first_reg;
+  reg [8:2] last_reg;
+  reg [8:2] block_first_reg;
+  reg [8:2] block_end_reg;
+  reg [8:2] block_low_reg;
+  reg [8:2] block_zero_reg;
+  reg [8:2] parity_reg;
   reg [ENTRY_W-1:0] entry_reg[2:8];
 
   integer stage;

@@ -376,7 +376,7 @@ Verification
 
 ``make test-noise_unit_stats`` drives the unit with framer words and decision
 runs and compares every record and report, and its cycle, with a reference
-written from this chapter inside the testbench. The 56 sectors mix lengths
+written from this chapter inside the testbench. The 57 sectors mix lengths
 from 64 to 2,100 bits, aborts at any bit, sectors dropped by the pool event,
 erased samples (up to a quarter of them), full-scale samples, extreme
 targets, random predictor and variance codes that change after every commit,
