@@ -31,10 +31,11 @@ the assignment operator, which itself is never changed. The list swaps
 Rows are drawn once. A later draw only appends rows, and a row leaves the table
 only if it does not build or its line is gone. Loop headers have been excluded
 since the draw of M24 to M30. M01 and M23, which change a loop bound, were
-drawn before that and stay in the table. M33 of the noise statistics left the
+drawn before that and stay in the table. M53 of the noise statistics left the
 table because it did not build: its line assigns to a part select with a cast
 in the index, which the assignment pattern of the draw does not recognize, so
-the nonblocking assignment itself was changed. M37 was drawn after it.
+the nonblocking assignment itself was changed. M57 was drawn after it. The rows of the noise statistics and the asperity detector are numbered
+from M51, a range kept for them across branches.
 
 Running
 -------
@@ -144,7 +145,7 @@ Each proved row, with the reason it cannot change an output:
      - sby, 3-induction on ``wrc_framer``
      - The search passes its stored length on only for words before the
        first SOS, and the track reads the length only on an SOS word.
-   * - M34
+   * - M54
      - sby, bounded to 12 cycles on ``wrc_noise_stats_bits``
      - The block-end flags set by the changed reset value leave the pipeline
        while every valid flag is still low, and no output uses a block-end
@@ -167,7 +168,7 @@ changes and no test of the unit can catch it. The module alone does differ,
 so eqy and a module miter cannot prove it, and a bounded miter on
 ``wrc_timing`` reached 18 cycles in the time, short of one sector.
 
-M31 changes the saturation test of the variance update from ``>`` to
+M51 changes the saturation test of the variance update from ``>`` to
 ``>=``. A sum equal to the saturation value gives that value through either
 branch, so no output can change. A 1-induction on a miter of
 ``wrc_noise_stats_update`` did not close, on a register that the line does
@@ -181,10 +182,10 @@ The outcomes below are those of the last full run,
 
    mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
 
-Rows M31 to M37 were added later and were run one at a time with
-``bash dv/mutants/run.sh`` on the RTL of their landing. M32, M35, M36 and M37
-were killed, M34 survived its test and is proved equivalent, M31 survived and
-is waived, and M33 did not build.
+Rows M51 to M57 were added later and were run one at a time with
+``bash dv/mutants/run.sh`` on the RTL of their landing. M52, M55, M56 and M57
+were killed, M54 survived its test and is proved equivalent, M51 survived and
+is waived, and M53 did not build.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
@@ -440,7 +441,7 @@ numbers below are those of the current RTL.
      - ``length_reg              <= {WRC_CW_LEN_W{1'b1}};``
      - ``test-unit_framer``
      - equivalent
-   * - M31
+   * - M51
      - noise_stats
      - control
      - ``wrc_noise_stats_update.v:129``
@@ -448,7 +449,7 @@ numbers below are those of the current RTL.
      - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``test-noise_unit_stats``
      - waived
-   * - M32
+   * - M52
      - noise_stats
      - control
      - ``wrc_noise_stats.v:382``
@@ -456,7 +457,7 @@ numbers below are those of the current RTL.
      - ``if (rst_n) begin``
      - ``test-noise_unit_stats``
      - killed
-   * - M34
+   * - M54
      - noise_stats
      - data
      - ``wrc_noise_stats_bits.v:102``
@@ -464,7 +465,7 @@ numbers below are those of the current RTL.
      - ``block_end_reg[stage] <= 1'b1;``
      - ``test-noise_unit_stats``
      - equivalent
-   * - M35
+   * - M55
      - ta_detector
      - control
      - ``wrc_ta_detector.v:64``
@@ -472,7 +473,7 @@ numbers below are those of the current RTL.
      - ``count_next = {1'b0, cfg_ta_hangover} - COVER_WORDS[COUNT_W-1:0];``
      - ``test-noise_unit_ta``
      - killed
-   * - M36
+   * - M56
      - ta_detector
      - data
      - ``wrc_ta_detector.v:45``
@@ -480,7 +481,7 @@ numbers below are those of the current RTL.
      - ``word_sum_next = {WORD_SUM_W{1'b1}};``
      - ``test-noise_unit_ta``
      - killed
-   * - M37
+   * - M57
      - noise_stats
      - control
      - ``wrc_noise_stats_update.v:180``
