@@ -31,11 +31,12 @@ the assignment operator, which itself is never changed. The list swaps
 Rows are drawn once. A later draw only appends rows, and a row leaves the table
 only if it does not build or its line is gone. Loop headers have been excluded
 since the draw of M24 to M30. M01 and M23, which change a loop bound, were
-drawn before that and stay in the table. M53 of the noise statistics left the
-table because it did not build: its line assigns to a part select with a cast
-in the index, which the assignment pattern of the draw does not recognize, so
-the nonblocking assignment itself was changed. M57 was drawn after it. The rows of the noise statistics and the asperity detector are numbered
-from M51, a range kept for them across branches.
+drawn before that and stay in the table. The rows of the noise statistics and
+the asperity detector are numbered from M51, a range kept for them across
+branches. M53 left the table because it did not build. Its line assigns to a
+part select with a cast in the index, which the assignment pattern of the draw
+does not recognize, so the nonblocking assignment itself was changed. M57 was
+drawn after it.
 
 Running
 -------
