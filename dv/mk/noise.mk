@@ -24,9 +24,14 @@ test-noise_unit_ta:
 	$(NOISE_UNIT_BUILD)/ta/tb_ta +verilator+seed+32 +verilator+rand+reset+2 +seed=32 | tee $(NOISE_UNIT_BUILD)/ta.log
 	@grep -q '^PASS tb_ta' $(NOISE_UNIT_BUILD)/ta.log
 
-# noise statistics and thermal-asperity detection: models and top-level tests
+# noise statistics and thermal-asperity detection at the top level; the shared top-level
+# binary and its rule come from sample_path.mk, which is read after this file, so the
+# prerequisite is expanded a second time
 
-TESTS += noise_model
+.SECONDEXPANSION:
+
+TESTS += noise_model top_ns_converge top_ns_status top_ns_freeze top_ns_discard
+TESTS += top_ta_mid_sector top_ta_preamble top_ta_sync_mark
 
 .PHONY: test-noise_model
 
@@ -37,3 +42,36 @@ test-noise_model:
 	$(CC) -O2 -Wall -Wextra -std=gnu11 -Idv/model -o $(BUILD)/noise/noise_model_check dv/tb/noise_model_check.c \
 		dv/model/noise_stats.c dv/model/noise_double.c -lm
 	$(BUILD)/noise/noise_model_check
+
+# $(1) test, $(2) case file, $(3) seed, $(4) more plusargs
+define noise_top_test
+.PHONY: test-$(1)
+test-$(1): $$$$(SP_TOP_BIN)
+	$$(SP_TOP_BIN) $$(SP_SIM_RUN) +verilator+seed+$(3) +name=$(1) +case=dv/tests/cases/$(2) +test=stream +llr_model=1 $(4)
+endef
+
+$(eval $(call noise_top_test,top_ns_converge,noise_converge.case,41,+converge_zone=1 +converge_after=19 +asperities=0))
+$(eval $(call noise_top_test,top_ns_status,noise_status.case,42,+asperities=0))
+$(eval $(call noise_top_test,top_ns_freeze,noise_freeze.case,43,+asperities=0))
+$(eval $(call noise_top_test,top_ns_discard,noise_discard.case,44,+asperities=0))
+$(eval $(call noise_top_test,top_ta_mid_sector,ta_mid_sector.case,45,+asperities=1 +unfreeze_within=200))
+$(eval $(call noise_top_test,top_ta_preamble,ta_preamble.case,46,+asperities=1))
+$(eval $(call noise_top_test,top_ta_sync_mark,ta_sync_mark.case,47,+asperities=1 +expect_none=112))
+
+# the double-precision model and the target harness take the noise estimate too
+DET_DOUBLE_C += dv/model/noise_double.c
+DET_TOP_C += dv/model/noise_double.c
+
+# measurements outside make test
+.PHONY: target-ns-ber target-ta-ber target-ns-converge-far
+
+# convergence from predictors far from where they settle, 46 sectors of 36,864 bits
+target-ns-converge-far: $$(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+48 +name=ns_converge_far +case=dv/tests/cases/noise_converge_far.case \
+		+test=stream +llr_model=1 +converge_zone=1 +converge_after=39 +asperities=0
+
+target-ns-ber: det-top det-double
+	BUILD=$(BUILD) bash dv/targets/noise_targets.sh ber
+
+target-ta-ber: det-top det-double
+	BUILD=$(BUILD) bash dv/targets/noise_targets.sh asperity

@@ -4,8 +4,9 @@ SP_BUILD  := $(BUILD)/sp
 SP_CC     := gcc
 SP_CFLAGS := -O2 -Wall -Wextra -std=gnu11 -Idv/model -fPIC
 SP_MODEL_SRC := dv/model/channel.c dv/model/afe.c dv/model/sample_path_fe.c \
-	dv/model/sample_path_al.c dv/model/sample_path_eq.c dv/model/sample_path_fr.c dv/model/sample_path_tr.c dv/model/sample_path_regs.c dv/model/sample_path.c
-SP_DPI_SRC := dv/model/dpi_unit.c dv/model/dpi_channel.c dv/model/dpi_top.c
+	dv/model/sample_path_al.c dv/model/sample_path_eq.c dv/model/sample_path_fr.c dv/model/sample_path_tr.c dv/model/sample_path_regs.c dv/model/sample_path.c \
+	dv/model/sample_path_ta.c dv/model/noise_stats.c dv/model/detector_model.c dv/model/sova_model.c dv/model/noise_double.c
+SP_DPI_SRC := dv/model/dpi_unit.c dv/model/dpi_channel.c dv/model/dpi_top.c dv/model/dpi_noise.c
 SP_LIB    := $(SP_BUILD)/libsp_model.a
 SP_SIM_RUN := +verilator+rand+reset+2
 

@@ -4,6 +4,7 @@
 
 #include "afe.h"
 #include "double_model.h"
+#include "noise_model.h"
 
 #define RING 256
 #define RING_MASK (RING - 1)
@@ -169,6 +170,10 @@ struct wrc_dchain {
   wrc_dchain_instant_t *instant;
   int instant_head;
   int instant_tail;
+
+  /* noise statistics in double precision, from the decisions of every earlier sector */
+  wrc_dns_t np_stats;
+  int np_sectors;
 };
 
 static int clampi(int v, int lo, int hi) { return v < lo ? lo : v > hi ? hi : v; }
@@ -820,8 +825,26 @@ static void decode_sector(wrc_dchain_t *ch, int last_bit) {
     det.p2[c] = cfg->np_p2[c] / 256.0;
     det.variance[c] = pow(2.0, cfg->np_var[c] / 8.0);
   }
+  if (cfg->np_adapt && ch->np_sectors > 0) {
+    wrc_dns_result_t np;
+    wrc_dns_solve(&ch->np_stats, &np);
+    for (int c = 0; c < WRC_DM_PATTERNS; c++) {
+      det.p1[c] = np.p1[c];
+      det.p2[c] = np.p2[c];
+      det.variance[c] = np.variance[c] > 1.0 ? np.variance[c] : 1.0;
+    }
+  }
   wrc_dsova_codeword(&det, ch->fr_y + HEAD_BITS, ch->fr_erase + HEAD_BITS, NULL, length,
                      (int)(cfg->alternate_mark & 15), out->llr, out->decision);
+  if (cfg->np_adapt && !out->aborted) {
+    uint8_t *bits = malloc((size_t)length + 4);
+    for (int b = 0; b < 4; b++) bits[3 - b] = (uint8_t)((cfg->alternate_mark >> b) & 1);
+    memcpy(bits + 4, out->decision, (size_t)length);
+    wrc_dns_add(&ch->np_stats, ch->fr_y + HEAD_BITS, ch->fr_erase + HEAD_BITS, bits + 4, 0, length, ch->fr_g1,
+                ch->fr_g2);
+    ch->np_sectors++;
+    free(bits);
+  }
   ch->sector_tail = next;
 }
 

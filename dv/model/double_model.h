@@ -72,6 +72,7 @@ typedef struct {
   int np_p1[WRC_DM_PATTERNS];
   int np_p2[WRC_DM_PATTERNS];
   int np_var[WRC_DM_PATTERNS];
+  int np_adapt;             /* predictors and variances estimated from earlier sectors */
 } wrc_dchain_cfg_t;
 
 void wrc_dchain_defaults(wrc_dchain_cfg_t *cfg);

@@ -81,6 +81,13 @@ static struct {
 extern wrc_channel_t *sp_channel_handle(void);
 extern const wrc_channel_cycle_t *sp_channel_last(void);
 extern double sp_channel_lsb_per_unit(void);
+extern void wrc_noise_top_begin(void);
+extern void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *loop,
+                                const wrc_word_t *fe_rtl, int vga, int offset, const wrc_settings_t *settings,
+                                wrc_regs_in_t *events);
+extern void wrc_noise_top_beat(int data, int keep, int last, int user);
+extern int wrc_noise_top_end(void);
+extern int wrc_noise_expect_none(int tag);
 
 int sp_top_begin(void) {
   memset(&top, 0, sizeof(top));
@@ -94,6 +101,7 @@ int sp_top_begin(void) {
   top.regs = wrc_regs_new();
   top.fr_open = -1;
   top.started = top.fe && top.tr && top.al && top.eq && top.fr && top.loop && top.regs;
+  wrc_noise_top_begin();
   return top.started ? 0 : -1;
 }
 
@@ -295,6 +303,8 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   events.fe = loop.fe.wb;
   events.tr = loop.tr.wb;
   events.eq = loop.eq.wb;
+  wrc_noise_top_cycle(reset, top.loop, &loop, &fe_rtl, vga_code, wrc_signed((uint32_t)offset_code, 7), set,
+                      &events);
   wrc_apb_t setup = {psel && !penable, pwrite, paddr & 0xfff, (uint32_t)pwdata, pstrb & 15, 0, 0, 0};
   wrc_apb_t access = {psel && penable, pwrite, paddr & 0xfff, (uint32_t)pwdata, pstrb & 15, 0, 0, 0};
   if (reset) {
@@ -358,7 +368,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
 
 /* one accepted beat of m_axis_llr */
 void sp_top_llr_beat(int data, int keep, int last, int user) {
-  (void)data;
+  wrc_noise_top_beat(data, keep, last, user);
   if (!top.packet_open) {
     if (top.packet_count == MAX_SECTORS) {
       return;
@@ -417,6 +427,9 @@ static int popcount(uint32_t x) {
  * past the fall, and a fall within a few bits of bit 0 is not judged.
  */
 static int expect_sector(const wrc_sector_t *sec, int length, int margin, int *last_bit) {
+  if (wrc_noise_expect_none(sec->tag)) {
+    return EXPECT_NONE;
+  }
   const wrc_fr_cfg_t *fr = &top.settings.fr;
   int primary_errors = popcount(sec->primary_written ^ fr->primary_mark);
   int alternate_errors = popcount(sec->alternate_written ^ fr->alternate_mark);
@@ -548,6 +561,7 @@ int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
     return 1;
   }
   int bad = stream_summary();
+  bad += wrc_noise_top_end();
   bad += sector_summary(want_llr, first_sector, margin);
   printf("codeword ends in a group of 3, 4, 5 samples: %d, %d, %d\n", top.end_counts[3], top.end_counts[4],
          top.end_counts[5]);

@@ -10,10 +10,15 @@ void wrc_settings_reset(wrc_settings_t *settings) {
     wrc_fe_zone_reset_values(&settings->fe_zone[z]);
     wrc_eq_set_reset_values(&settings->eq_zone[z]);
     wrc_tr_zone_reset_values(&settings->tr_zone[z]);
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+      settings->np_zone[z].var[c] = 56;
+    }
   }
   wrc_fe_cfg_reset_values(&settings->fe);
   wrc_tr_cfg_reset_values(&settings->tr);
   settings->al_skip = 64;
+  settings->ns.pred_step = 4;
+  settings->ns.var_shift = 8;
   wrc_fr_cfg_reset_values(&settings->fr);
 }
 
@@ -89,3 +94,6 @@ void wrc_sp_step(wrc_sp_t *sp, const double analog[WRC_LANES], const wrc_adc_in_
   }
   sp->cycle++;
 }
+
+const wrc_fe_model_t *wrc_sp_fe(const wrc_sp_t *sp) { return sp->fe; }
+const wrc_tr_model_t *wrc_sp_tr(const wrc_sp_t *sp) { return sp->tr; }

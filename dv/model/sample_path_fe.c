@@ -20,6 +20,7 @@ typedef struct {
   int fe[WRC_LANES];
   int sos;
   int eos;
+  int asperity;
   uint32_t fields;
 } fe_word_t;
 
@@ -63,6 +64,7 @@ struct wrc_fe_model {
 
   wrc_fe_wb_t wb_next;
   wrc_word_t out_next;      /* S13 register */
+  wrc_ta_model_t ta;
 };
 
 void wrc_fe_zone_reset_values(wrc_fe_zone_t *zone) {
@@ -78,6 +80,8 @@ void wrc_fe_zone_reset_values(wrc_fe_zone_t *zone) {
 void wrc_fe_cfg_reset_values(wrc_fe_cfg_t *cfg) {
   memset(cfg, 0, sizeof(*cfg));
   cfg->pre_words = 20;
+  cfg->ta_threshold = 448;
+  cfg->ta_hangover = 64;
 }
 
 static int64_t shr(int64_t value, int shift) {
@@ -167,6 +171,8 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
     out->sos_seq = wrc_sb_seq(s1->fields);
   }
   out->evt_adc_gap = s1->emitted && !s1->adc_valid && s1->gate;
+  out->ta_hold = m->ta.counter > 0;
+  out->evt_ta = out->ta_hold && m->ta.counter_before == 0;
 
   /* preamble error from the word on the outputs */
   fe_error_t *pre = &m->pre[(u + 2) & FE_MASK];
@@ -221,6 +227,8 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
   int code_old = m->code_history[(u - FE_CODE_DELAY) & FE_MASK];
   int64_t corr = round_shift(f_before - 1024 * (int64_t)code_old, 10);
   fe_word_t *w10 = &m->words[(u - 9) & FE_MASK];
+  w10->asperity = out->ta_hold;
+  wrc_ta_step(&m->ta, u, s1->x, cfg);
   for (int i = 0; i < WRC_LANES; i++) {
     w10->y[i] = w10->adc_valid ? (int)sat(4 * (int64_t)w10->x[i] - corr, -256, 255) : 0;
   }
@@ -232,7 +240,7 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
     wrc_word_t *word = &m->out_next;
     word->valid = 1;
     for (int i = 0; i < WRC_LANES; i++) {
-      if (w12->adc_valid) {
+      if (w12->adc_valid && !w12->asperity) {
         int64_t y = w12->y[i];
         int64_t p = (int64_t)m->asym * y * y;
         word->data[i] = (int)sat(y + round_shift(p, 15), -128, 127);
@@ -288,7 +296,7 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
       dc_shift = m->dc_dd_shift;
       agc_shift = m->agc_dd_shift;
     }
-    if (err) {
+    if (err && !out->ta_hold) {
       if (!cfg->dc_freeze) {
         f_next = sat(m->f + shr(err->e_dc * 1024, dc_shift), FE_F_MIN, FE_F_MAX);
       }

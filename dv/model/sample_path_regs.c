@@ -6,7 +6,7 @@
 #define GLOBAL_WORDS 64
 #define SEQS 8
 
-enum { UNIT_FE, UNIT_TR, UNIT_EQ, UNITS };
+enum { UNIT_FE, UNIT_TR, UNIT_EQ, UNIT_NS, UNITS };
 
 typedef struct {
   int addr;
@@ -32,9 +32,11 @@ static const reg_entry_t global_table[] = {
     {0x048, WRC_ACCESS_RW, 0x00000303u, 0x00003f3fu},  /* FR_THRESHOLD */
     {0x04c, WRC_ACCESS_RW, 0x000000a0u, 0x00000fffu},  /* FR_SEARCH_WINDOW */
     {0x050, WRC_ACCESS_RW, 0x00009000u, 0x0000ffffu},  /* FR_CODEWORD_LENGTH */
-    {0x100, WRC_ACCESS_W1C, 0x00000000u, 0x0001ffffu}, /* IRQ_RAW */
-    {0x104, WRC_ACCESS_RW, 0x00000000u, 0x0001ffffu},  /* IRQ_MASK */
-    {0x108, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* IRQ_STATUS */
+    {0x080, WRC_ACCESS_RW, 0x00080400u, 0x000f0701u},  /* NS_CTRL */
+    {0x084, WRC_ACCESS_RW, 0x00401c00u, 0x03ff1ff1u},  /* TA_CTRL */
+    {0x100, WRC_ACCESS_W1C, 0x00000000u, WRC_IRQ_BITS}, /* IRQ_RAW */
+    {0x104, WRC_ACCESS_RW, 0x00000000u, WRC_IRQ_BITS},  /* IRQ_MASK */
+    {0x108, WRC_ACCESS_RO, 0x00000000u, WRC_IRQ_BITS},  /* IRQ_STATUS */
     {0x10c, WRC_ACCESS_RO, 0x00000000u, 0x00000137u},  /* LAST_RESULT */
     {0x110, WRC_ACCESS_RO, 0x00000000u, 0x0000ffffu},  /* DROP_TAGS */
     {0x114, WRC_ACCESS_WO, 0x00000000u, 0x0000001fu},  /* COUNT_CLEAR */
@@ -43,6 +45,17 @@ static const reg_entry_t global_table[] = {
     {0x128, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ABORT_COUNT */
     {0x12c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* LLR_OVERFLOW_COUNT */
     {0x130, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* AL_OVERFLOW_COUNT */
+    {0x160, WRC_ACCESS_RO, 0x00000000u, 0x0107ffffu},  /* NS_SNR */
+    {0x164, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* NS_BITS */
+    {0x168, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* TA_COUNT */
+    {0x180, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* NS_MSE0 to NS_MSE7 follow */
+    {0x184, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x188, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x18c, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x190, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x194, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x198, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
+    {0x19c, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
 };
 
 /* zone bank layout, offsets from a bank base */
@@ -120,6 +133,10 @@ struct wrc_regs_model {
   sector_entry_t sectors[SEQS];
   holder_t holder[UNITS];
   wrc_apb_t setup;
+  uint32_t ns_snr;
+  uint32_t ns_bits;
+  uint32_t ns_mse[WRC_NS_PATTERNS];
+  uint32_t ta_count;
 };
 
 static const reg_entry_t *find_entry(int addr, int *bank_zone, int *live) {
@@ -236,7 +253,16 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
     case 0x12c:
       *unknown = 0xffffffffu;
       return 0;
+    case 0x160:
+      return m->ns_snr;
+    case 0x164:
+      return m->ns_bits;
+    case 0x168:
+      return m->ta_count;
     default:
+      if (addr >= 0x180 && addr < 0x1a0) {
+        return m->ns_mse[(addr - 0x180) >> 2];
+      }
       return m->global[addr >> 2] & e->mask;
   }
 }
@@ -263,6 +289,14 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
   s->fe.pre_words = (int)(fe_ctrl & 0xff);
   s->fe.dc_freeze = (int)((fe_ctrl >> 8) & 1);
   s->fe.agc_freeze = (int)((fe_ctrl >> 9) & 1);
+  uint32_t ta_ctrl = g[0x084 >> 2];
+  s->fe.ta_en = (int)(ta_ctrl & 1);
+  s->fe.ta_threshold = (int)((ta_ctrl >> 4) & 0x1ff);
+  s->fe.ta_hangover = (int)((ta_ctrl >> 16) & 0x3ff);
+  uint32_t ns_ctrl = g[0x080 >> 2];
+  s->ns.freeze = (int)(ns_ctrl & 1);
+  s->ns.pred_step = (int)((ns_ctrl >> 8) & 7);
+  s->ns.var_shift = (int)((ns_ctrl >> 16) & 15);
   s->al_skip = (int)(g[0x024 >> 2] & 0xff);
   uint32_t tr_ctrl = g[0x030 >> 2];
   uint32_t tr_acq = g[0x034 >> 2];
@@ -309,6 +343,12 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
     }
     eq->g1 = wrc_signed(b[0x80 >> 2], 8);
     eq->g2 = wrc_signed(b[0x80 >> 2] >> 8, 8);
+    wrc_ns_coef_t *np = &s->np_zone[z];
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+      np->p1[c] = wrc_signed(b[(0xa0 >> 2) + c], 10);
+      np->p2[c] = wrc_signed(b[(0xa0 >> 2) + c] >> 16, 10);
+      np->var[c] = (int)((b[(0xc0 >> 2) + c / 4] >> (8 * (c % 4))) & 0x7f);
+    }
   }
 }
 
@@ -326,6 +366,17 @@ static void apply_record(wrc_regs_model_t *m, int unit, const wrc_regs_in_t *r, 
     b[0x08 >> 2] = (uint32_t)r->fe.dc_fine & 0xffff;
   } else if (unit == UNIT_TR) {
     b[0x20 >> 2] = (uint32_t)r->tr.freq & 0xffff;
+  } else if (unit == UNIT_NS) {
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+      b[(0xa0 >> 2) + c] = ((uint32_t)r->ns.coef.p1[c] & 0x3ff) | ((uint32_t)r->ns.coef.p2[c] & 0x3ff) << 16;
+    }
+    for (int k = 0; k < 2; k++) {
+      uint32_t word = 0;
+      for (int i = 0; i < 4; i++) {
+        word |= ((uint32_t)r->ns.coef.var[4 * k + i] & 0x7f) << (8 * i);
+      }
+      b[(0xc0 >> 2) + k] = word;
+    }
   } else {
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
       b[(0x40 >> 2) + j] = (uint32_t)r->eq.set.taps[j] & 0xfff;
@@ -433,8 +484,8 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
 
   /* records and results of this cycle are stored for the next */
-  const int valid[UNITS] = {in->fe.valid, in->tr.valid, in->eq.valid};
-  const int seqs[UNITS] = {in->fe.seq, in->tr.seq, in->eq.seq};
+  const int valid[UNITS] = {in->fe.valid, in->tr.valid, in->eq.valid, in->ns.valid};
+  const int seqs[UNITS] = {in->fe.seq, in->tr.seq, in->eq.seq, in->ns.seq};
   for (int unit = 0; unit < UNITS; unit++) {
     if (!valid[unit]) {
       continue;
@@ -467,5 +518,13 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
   m->counter[0] += in->sos_pulse != 0;
   m->counter[4] += (events >> WRC_IRQ_AL_OVERFLOW) & 1;
-  m->irq_raw |= events & ((1u << WRC_IRQ_SOURCES) - 1);
+  m->ta_count += (events >> WRC_IRQ_TA) & 1;
+  if (in->ns_stat.valid) {
+    m->ns_snr = ((uint32_t)in->ns_stat.snr & 0xffff) | (uint32_t)(in->ns_stat.seq & 7) << 16 | 1u << 24;
+    m->ns_bits = (uint32_t)in->ns_stat.bits & 0x1ffff;
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+      m->ns_mse[c] = in->ns_stat.mse[c] & 0xffffff;
+    }
+  }
+  m->irq_raw |= events & WRC_IRQ_BITS;
 }

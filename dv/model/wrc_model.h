@@ -435,7 +435,7 @@ enum {
 #define WRC_IRQ_TA 20
 #define WRC_IRQ_NS_DONE 21
 #define WRC_IRQ_NS_DISCARD 22
-#define WRC_IRQ_BITS 0x007fffffu
+#define WRC_IRQ_BITS 0x0071ffffu
 
 /* the sample-path events and records of one cycle */
 typedef struct {

@@ -89,7 +89,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: double_main [-snr dB] [-jitter share] [-offset o] [-phase p] [-sectors n]\n"
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
-          "                   [-loop field=value[,value...]]...\n");
+          "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n");
 }
 
 int main(int argc, char **argv) {
@@ -105,6 +105,8 @@ int main(int argc, char **argv) {
   double max_ber = -1.0;
   const char *loop[32];
   int loops = 0;
+  int np_adapt = 0;
+  int skip = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -117,6 +119,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-design")) design_snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-max-ber")) max_ber = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-loop") && loops < 32) loop[loops++] = argv[i + 1];
+    else if (!strcmp(argv[i], "-ns-adapt")) np_adapt = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-skip")) skip = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
@@ -138,6 +142,7 @@ int main(int argc, char **argv) {
   wrc_dchain_cfg_t cfg;
   wrc_dchain_defaults(&cfg);
   cfg.codeword_length = length;
+  cfg.np_adapt = np_adapt;
   loop_reset_values(&cfg);
   for (int i = 0; i < loops; i++) {
     if (loop_field(&cfg, loop[i]) != 0) {
@@ -214,8 +219,10 @@ int main(int argc, char **argv) {
         wrc_dchain_sector_free(&out);
         continue;
       }
-      wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
-      for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
+      if (decoded >= skip) {
+        wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
+        for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
+      }
       decoded++;
       wrc_dchain_sector_free(&out);
     }

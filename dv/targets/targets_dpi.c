@@ -28,6 +28,11 @@
 #define ZONE_TAP(j) (0x40u + 4u * (j))
 #define ZONE_TARGET 0x80u
 #define ZONE_NP_VAR(k) (0xc0u + 4u * (k))
+#define REG_CTRL 0x008u
+#define CTRL_WB_NS 0x8u
+#define REG_TA_CTRL 0x084u
+#define TA_CTRL_DEFAULT 0x00401c00u
+#define TA_CTRL_EN 0x1u
 #define IRQ_LLR_OVERFLOW 0x40u
 #define IRQ_LLR_DROP 0x80u
 
@@ -87,6 +92,12 @@ static int complete;
 static long long compared_beats;
 static int drop_tags[MAX_SECTORS];
 static int drop_count;
+
+/* noise statistics and asperities: write-back, detection, and the sectors the ber skips */
+static int noise_wb;
+static int noise_ta;
+static int noise_skip;
+static int noise_asperities;
 
 static void compare_beats(int s);
 
@@ -231,6 +242,38 @@ int tgt_config(int index, int *addr, int *data) {
     *data = 1;
     return 1;
   }
+  if (noise_wb && index == n++) {
+    *addr = REG_CTRL;
+    *data = CTRL_WB_NS;
+    return 1;
+  }
+  if (noise_ta && index == n++) {
+    *addr = REG_TA_CTRL;
+    *data = TA_CTRL_DEFAULT | TA_CTRL_EN;
+    return 1;
+  }
+  return 0;
+}
+
+/*
+ * Noise write-back on, asperity detection on, sectors left out of the ber and
+ * mutual information, and one asperity in the codeword of each sector from
+ * sector 1 on, at a codeword bit drawn from the seed; call after tgt_init.
+ */
+int tgt_noise(int wb, int ta, int skip, double amplitude, double decay) {
+  noise_wb = wb;
+  noise_ta = ta;
+  noise_skip = skip;
+  if (amplitude <= 0.0) return 0;
+  for (int s = 1; s < sectors; s++) {
+    const wrc_sector_t *sec = wrc_channel_sector(channel, s);
+    wrc_asperity_t ta_event = {0, amplitude, 3.0, decay};
+    ta_event.bit = sec->cw_bit + 64 + (int64_t)(wrc_channel_mix(0x7461ULL, (uint64_t)s) % (uint64_t)(sec->cw_len - 128));
+    if (wrc_channel_add_asperity(channel, &ta_event) < 0) return -1;
+    noise_asperities++;
+  }
+  printf("det top: noise write-back %d, asperity detection %d, ber from sector %d, %d asperities of %.2f\n", wb, ta,
+         skip, noise_asperities, amplitude);
   return 0;
 }
 
@@ -562,6 +605,7 @@ void tgt_beat(long long when, int tdata, int tkeep, int tlast, int tuser) {
     if (bit >= sec->cw_len) continue;
     int llr = (int8_t)((tdata >> (8 * lane)) & 0xff);
     uint8_t decision = llr < 0;
+    if (out_sector < noise_skip) continue;
     wrc_ber_add(&ber, &sec->cw[bit], &decision, 1);
     wrc_mi_add(&mi, (double)llr, sec->cw[bit]);
   }

@@ -15,6 +15,13 @@ module tb_targets;
     input int  end_to_end,
     input string drops
   );
+  import "DPI-C" function int tgt_noise(
+    input int  wb,
+    input int  ta,
+    input int  skip,
+    input real amplitude,
+    input real decay
+  );
   import "DPI-C" function int tgt_config(
     input  int index,
     output int addr,
@@ -188,6 +195,11 @@ module tb_targets;
   int     end_to_end = 0;
   string  drops = "";
   int     expect_missed = -1;
+  int     noise_wb = 0;
+  int     noise_ta = 0;
+  int     noise_skip = 0;
+  real    asperity = 0.0;
+  real    asperity_decay = 150.0;
   longint timeout_cycles = 0;
   longint cycle_count = 0;
   bit     shown = 1'b0;
@@ -305,6 +317,11 @@ module tb_targets;
     void'($value$plusargs("e2e=%d", end_to_end));
     void'($value$plusargs("drops=%s", drops));
     void'($value$plusargs("expect_missed=%d", expect_missed));
+    void'($value$plusargs("ns_wb=%d", noise_wb));
+    void'($value$plusargs("ta=%d", noise_ta));
+    void'($value$plusargs("skip=%d", noise_skip));
+    void'($value$plusargs("asperity=%f", asperity));
+    void'($value$plusargs("asperity_decay=%f", asperity_decay));
     void'($urandom(seed));
     if (tgt_init(
             seed,
@@ -322,6 +339,10 @@ module tb_targets;
             drops
         ) != 0) begin
       $display("det top: FAIL, the channel or tap design refused the configuration");
+      $finish;
+    end
+    if (tgt_noise(noise_wb, noise_ta, noise_skip, asperity, asperity_decay) != 0) begin
+      $display("det top: FAIL, the channel refused the asperities");
       $finish;
     end
     timeout_cycles = 4000 + longint'(sector_count) * (longint'(length) + 800) / 3;

@@ -68,6 +68,39 @@ module tb_top;
     input int pslverr,
     input int irq
   );
+  // noise statistics, asperity detection and the llr model
+  import "DPI-C" function void sp_noise_configure(
+    input int llr_model,
+    input int converge_zone,
+    input int converge_after,
+    input int asperities,
+    input int unfreeze_within,
+    input int expect_none
+  );
+  import "DPI-C" function void sp_noise_probe(
+    input int ns_valid,
+    input int ns_dec,
+    input int ns_keep,
+    input int ns_first,
+    input int ns_last,
+    input int ns_tag,
+    input int pool_event
+  );
+  import "DPI-C" function void sp_noise_results(
+    input int wb_valid,
+    input int wb_seq,
+    input bit [79:0] wb_p1,
+    input bit [79:0] wb_p2,
+    input bit [55:0] wb_var,
+    input int stat_valid,
+    input int stat_seq,
+    input int stat_snr,
+    input int stat_bits,
+    input bit [191:0] stat_mse,
+    input int evt_done,
+    input int evt_discard,
+    input int evt_ta
+  );
   import "DPI-C" function int sp_regs_list(
     input  int index,
     output int addr,
@@ -225,6 +258,12 @@ module tb_top;
   int           reset_until = 16;
   int           ext_offered = 0;
   int           ext_accepted = -1;
+  int           llr_model = 0;
+  int           converge_zone = -1;
+  int           converge_after = 0;
+  int           asperities = -1;
+  int           unfreeze_within = 0;
+  int           expect_none = -1;
 
   initial forever #1 clk = ~clk;
 
@@ -249,6 +288,12 @@ module tb_top;
     int valid, gate, tag, zone, word;
     apb_request_t request;
     if (running) begin
+      sp_noise_probe(int'(dut.ns_valid), int'(dut.ns_dec), int'(dut.ns_keep), int'(dut.ns_first),
+                     int'(dut.ns_last), int'(dut.ns_tag), int'(dut.evt_pool_exhausted));
+      sp_noise_results(int'(dut.wb_ns_valid), int'(dut.wb_ns_seq), dut.wb_ns_p1, dut.wb_ns_p2,
+                       dut.wb_ns_var, int'(dut.ns_stat_valid), int'(dut.ns_stat_seq),
+                       int'(dut.ns_stat_snr), int'(dut.ns_stat_bits), dut.ns_stat_mse,
+                       int'(dut.evt_ns_done), int'(dut.evt_ns_discard), int'(dut.evt_ta));
       sp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
                     int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code),
                     int'(dut.fe_valid), int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb),
@@ -394,6 +439,13 @@ module tb_top;
     void'($value$plusargs("llr=%d", want_llr));
     void'($value$plusargs("end_count=%d", end_count));
     void'($value$plusargs("mark_margin=%d", mark_margin));
+    void'($value$plusargs("llr_model=%d", llr_model));
+    void'($value$plusargs("converge_zone=%d", converge_zone));
+    void'($value$plusargs("converge_after=%d", converge_after));
+    void'($value$plusargs("asperities=%d", asperities));
+    void'($value$plusargs("unfreeze_within=%d", unfreeze_within));
+    void'($value$plusargs("expect_none=%d", expect_none));
+    sp_noise_configure(llr_model, converge_zone, converge_after, asperities, unfreeze_within, expect_none);
     sp_channel_defaults();
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
