@@ -376,8 +376,8 @@ Verification
 
 ``make test-noise_unit_stats`` drives the unit with framer words and decision
 runs and compares every record and report, and its cycle, with a reference
-written from this chapter inside the testbench. The 57 sectors mix lengths
-from 64 to 2,100 bits, aborts at any bit, sectors dropped by the pool event,
+written from this chapter inside the testbench. The 60 sectors mix lengths
+from 64 to 4,000 bits (longer than the ring), aborts at any bit, sectors dropped by the pool event,
 erased samples (up to a quarter of them), full-scale samples, extreme
 targets, random predictor and variance codes that change after every commit,
 frozen sectors and every step and shift setting. Decision runs lag the words

@@ -508,6 +508,8 @@ module tb_noise_stats;
     // short and full-length sectors, aborts, drops, erasures, extreme samples
     run_sectors(30, 64, 700, 2);
     run_sectors(4, 1400, 2100, 0);
+    // runs longer than the ring, so the ring wraps under every run
+    run_sectors(3, 3600, 4000, 1);
     run_sectors(10, 512, 1200, 25);
 
     // a reset in mid-traffic drops the sector in flight

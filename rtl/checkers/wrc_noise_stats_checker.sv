@@ -8,8 +8,6 @@ module wrc_noise_stats_checker (
     input logic        ns_last,
     input logic        take,
     input logic        ring_write,
-    input logic [ 9:0] ring_write_ptr,
-    input logic [ 9:0] free_base,
     input logic [ 5:0] write_entry,
     input logic [ 5:0] beat_entry,
     input logic [ 5:0] free_entry,
@@ -32,6 +30,7 @@ module wrc_noise_stats_checker (
   logic                    run_open;
   logic [REPORT_DELAY-1:0] last_history;
   logic                    sector_taken;
+  logic [            10:0] unread;
   logic                    sector_ended;
 
   always_ff @(posedge clk) begin
@@ -40,7 +39,9 @@ module wrc_noise_stats_checker (
       last_history <= '0;
       sector_taken <= 1'b0;
       sector_ended <= 1'b0;
+      unread       <= '0;
     end else begin
+      unread <= unread + 11'(ring_write) - 11'(ns_valid);
       if (ns_valid && ns_last) run_open <= 1'b0;
       else if (ns_valid && ns_first) run_open <= 1'b1;
       last_history <= {last_history[REPORT_DELAY-2:0], ns_valid && ns_last};
@@ -60,11 +61,15 @@ module wrc_noise_stats_checker (
       take |-> ((write_entry - free_entry) < 6'd32))
   else $error("wrc_noise_stats: sector taken with the queue full");
 
-  // the oldest queued sector's first word is the oldest word still needed
+  // every stored word is read by exactly one beat
   a_ring_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ring_write && (write_entry != free_entry)) |-> (ring_write_ptr != free_base))
+      (ring_write && !ns_valid) |-> (unread < 11'd1024))
   else $error("wrc_noise_stats: ring overrun");
+
+  a_ring_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) ns_valid |-> (unread != 11'd0))
+  else $error("wrc_noise_stats: beat without a stored word");
 
   // runs of decisions
   a_run_opens_on_taken_sector :
@@ -115,25 +120,23 @@ module wrc_noise_stats_checker (
 endmodule
 
 bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fr_valid      (fr_valid),
-    .fr_sb         (fr_sb),
-    .ns_valid      (ns_valid),
-    .ns_first      (ns_first),
-    .ns_last       (ns_last),
-    .take          (take),
-    .ring_write    (ring_write),
-    .ring_write_ptr(ring_write_reg[9:0]),
-    .free_base     (entry_base_reg[free_entry_reg[4:0]]),
-    .write_entry   (write_entry_reg),
-    .beat_entry    (beat_entry_reg),
-    .free_entry    (free_entry_reg),
-    .report_now    (report_now),
-    .report_abort  (entry_abort_reg[report_entry]),
-    .report_freeze (entry_freeze_reg[report_entry]),
-    .wb_valid      (wb_valid),
-    .stat_valid    (stat_valid),
-    .evt_done      (evt_done),
-    .evt_discard   (evt_discard)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fr_valid     (fr_valid),
+    .fr_sb        (fr_sb),
+    .ns_valid     (ns_valid),
+    .ns_first     (ns_first),
+    .ns_last      (ns_last),
+    .take         (take),
+    .ring_write   (ring_write),
+    .write_entry  (write_entry_reg),
+    .beat_entry   (beat_entry_reg),
+    .free_entry   (free_entry_reg),
+    .report_now   (report_now),
+    .report_abort (entry_abort_reg[report_entry]),
+    .report_freeze(entry_freeze_reg[report_entry]),
+    .wb_valid     (wb_valid),
+    .stat_valid   (stat_valid),
+    .evt_done     (evt_done),
+    .evt_discard  (evt_discard)
 );
