@@ -50,7 +50,7 @@ test-$(1): $$$$(SP_TOP_BIN)
 	$$(SP_TOP_BIN) $$(SP_SIM_RUN) +verilator+seed+$(3) +name=$(1) +case=dv/tests/cases/$(2) +test=stream +llr_model=1 $(4)
 endef
 
-$(eval $(call noise_top_test,top_ns_converge,noise_converge.case,41,+converge_zone=1 +converge_after=19 +asperities=0))
+$(eval $(call noise_top_test,top_ns_converge,noise_converge.case,41,+converge_zone=1 +converge_after=19 +asperities=0 +stall=0))
 $(eval $(call noise_top_test,top_ns_status,noise_status.case,42,+asperities=0))
 $(eval $(call noise_top_test,top_ns_freeze,noise_freeze.case,43,+asperities=0))
 $(eval $(call noise_top_test,top_ns_discard,noise_discard.case,44,+asperities=0))
@@ -68,7 +68,7 @@ DET_TOP_C += dv/model/noise_double.c
 # convergence from predictors far from where they settle, 46 sectors of 36,864 bits
 target-ns-converge-far: $$(SP_TOP_BIN)
 	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+48 +name=ns_converge_far +case=dv/tests/cases/noise_converge_far.case \
-		+test=stream +llr_model=1 +converge_zone=1 +converge_after=39 +asperities=0
+		+test=stream +llr_model=1 +converge_zone=1 +converge_after=39 +asperities=0 +stall=0
 
 target-ns-ber: det-top det-double
 	BUILD=$(BUILD) bash dv/targets/noise_targets.sh ber

@@ -675,6 +675,19 @@ static int check_asperities(void) {
   }
   printf("noise ta: %d hold windows, %d asperities detected, %d windows without an asperity\n", windows, found,
          unexplained);
+
+  /* a detected asperity inside a codeword leaves erased lanes in tuser of the llr beats */
+  int in_codeword = 0;
+  for (int i = 0; channel && i < wrc_channel_asperity_count(channel) && i < WRC_CHANNEL_MAX_ASPERITIES; i++) {
+    int64_t bit = wrc_channel_asperity(channel, i)->bit;
+    for (int k = 0; detected[i] && k < wrc_channel_sector_count(channel); k++) {
+      const wrc_sector_t *sec = wrc_channel_sector(channel, k);
+      in_codeword |= bit >= sec->cw_bit && bit < sec->post_bit;
+    }
+  }
+  if (in_codeword && nt.enabled && nt.erased_lanes == 0) {
+    bad += check_failed("an asperity was detected inside a codeword and no llr beat carries an erased lane");
+  }
   if (want.asperities >= 0 && (found != want.asperities || unexplained != 0)) {
     snprintf(text, sizeof(text), "%d asperities detected and %d windows without one, %d and none expected", found,
              unexplained, want.asperities);

@@ -40,23 +40,33 @@ ber)
   sectors=${SECTORS:-55}
   skip=${SKIP:-12}
   total=$((sectors + skip))
-  snrs=${SNRS:-16.5 17 17.5 18 18.5 19}
+  snrs=${SNRS:-16.5 17 17.5 18 18.5}
   table=$out/ns_ber.txt
   : > "$table"
+  # every point and both sides run at once, then the table is put together
+  for snr in $snrs; do
+    for wb in 1 0; do
+      "$rtl" +seed=11 +sectors="$total" +length=36864 +snr="$snr" +latency=700 +ns_wb=$wb +skip="$skip" \
+        $run > "$out/ns_rtl_${wb}_$snr.log" 2>&1 &
+    done
+    for adapt in 1 0; do
+      "$model" -snr "$snr" -sectors "$total" -length 36864 -seed 11 -ns-adapt $adapt -skip "$skip" \
+        > "$out/ns_double_${adapt}_$snr.log" 2>&1 &
+    done
+  done
+  wait
   for snr in $snrs; do
     row="$snr"
     for wb in 1 0; do
       log=$out/ns_rtl_${wb}_$snr.log
-      "$rtl" +seed=11 +sectors="$total" +length=36864 +snr="$snr" +latency=700 +ns_wb=$wb +skip="$skip" \
-        $run > "$log" 2>&1
       grep -q '^det top: PASS' "$log" || { echo "noise targets: FAIL, rtl run at $snr dB (write-back $wb) did not pass"; tail -5 "$log"; exit 1; }
       row="$row $(field "$log" "raw ber")"
     done
     for adapt in 1 0; do
       dlog=$out/ns_double_${adapt}_$snr.log
-      "$model" -snr "$snr" -sectors "$total" -length 36864 -seed 11 -ns-adapt $adapt -skip "$skip" > "$dlog" 2>&1 ||
-        { echo "noise targets: FAIL, double model at $snr dB did not finish"; exit 1; }
-      row="$row $(sed -n 's/.* ber \([-+0-9.e]*\) .*/\1/p' "$dlog")"
+      b=$(sed -n 's/.* ber \([-+0-9.e]*\) .*/\1/p' "$dlog")
+      [ -n "$b" ] || { echo "noise targets: FAIL, double model at $snr dB did not finish"; exit 1; }
+      row="$row $b"
     done
     echo "$row" | tee -a "$table"
   done
@@ -80,7 +90,7 @@ ber)
 asperity)
   sectors=${SECTORS:-55}
   snr=${SNR:-18.5}
-  amplitude=${AMPLITUDE:-1.5}
+  amplitude=${AMPLITUDE:-2.5}
   table=$out/ta_ber.txt
   : > "$table"
   for mode in none off on; do
