@@ -97,8 +97,13 @@ built yet says so, and its test does not exist yet.
      - medium
      - The front end delays its sample path and loop error inputs by more
        than the detection latency, as the front-end chapter states.
-     - Not built yet: the asperity detector is not implemented.
-       ``top_impairments`` injects an asperity without checking a flag.
+     - ``top_ta_mid_sector``: the words from the one before the onset to
+       the end of the hangover are erased, the front-end loops and AFE codes
+       hold over the whole window, so after the hangover they equal their
+       values at its start, which no affected sample has reached, and the
+       timing integrator holds over the erased samples. ``top_ta_preamble``
+       and ``top_ta_sync_mark`` place the asperity in the preamble and over
+       the marks.
    * - R11
      - The aligner backlog sits inside the tracking and DC loops, so gains set
        for the short delay lose their margin at the end of long sectors.

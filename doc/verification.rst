@@ -35,6 +35,9 @@ one-pole AC coupling ``HP``, a sinusoidal baseline wander ``W``, the DC offset
 ``D`` and white Gaussian noise ``n`` of standard deviation ``sigma_w``. An
 asperity with onset at bit ``b`` adds
 ``A * exp(-(t - b) / tau_d) * (1 - exp(-(t - b) / tau_r))`` for ``t >= b``.
+A case places the onset at a media bit or relative to a part of a sector
+already laid out, for example ``asperity sector=1 codeword=2000`` (the parts
+are ``preamble``, ``primary``, ``alternate`` and ``codeword``).
 
 Signal to noise ratio
 ~~~~~~~~~~~~~~~~~~~~~
@@ -116,6 +119,55 @@ against the channel: a sector with an intact mark must leave the framer as
 ``m_axis_llr``, a sector whose gate fell early must end with the abort flag
 near the bit where it fell, and a sector with both marks beyond their
 thresholds must leave nothing.
+
+Noise statistics, asperities and the LLR stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front-end model contains the thermal-asperity detector of its chapter
+(word sums, baseline, detection and hangover counter), erases the words that
+pass S9 while the counter is above zero and holds ``F`` and ``G`` in those
+cycles. Both comparison modes therefore check the erasure flags and the held
+loops through the ``fe_*`` stream and the AFE codes.
+
+The noise-statistics model follows its chapter bit for bit. It takes the
+closed-loop model's ``fr_*`` stream and the design's ``ns_*`` beats, because
+the detector model is a transaction model without cycle timing, and the
+decisions of those beats are compared with the detector model separately.
+Its write-back record, status report and events are compared with the
+design's ``wb_ns_*``, ``ns_stat_*``, ``evt_ns_done``, ``evt_ns_discard`` and
+``evt_ta`` in every cycle. The records and reports also drive the register
+model, so every read of a live noise-predictor field, NS_SNR, NS_BITS,
+NS_MSE, TA_COUNT and the interrupt bits TA, NS_DONE and NS_DISCARD is
+checked.
+
+With ``+llr_model=1`` the detector model runs on every sector of the
+closed-loop model's ``fr_*`` stream with the noise-predictor fields that the
+register model holds in the cycle of the SOS word. Every beat on
+``m_axis_llr`` (``tdata``, ``tkeep``, ``tlast`` and ``tuser`` with its
+erasure lanes) and every ``ns_*`` beat is compared with the packet it gives.
+The tests of the noise feature run this way.
+
+A double-precision estimate (``dv/model/noise_double.c``) solves, for each
+pattern, the least-squares predictor of the noise from the decided bits and
+the variance of what it leaves. It is the reference for the settled values
+in ``top_ns_converge`` and, accumulated over all earlier sectors, the noise
+statistics of the double-precision model in ``make target-ns-ber``.
+
+Loop-hold checks
+~~~~~~~~~~~~~~~~
+
+For every hold window of the closed-loop model (cycles ``h0`` to ``h1`` with
+the hangover counter above zero) the testbench checks that the design erases
+exactly the ``fe_*`` words of cycles ``h0 + 4`` to ``h1 + 4``, that the word
+holding the first sample at or after the onset is among them (the log says
+whether the word before it is too, which the front-end chapter promises only
+for a baseline that crosses within three words of the onset), that the model's ``F`` and ``G`` hold from ``h0`` to ``h1 + 1``
+and the design's AFE codes from ``h0 + 1`` to ``h1 + 2``, and that the model's
+timing integrator holds over a run of erased ``eq_*`` words from 12 cycles
+after its first word, once the errors of earlier words have landed. A case
+can also require the loops to move again within a number of cycles after the
+hold, a number of detected asperities, and no window without an asperity in
+the channel.
 
 Testbench
 ---------
@@ -291,6 +343,63 @@ units outside the sample path.
        complete sectors write back, the next sector starts from the record
      - Register banks and write-back, Write-back; design review R3
      - passes
+   * - ``noise_model``
+     - the models alone: variance and predictor codes come back unchanged,
+       the log table, the double-precision estimate on synthetic noise of a
+       known predictor, and the bit-exact statistics settling next to it
+       from wrong starting values; aborted and frozen sectors
+     - Noise statistics chapter, as written in the model
+     - passes
+   * - ``top_ns_converge``
+     - 26 sectors of 36,864 bits in zone 1 at 18.2 dB from ``p1 = p2 = 0``
+       and wrong variance codes, noise write-back on, a sink that is always
+       ready: every record from the 20th sector on within 8 predictor and 2
+       variance codes of the settled values (mean of the records after the
+       20th), the double-precision estimate of those sectors reported beside
+       them, every LLR and decision beat, every record and report, and the
+       live bank, NS_SNR and NS_BITS polled. ``make target-ns-converge-far``
+       runs 46 sectors from predictors far from where they settle.
+     - Noise statistics, Convergence and Write-back and timing
+     - fails, listed in ``dv/known_issues.txt``
+   * - ``top_ns_status``
+     - sectors in zones 0 and 2 and an aborted one: NS_SNR, NS_BITS, every
+       NS_MSE, IRQ_RAW and the live noise-predictor fields polled, NS_DONE
+       and NS_DISCARD unmasked so that ``irq`` is compared
+     - interface specification, Status registers; Noise statistics, Results
+     - passes
+   * - ``top_ns_freeze``
+     - NS_CTRL.FREEZE set and cleared at sector starts and toggled inside
+       sectors, where it must wait for the next commit: frozen sectors
+       report and send no record, the live bank keeps the last record
+     - Noise statistics, Configuration fields and Blocks
+     - passes
+   * - ``top_ns_discard``
+     - a sector without sync, one aborted in its codeword and one in its
+       tail between complete sectors of zone 3: no record and no report for
+       them, NS_DISCARD for the aborted ones, the live bank unchanged by
+       them
+     - Noise statistics, Sectors and Write-back and timing
+     - passes
+   * - ``top_ta_mid_sector``
+     - an asperity of 2.5 units in the middle of a 4,096-bit codeword with
+       detection on (threshold 448): the loop-hold checks, the front-end
+       loops moving again within 200 cycles of the hold, erased lanes in
+       ``tuser`` of the LLR beats and erased bits left out of the noise
+       statistics, TA_COUNT and the TA interrupt
+     - Front end, Thermal-asperity detection; corner case "an asperity
+       mid-sector"; design review R10
+     - passes
+   * - ``top_ta_preamble``
+     - a short asperity at preamble bit 12 with a hangover of eight words:
+       the loop-hold checks, and the sector is still found and decoded
+     - Front end, Thermal-asperity detection
+     - passes
+   * - ``top_ta_sync_mark``
+     - an asperity from bit 4 of the primary mark: the loop-hold checks, the
+       sector is dropped without sync (it must leave nothing) and the next
+       one is read normally
+     - Front end, Thermal-asperity detection; Framer
+     - passes
 
 Status
 ------
@@ -305,6 +414,21 @@ at a reset one cycle after an overflow drop. Seven top-level tests were run
 on two more testbench seeds, and the random mix on four more sector seeds
 and offsets from -0.3 % to +0.3 %, and all passed.
 
+The tests of the noise feature were run on the design of the branch with
+the noise statistics and the asperity detector wired, each directly from the
+shared top-level binary, together with every earlier top-level test, which
+all pass. ``top_ns_converge`` fails the convergence figure of its chapter:
+the two sectors of the run that report an SNR of 8.9 dB instead of about
+12.4 dB are written back like the others and move the zone by up to nine
+variance codes, and the cause of their drop was not investigated. Every
+stream, record and register of that run matches the model. Its settled
+variance codes are within two codes of the double-precision estimate of the
+same sectors, and its predictors within ten codes except for patterns 1 and
+6, whose predictor pairs differ by up to 50 codes along the line on which
+only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0 in that test, because at
+2 % the 1,024-beat line FIFO overflows after about seven back-to-back
+36,864-bit codewords. ``make target-ns-converge-far`` was not run.
+
 Open points
 -----------
 
@@ -313,5 +437,9 @@ the decision-directed tracking loop drifts on the reference channel, so the
 tests that need a locked loop over a long sector program the reference
 equalizer. The stream comparison does not depend on it. The register model
 does not predict the detector and extrinsic status sources, the
-LLR-overflow counter or the drop tags, and it does not model noise-statistics
-write-back, so the tests leave that write-back off.
+LLR-overflow counter or the drop tags. The noise-statistics model in the
+top-level testbench is timed by the design's ``ns_*`` beats, because the
+detector model has no cycle timing, so the cycle of a noise record is checked
+against the design's own decision stream and not against an independent
+prediction. A sector dropped by the detector bank's pool is not produced by
+any top-level test, because the sector format cannot cause it.
