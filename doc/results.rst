@@ -84,6 +84,12 @@ Results
      - at most 332 cycles
      - ``target-ber``, ``test-det_top_llr``
      - met
+   * - first-pass raw BER with noise statistics
+     - within 0.25 dB SNR of the double model at BER 1e-3
+     - BER 1e-3 at 17.095 dB, model at 17.057 dB, gap 0.038 dB (2.03 x 10^6
+       bits a point after 12 codewords of adaptation)
+     - ``target-ns-ber``
+     - met
    * - replay within 1.8 sector times
      - one-iteration replay under continuous reading
      - not measured, replay is not built
@@ -269,6 +275,83 @@ inside the bit's cell to the cycle in which its LLR beat is first presented on
 from the ``fr_*`` word to the beat, is at most 209 cycles in every run, which
 is the figure of its chapter.
 
+Noise statistics and asperities
+-------------------------------
+
+``make target-ns-ber`` runs ``wrc_top`` with noise write-back on (CTRL.WB_NS,
+reset NS_CTRL) and off, and the double-precision model with and without its
+noise statistics, at each SNR of the sweep. Each point has 67 codewords of
+36,864 bits on seed 11, and the first 12 are left out of the BER so that the
+zone has adapted. The double-precision model estimates the predictors and
+variances of each pattern by least squares from the decisions of every
+earlier codeword (``dv/model/noise_double.c``) and uses them as real numbers.
+The accuracy target of the requirements is applied to the adapted pair.
+
+.. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12
+   :header-rows: 1
+
+   * - SNR (dB)
+     - RTL raw BER, noise statistics on
+     - RTL raw BER, off
+     - model raw BER, noise statistics on
+     - model raw BER, off
+   * - 16.5
+     - 1.96e-2
+     - 2.30e-2
+     - 1.96e-2
+     - 2.30e-2
+   * - 17
+     - 1.13e-3
+     - 3.61e-3
+     - 1.08e-3
+     - 3.55e-3
+   * - 17.5
+     - 5.89e-4
+     - 2.17e-3
+     - 5.69e-4
+     - 2.16e-3
+   * - 18
+     - 2.96e-4
+     - 1.26e-3
+     - 2.91e-4
+     - 1.23e-3
+
+
+The RTL reaches BER 1e-3 at 17.095 dB with the noise statistics and the
+double-precision model at 17.057 dB, 0.038 dB apart, so the accuracy target
+is met with adaptation. Without the noise statistics neither side reaches
+1e-3 within this sweep. ``target-ber`` puts that point at 18.18 dB, so the
+adaptation gains about 1.1 dB. At 16.5 dB both sides slip (345 cycle slips
+in the RTL run with adaptation), which sets that point.
+
+``make target-ta-ber`` runs ``wrc_top`` on 55 codewords of 36,864 bits at
+18.5 dB (seed 13), with one asperity in every codeword from the second on
+(2.5 saturation levels, rise 3 bits, decay 150 bits, at a codeword bit drawn
+from the seed), once with detection off and once with it on (TA_CTRL reset
+fields with EN set), and once without asperities. The first codeword is left
+out.
+
+.. list-table:: target-ta-ber, seed 13, 54 codewords
+   :header-rows: 1
+
+   * - channel and setting
+     - raw BER
+     - LLR mutual information (bit/bit)
+   * - no asperities
+     - 6.46e-4
+     - 0.9972
+   * - asperities, detection off
+     - 2.15e-2
+     - 0.8585
+   * - asperities, detection on
+     - 5.81e-3
+     - 0.9867
+
+Detection lowers the BER of the channel with asperities from 2.15e-2 to
+5.81e-3 and raises the mutual information from 0.8585 to 0.9867 bit/bit,
+against 6.46e-4 and 0.9972 without asperities. The requirements set no
+target for this loss.
+
 What was not run
 ----------------
 
@@ -276,5 +359,5 @@ The replay target needs the replay path, which is not built. The
 requirements give no SNR for the acquisition and slip targets, so the
 acquisition was run at 18 dB, next to the BER 1e-3 point, and at 24 dB, and
 the slips at 18.5 dB and 20 dB. The BER, mutual information and slip figures
-use one seed each, and no run used the adaptation of the equalizer or the
-noise statistics, which are not built either.
+use one seed each, and no run used the adaptation of the equalizer, which is
+not built either.
