@@ -285,7 +285,8 @@ noise statistics, at each SNR of the sweep. Each point has 67 codewords of
 zone has adapted. The double-precision model estimates the predictors and
 variances of each pattern by least squares from the decisions of every
 earlier codeword (``dv/model/noise_double.c``) and uses them as real numbers.
-The accuracy target of the requirements is applied to the adapted pair.
+The accuracy target of the requirements is applied to the adapted pair. The
+figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
 
 .. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12
    :header-rows: 1
@@ -350,7 +351,9 @@ out.
 Detection lowers the BER of the channel with asperities from 2.15e-2 to
 5.81e-3 and raises the mutual information from 0.8585 to 0.9867 bit/bit,
 against 6.46e-4 and 0.9972 without asperities. The requirements set no
-target for this loss.
+target for this loss. The LLR mutual information with the noise statistics
+was not compared with the model, and ``make target-ns-converge-far`` is
+described in the verification plan.
 
 What was not run
 ----------------
