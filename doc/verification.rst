@@ -427,7 +427,11 @@ same sectors, and its predictors within ten codes except for patterns 1 and
 6, whose predictor pairs differ by up to 50 codes along the line on which
 only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0 in that test, because at
 2 % the 1,024-beat line FIFO overflows after about seven back-to-back
-36,864-bit codewords. ``make target-ns-converge-far`` was not run.
+36,864-bit codewords. ``make target-ns-converge-far`` was run once: its
+records are within the tolerance from the 39th sector on, as the chapter
+states, but two LLR beats of two sectors detected with the far-off starting
+predictors differ from the detector model, and one decision with them, so the
+run fails. The cause is not yet found.
 
 Open points
 -----------
