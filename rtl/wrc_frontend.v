@@ -33,6 +33,9 @@ module wrc_frontend (
     input wire        cfg_dc_freeze,
     input wire        cfg_agc_freeze,
     input wire [ 7:0] cfg_pre_words,
+    input wire        cfg_ta_en,
+    input wire [ 8:0] cfg_ta_threshold,
+    input wire [ 9:0] cfg_ta_hangover,
     input wire [27:0] zone_vga_init,
     input wire [27:0] zone_offset_init,
     input wire [63:0] zone_dc_fine,
@@ -53,7 +56,8 @@ module wrc_frontend (
     output wire [ 6:0] wb_offset,
     output wire [15:0] wb_dc_fine,
 
-    output wire evt_adc_gap
+    output wire evt_adc_gap,
+    output wire evt_ta
 );
 
   // only some of the shared definitions are used here
@@ -163,6 +167,20 @@ module wrc_frontend (
   assign sos_seq     = s1_sb_reg[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
   assign evt_adc_gap = gap_event_reg;
 
+  // thermal-asperity detector on the S1 word
+  wire ta_active;
+
+  wrc_ta_detector u_ta (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .word_data       (s1_data_reg),
+      .cfg_ta_en       (cfg_ta_en),
+      .cfg_ta_threshold(cfg_ta_threshold),
+      .cfg_ta_hangover (cfg_ta_hangover),
+      .active          (ta_active),
+      .evt_ta          (evt_ta)
+  );
+
   // asperity delay line (S2 to S9)
   reg                  delay_valid_reg[0:DELAY_WORDS-1];
   reg [ADC_WORD_W-1:0] delay_data_reg [0:DELAY_WORDS-1];
@@ -246,6 +264,7 @@ module wrc_frontend (
       .cfg_dc_freeze       (cfg_dc_freeze),
       .cfg_agc_freeze      (cfg_agc_freeze),
       .cfg_pre_words       (cfg_pre_words),
+      .hold                (ta_active),
       .out_valid           (fe_valid),
       .out_data            (fe_data),
       .out_erase           (fe_erase),
@@ -277,12 +296,17 @@ module wrc_frontend (
   reg signed [WRC_ADC_W-1:0] sample;
   reg signed [      Y_W+1:0] corrected;
 
+  // the word in S9 lies in an asperity while the counter runs
+  wire                       s9_erase;
+
+  assign s9_erase = delay_erase_reg[S9] || ta_active;
+
   always @(*) begin
     for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
       sample = $signed(delay_data_reg[S9][lane*WRC_ADC_W+:WRC_ADC_W]);
       corrected = $signed({{(Y_W - WRC_ADC_W) {sample[WRC_ADC_W-1]}}, sample, 2'b00} -
                           {corr[CORR_W-1], corr});
-      if (delay_erase_reg[S9]) begin
+      if (s9_erase) begin
         y_data_next[lane*Y_W+:Y_W] = {Y_W{1'b0}};
       end else if (corrected > Y_MAX) begin
         y_data_next[lane*Y_W+:Y_W] = Y_MAX[Y_W-1:0];
@@ -306,7 +330,7 @@ module wrc_frontend (
 
   always @(posedge clk) begin
     y_data_reg  <= y_data_next;
-    y_erase_reg <= delay_erase_reg[S9];
+    y_erase_reg <= s9_erase;
   end
 
   // squarer (S11)
