@@ -11,6 +11,7 @@ Watershed-RDC
    spec/aligner
    spec/equalizer
    spec/framer
+   spec/sample_buffer
    spec/detector
    spec/sova
    spec/registers

@@ -125,19 +125,151 @@ hold codeword bits. ``tlast`` marks the last beat.
      - reserved
      - zero
 
+Replay LLR stream
+-----------------
+
+``m_axis_rllr`` carries one packet for each replay, in the order in which the
+replays were started, and uses the format of the line stream above. Beat
+``k`` holds bits ``4k`` to ``4k + 3``, the packet has ``ceil(L / 4)`` beats
+for a codeword of ``L`` bits, and ``tkeep`` marks the lanes of the last beat
+that hold codeword bits. The LLR of bit ``b`` is the detector's extrinsic
+value, the a posteriori value minus the prior of ``b``, rounded and saturated
+to plus or minus 31 as the NP-SOVA engine chapter states. ``tuser`` carries
+the tag and the erasure flags of the buffered samples, the abort and overflow
+flags are zero, and bit 14 is set on the last beat when the extrinsic packet
+of the replay was short or long.
+
+The replay stream has no drop and no overflow. Its backpressure only holds the
+dispatch of later replay windows, and the line stream and the line-rate
+detection never wait for it. ``m_axis_rllr_tvalid`` never falls without a
+transfer, and the beat is stable while it is stalled.
+
 Extrinsic stream
 ----------------
 
-An extrinsic packet names its sector in ``tuser[7:0]`` of its first beat. No
-sector is held for replay in this release, so every packet names a sector
-that is not buffered. Every beat is accepted and dropped, and the first beat
-of each packet raises the EXT_DROP status bit. No replay packet is ever sent
-on ``m_axis_rllr``.
+An extrinsic packet carries the priors of one buffered codeword. Beat ``k``
+holds the priors of bits ``4k`` to ``4k + 3``, bit ``4k + i`` in byte lane
+``i``, in the LLR format above (half a nat per LSB, positive favours 0). A
+byte is read as an 8-bit two's complement value and saturated to plus or
+minus 31. ``tkeep`` and every ``tuser`` bit other than the tag are ignored.
+The sector is named by ``tuser[7:0]`` of the first beat, and the tag of later
+beats is ignored.
+
+A codeword of ``L`` bits expects ``N = ceil(L / 4)`` beats. The prior of bit
+``b`` is taken from beat ``floor(b / 4)`` when that beat was received and
+``b < L``, and is zero otherwise. The tail bits (``L`` to ``L + 63``) and the
+head word have zero priors.
+
+.. list-table:: Packet outcomes
+   :header-rows: 1
+
+   * - packet
+     - outcome
+   * - ``N`` beats, ``tlast`` on the last
+     - replay with every prior
+   * - short, ``tlast`` on beat ``k < N - 1``
+     - replay, priors of bits from ``4k + 4`` are zero, length error
+   * - long, no ``tlast`` on beat ``N - 1``
+     - replay with the first ``N`` beats, the rest is accepted and dropped up
+       to ``tlast``, length error
+   * - tag of no slot in state writing or ready
+     - every beat is accepted and dropped up to ``tlast``, drop error
+   * - slot of the tag not replayable when the packet starts
+     - every beat is accepted and dropped up to ``tlast``, drop error
+
+A length error pulses ``evt_ext_length`` (EXT_LENGTH) once the packet's
+``tlast`` is accepted, records the tag and sets bit 14 of the last beat of the
+replay packet. A drop pulses ``evt_ext_drop`` (EXT_DROP) when the first beat
+is accepted and records the tag. Both are counted (Registers).
+
+Acceptance
+~~~~~~~~~~
+
+Packets are taken one at a time, in their order on the stream. The first beat
+of a packet is examined while ``tvalid`` is high and before it is accepted,
+so a packet that must wait holds its first beat on the port with
+``s_axis_ext_tready`` low. ``tready`` comes from a register. It is low during
+reset, in the first cycle after the release, between packets, and while the
+first beat of a packet is being looked up, which takes two cycles from the
+cycle in which that beat is first presented.
+
+* A packet that is dropped is accepted at one beat a cycle from the cycle
+  after its lookup, whether or not a replay is loading.
+* A packet for a slot in state writing or ready reserves that slot during the
+  lookup. It waits until no other replay is loading and its slot has left the
+  writing state. The slot is then locked and the packet is accepted if the
+  slot is ready, or dropped if it has become not replayable.
+* The priors of a replay go into a ring of 64 entries of 32 bits (256
+  beats). A beat is accepted while its entry is free. An entry is freed when
+  every replay window that uses it has read its last pair, so the ring runs
+  at most 2,048 bits ahead of the oldest window still being read.
+* Beats past ``N`` are accepted at one beat a cycle and dropped.
+
+A replay loads from the acceptance of its first beat until its last window has
+read its last pair. Only one replay loads at a time, so the first beat of the
+next replay packet waits on ``tready`` until then. A dropped packet does not
+load and never waits for a replay.
+
+Stream dependency rule
+~~~~~~~~~~~~~~~~~~~~~~
 
 The consumer of ``m_axis_rllr`` must not make its ``tready`` wait for the end
-of an ``s_axis_ext`` packet. Acceptance of priors waits on replay dispatch,
-which waits on space for the replay output, so such a consumer can deadlock
-the two streams once replays are sent.
+of an ``s_axis_ext`` packet, or for any beat of ``s_axis_ext`` not yet sent.
+Acceptance of priors waits for ring entries, which are freed only as replay
+windows run. A window is dispatched only when its output space in the
+reassembler is reserved, and that space is freed only by transfers on
+``m_axis_rllr``. A consumer that breaks the rule sees ``s_axis_ext_tready``
+stay low once the ring is full and ``m_axis_rllr_tvalid`` stay high without
+progress. No beat is lost or duplicated, the line stream and the line-rate
+detection go on, and the two replay streams stay stalled until the consumer
+accepts a replay beat or the block is reset. The producer of ``s_axis_ext``
+may in turn make its ``tvalid`` wait for ``m_axis_rllr`` beats.
+
+Sample buffer slots
+-------------------
+
+The sample buffer keeps the last sectors read in three slots, so that each can
+be replayed with priors from the decoder. Every sector that reaches the
+detector bank (every sector whose codeword bit 0 was found) takes a slot. A
+slot has a state and two flags.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - free
+     - holds no sector (after reset)
+   * - writing
+     - the sector's samples are being written
+   * - ready
+     - a complete sector that can be replayed
+   * - not replayable
+     - holds a sector that cannot be replayed
+   * - locked (flag)
+     - a replay of the slot is loading
+   * - reserved (flag)
+     - a packet waiting on ``tready`` names the slot
+
+A new sector takes the oldest slot that is neither locked nor reserved, where
+a free slot counts as older than any other and free slots are taken in the
+order 0, 1, 2. Age is the order in which slots were last taken. At most one
+slot is locked and at most one is reserved, so one slot is always available.
+The sector's tag, length, start state and detector table set are kept with the
+slot. At the end of the sector the slot becomes ready, or not replayable when
+one of the following holds:
+
+* the read gate fell before the codeword and its tail were read (abort),
+* the detector bank had no table set for the sector (POOL_EXHAUSTED),
+* its line packet lost beats or was dropped whole (LLR_OVERFLOW), which can
+  also happen after the slot became ready.
+
+When a new sector takes a slot, every other slot in state writing or ready
+with the same tag becomes not replayable, so at most one replayable slot holds
+a tag. A replay that is loading is not disturbed by a state change of its slot.
+It completes with the samples already in the slot, and the slot shows its
+new state once the lock is released. A replay leaves its slot ready, so a
+sector can be replayed any number of times until its slot is taken.
 
 Requests that meet
 ------------------
@@ -145,21 +277,56 @@ Requests that meet
 A register write that meets a zone-bank copy or a write-back record, an
 update request in a sector-start cycle and a read of a live bank as it
 changes resolve as the collision table of the register chapter states
-(Register banks and write-back, Collisions). Two extrinsic packets that name
-one tag are both dropped today, in their order of arrival. A replay cannot
-meet a new sector's slot allocation, because no slot is allocated in this
-release.
+(Register banks and write-back, Collisions). The replay path resolves as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a new sector takes a slot in the cycle in which a waiting packet's
+       lookup names the same slot
+     - the sector takes the slot. The lookup is repeated in the next cycle
+       against the new contents, so the packet reserves the new sector's slot
+       if it has the same tag and is dropped otherwise
+   * - a packet names the slot that is being written
+     - the packet reserves the slot and waits for the end of the sector, then
+       replays it or is dropped as the sector ends ready or not replayable
+   * - a packet names a ready slot that a new sector of the same tag makes not
+       replayable while the packet waits
+     - the packet is dropped when it starts
+   * - a packet names the slot of the replay that is loading
+     - the slot is both locked and reserved, and the packet replays it after
+       the loading replay
+   * - a line packet overflows while its slot is locked
+     - the replay completes, and the slot is not replayable afterwards
+   * - two packets back to back
+     - the first is taken as above. The second is looked up once the first's
+       ``tlast`` is accepted, and waits if the first is still loading
+   * - replay and line windows need an engine in the same cycle
+     - the line window takes it (Detector bank, Replay windows)
 
 Reset
 -----
 
 The block has one clock domain, and ``rst_n`` resets all of it. While
-``rst_n`` is low, ``s_axis_ext_tready`` and
-``s_apb_pready`` are low, ``m_axis_llr_tvalid``, ``m_axis_rllr_tvalid`` and
-``irq`` are low, and the AFE codes take their reset values. A reset in the
-middle of a sector ends it without a packet, empties every FIFO and leaves the
-registers at their reset values. The first APB access and the first stream
-transfer are accepted in the first cycle after the release.
+``rst_n`` is low, ``s_axis_ext_tready`` and ``s_apb_pready`` are low,
+``m_axis_llr_tvalid``, ``m_axis_rllr_tvalid`` and ``irq`` are low, and the AFE
+codes take their reset values. A reset in the middle of a sector ends it
+without a packet, empties every FIFO and leaves the registers at their reset
+values.
+
+A reset also frees every slot and empties the prior ring. A replay in
+progress ends: replay beats already transferred stay without ``tlast`` and
+the rest is discarded. An extrinsic packet in progress is abandoned, and the
+first beat presented after the release is taken as the first beat of a new
+packet. With no slot buffered it is dropped.
+
+The first APB access and the first line-stream transfer are accepted in the
+first cycle after the release. ``s_axis_ext_tready`` is still low in that
+cycle, and a packet presented in it is looked up and accepted from the third
+cycle after the release at the earliest.
 
 Registers
 ---------

@@ -190,17 +190,17 @@ Status registers
      - IRQ_RAW
      - W1C
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``19:0`` one bit per source
    * - ``0x104``
      - IRQ_MASK
      - RW
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``19:0`` one bit per source
    * - ``0x108``
      - IRQ_STATUS
      - RO
      - ``0x00000000``
-     - ``16:0`` IRQ_RAW and IRQ_MASK
+     - ``19:0`` IRQ_RAW and IRQ_MASK
    * - ``0x10C``
      - LAST_RESULT
      - RO
@@ -239,6 +239,47 @@ Status registers
      - ``31:0`` COUNT
    * - ``0x130``
      - AL_OVERFLOW_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x140``
+     - RP_SLOTS
+     - RO
+     - ``0x00000000``
+     - ``8 * s + 1 : 8 * s`` STATE, ``8 * s + 2`` LOCKED, ``8 * s + 3``
+       RESERVED, ``8 * s + 5 : 8 * s + 4`` AGE, for slot ``s`` = 0 to 2
+   * - ``0x144``
+     - RP_SLOT_TAGS
+     - RO
+     - ``0x00000000``
+     - ``8 * s + 7 : 8 * s`` TAG of slot ``s`` = 0 to 2
+   * - ``0x148``
+     - RP_EXT_TAGS
+     - RO
+     - ``0x00000000``
+     - ``7:0`` DROP_TAG, ``15:8`` LENGTH_TAG, ``23:16`` REPLAY_TAG
+   * - ``0x14C``
+     - RP_COUNT_CLEAR
+     - WO
+     - ``0x00000000``
+     - ``0`` REPLAY, ``1`` EXT_DROP, ``2`` EXT_LENGTH, ``3`` NOT_REPLAYABLE
+   * - ``0x150``
+     - RP_REPLAY_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x154``
+     - RP_EXT_DROP_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x158``
+     - RP_EXT_LENGTH_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x15C``
+     - RP_NOT_REPLAYABLE_COUNT
      - RO
      - ``0x00000000``
      - ``31:0`` COUNT
@@ -308,16 +349,38 @@ and it is low during reset.
    * - 16
      - PHASE_SAT
      - the timing loop phase saturated
+   * - 17
+     - REPLAY_DONE
+     - the last beat of a replay packet was transferred on ``m_axis_rllr``
+   * - 18
+     - SLOT_LOST
+     - a new sector took a slot that was ready, so its sector can no longer
+       be replayed
+   * - 19
+     - NOT_REPLAYABLE
+     - a slot became not replayable (abort, no table set, line overflow or a
+       newer sector with the same tag)
 
 LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
 set by the first result after reset. DROP_TAGS keeps the tag of the latest
 codeword dropped whole and of the latest sector dropped by the detector bank.
 
+RP_SLOTS shows the slot table of the sample buffer (interface
+specification, Sample buffer slots). STATE is 0 for free, 1 for writing, 2
+for ready and 3 for not replayable, LOCKED and RESERVED are the two flags, and
+AGE is 0 for the slot taken last and 2 for the oldest. RP_SLOT_TAGS holds the
+tag of each slot, zero for a slot that was never taken. RP_EXT_TAGS keeps the
+tag of the latest dropped extrinsic packet, of the latest packet with a length
+error and of the latest replay started.
+
 The counters are 32 bits wide and wrap. SECTOR_COUNT counts sector starts,
 SYNC_MISS_COUNT results with code 1, ABORT_COUNT results with code 2 or 3,
 LLR_OVERFLOW_COUNT codewords that lost beats or were dropped whole, and
-AL_OVERFLOW_COUNT aligner drops. Writing 1 to a bit of COUNT_CLEAR sets that
-counter to zero, and an event in the same cycle as the clear is counted, so
+AL_OVERFLOW_COUNT aligner drops. RP_REPLAY_COUNT counts replay packets
+completed (REPLAY_DONE), RP_EXT_DROP_COUNT and RP_EXT_LENGTH_COUNT the EXT_DROP
+and EXT_LENGTH events, and RP_NOT_REPLAYABLE_COUNT the slots that became not replayable, two
+when two slots change in the same cycle.
+Writing 1 to a bit of COUNT_CLEAR or RP_COUNT_CLEAR sets that counter to zero, and an event in the same cycle as the clear is counted, so
 the counter reads 1.
 
 Zone banks

@@ -82,9 +82,9 @@ Ports
 
 The ``ns_*`` beats are the line beats before the line FIFO, so they are never
 dropped and carry no backpressure. The replay stream leaves the reassembler's
-replay context in the line stream's format, with the length-error flag zero.
-No replay window is dispatched yet, so ``m_axis_rllr_tvalid`` stays low, and
-the extrinsic input is not connected to this unit.
+replay context through a 16-beat replay FIFO in the line stream's format. The
+bank also connects to the sample buffer (slot table, replay reads, table-set
+pins) and to the prior ring of the extrinsic input.
 
 Windows
 -------
@@ -233,10 +233,63 @@ engine. The table sets are read from one port, so at most one engine starts a
 window in any cycle and the lowest-numbered engine wins. An engine that loses
 waits one cycle.
 
-Replay windows use the same halves and the same dispatch. They take only an
-engine that is idle and has no line window placed on it, and they are
-dispatched in codeword order. Replay is not connected yet, and no replay window
-is ever placed.
+Replay windows
+--------------
+
+A replay runs the windows of a buffered sector of ``L`` bits with the priors
+of its extrinsic packet. Its windows are those of a complete sector of the
+same length (Windows), and pair ``n`` of window ``w`` is sent to the engine as
+for a line window, except for the following inputs:
+
+* ``in_sample`` holds the samples of the slot, which contain every bit up to
+  ``L + 63``,
+* ``in_prior`` holds the priors of bits ``p`` and ``p + 1`` as the interface
+  specification defines them (Extrinsic stream), zero for ``p >= L``,
+* ``in_state`` and ``in_history`` of window 0 are the slot's start state and
+  the samples of bits -1 and -2 from the slot's head word,
+* ``in_table`` is the table set kept with the slot.
+
+A replay with all priors zero therefore gives the line pass's a posteriori
+values bit for bit, and in general the replay LLR is the engine's extrinsic
+output.
+
+Windows of a replay are dispatched one at a time, in codeword order. Window
+``w`` is dispatched in the first cycle in which all of the following hold:
+
+1. window ``w - 1`` has been dispatched,
+2. its priors are loaded: the extrinsic input has written every ring entry up
+   to the one holding bit ``P1 - 1``, or the packet's ``tlast`` has been
+   accepted, and for the last window the ``tlast`` has been accepted,
+3. fewer than two replay windows are being read,
+4. an engine has both halves free, runs no window, holds no open line window
+   and is not the line placement target of that cycle, and holds fewer than
+   two reserved replay windows. The highest-numbered such engine is taken.
+
+On dispatch the window reserves its output space in the engine's replay
+buffer, enters the replay order queue and opens a half of the engine. A replay
+stream then reads the window's words from the sample buffer and its priors
+from the ring, and the window is ready once the stream holds its first two
+words. It then starts like any other window. The stream keeps two words
+ahead of the engine, so a replay window never waits for data once it runs.
+Line windows are never placed on an engine that holds a replay window that has
+not started, and they can queue behind a running one as behind a line window.
+The replay's lock on its slot is released when its last window has read its
+last pair, which also ends the loading of the replay.
+
+Replay time
+~~~~~~~~~~~
+
+In the reference format (codewords of 36,864 bits, a sector time of 9,288
+cycles) the line pass keeps on average 2.48 engines busy, which leaves 1.52
+engines of 320 cycles a window for a replay's 72 windows, about 15,160
+cycles. Each window adds a few cycles between engines (the dispatch, two
+sample words and the table port), the first window waits for 144 beats of
+priors, and the last window takes the engine's 37 cycles and the output path.
+The one-iteration replay time, from the acceptance of the packet's first beat
+to the transfer of the replay packet's last beat with a decoder and consumers
+that never stall, is therefore expected at about 15,800 cycles, against the
+requirement of 16,718 (1.8 sector times). Two replay windows can run at once,
+so the spare capacity is used whenever the line pass leaves two engines idle.
 
 Table pool
 ----------
@@ -249,10 +302,12 @@ between codeword starts, and the set is written into the pool in the cycle of
 ``done``. Windows carry the index of their set, and an engine reads the set in
 the cycle before its first pair.
 
-A set is freed once its sector's last word has arrived and the last window
-that uses it has left the engine (``out_last``). The pool holds 16 sets,
+A set is freed once its sector's last word has arrived, the last line window
+that uses it has left the engine (``out_last``) and no slot pins it. The pool holds 16 sets,
 enough for the following worst case.
 
+* Up to three sets are pinned by the slots of the sample buffer, and one of
+  them belongs to the newest line sector, so the slots add at most two.
 * Codeword starts are at least 56 cycles apart. The shortest sector is a 1-bit
   codeword after an abort, followed by the 64-bit gate-low gap, the 96-bit
   preamble and the two 32-bit marks, which is 225 bit times.
@@ -262,7 +317,7 @@ enough for the following worst case.
   Its set is therefore free at most 320 - 16 + 320 + 40 = 664 cycles after the
   sector's last word.
 * In those 664 cycles at most 12 more sectors start, so 13 line sectors hold
-  sets at once. Two more are kept for the replays that will share the pool.
+  sets at once, and 15 sets are in use at most.
 
 Sets are not shared between sectors of the same zone. Software can commit a
 new zone bank at every sector start and write-back changes it after every
@@ -291,7 +346,9 @@ window of the codeword, abort) are taken when its last pair is read, which is
 before its last data bit leaves the engine because the 32 tail pairs are
 fewer than the engine's 37 cycles. Every bit position of a codeword is
 therefore emitted exactly once and in order, and the ``ns_*`` output carries
-the decisions of the same beats.
+the decisions of the same beats. Replay windows are drained in the same way
+from their own buffers and order queue, and on the last beat of a replay the
+length-error flag of its packet takes the place of the abort flag.
 
 Line LLR stream
 ---------------
@@ -414,8 +471,9 @@ Events
 Reset
 -----
 
-``rst_n`` clears every window, the order queues, the buffers, the table pool
-and the line FIFO. A sector in progress at the reset is not completed: beats
+``rst_n`` clears every window, the order queues, the buffers, the table pool,
+the replay streams and both FIFOs. A replay that was loading is lost, and no
+replay window starts after the release until a new packet is taken. A sector in progress at the reset is not completed: beats
 already transferred stay without ``tlast`` and the rest is discarded. While
 ``rst_n`` is low ``m_axis_llr_tvalid`` and ``m_axis_rllr_tvalid`` are low.
 The first ``fr_*`` word after the reset is taken as a sector start only if it
@@ -432,11 +490,15 @@ lists.
 Checkers
 --------
 
-Bound checkers assert the AXI4-Stream rules on ``m_axis_llr`` (``tvalid``
+Bound checkers assert the AXI4-Stream rules on ``m_axis_llr`` and
+``m_axis_rllr`` (``tvalid``
 holds until the transfer and the beat is stable while stalled), that no FIFO,
 buffer or order queue is written when full, that the closing beat of an
-admitted codeword is always written, that every line packet counts its bits
-from 0 upwards without a gap or repeat and ends at ``L_e``, that an engine
+admitted codeword is always written, that every line and replay packet counts its
+bits from 0 upwards without a gap or repeat and ends at ``L_e`` or ``L``, that
+every window has reserved its output space before it opens, that no replay
+window is dispatched before its priors are loaded or out of codeword order, that
+a replay stream holds every pair its engine reads, that an engine
 never reads a word that has not been written, that every engine receives a
 pair on every cycle of an open window, that every line window finds a half and
 starts within 320 cycles of its first sample, that at most one window starts

@@ -229,9 +229,22 @@ Status events
    * - ``evt_eq_saturation``
      - equalizer ``evt_saturation``
      - EQ_SATURATION
-   * - ``evt_ext_drop``, ``evt_ext_length``
+   * - ``evt_ext_drop``, ``evt_ext_drop_tag``, ``evt_ext_length``,
+       ``evt_ext_length_tag``
      - extrinsic input
-     - EXT_DROP, EXT_LENGTH
+     - EXT_DROP, EXT_LENGTH, tags in RP_EXT_TAGS
+   * - ``evt_replay_start``, ``evt_replay_tag``
+     - extrinsic input
+     - tag in RP_EXT_TAGS
+   * - ``evt_replay_done``
+     - replay LLR output
+     - REPLAY_DONE
+   * - ``evt_slot_lost``, ``evt_not_replayable`` (two bits, a count)
+     - sample buffer
+     - SLOT_LOST, NOT_REPLAYABLE
+   * - ``rp_slots``, ``rp_slot_tags``
+     - sample buffer
+     - RP_SLOTS and RP_SLOT_TAGS, read as they are
    * - ``evt_freq_sat``, ``evt_phase_sat``
      - timing recovery
      - FREQ_SAT, PHASE_SAT
