@@ -84,13 +84,16 @@ built yet says so, and its test does not exist yet.
        replay output hangs.
      - medium
      - The interface specification states the stream dependency rule.
-     - Not built yet: replay is not implemented.
+     - ``top_replay_stall_both`` (long extrinsic stalls and backpressure on
+       both LLR streams during replays, cycle watchdog), ``top_replay_basic``
    * - R9
      - An extrinsic packet waiting on tready did not hold its slot, so a new
        sector could overwrite it.
      - medium
      - A waiting packet reserves its slot, and at most two slots are held.
-     - Not built yet: the sample buffer is not implemented.
+     - ``top_replay_reserve`` (two sectors requested back to back, the second
+       the oldest slot, a new sector arriving while it waits),
+       ``top_replay_oldest_slot``
    * - R10
      - The asperity flag rises a few samples after the onset, so the first
        affected samples reach the loops.
@@ -112,12 +115,13 @@ built yet says so, and its test does not exist yet.
        not hold them.
      - medium
      - Each slot keeps one 32-sample word before bit 0.
-     - Not built yet: the sample buffer is not implemented.
+     - ``top_replay_head_word`` (replays with zero priors equal their line
+       packets bit for bit, one sector found on the alternate mark)
    * - N1
      - Two ready slots could hold the same tag after a re-read.
      - low
      - A new sector makes an older slot with the same tag not replayable.
-     - Not built yet: the sample buffer is not implemented.
+     - ``top_replay_duplicate_tag``, ``top_replay_full``
    * - C1
      - A sector read off track writes bad loop and equalizer values into its
        zone bank, and later sectors of the zone start from them.

@@ -5,7 +5,7 @@ SP_CC     := gcc
 SP_CFLAGS := -O2 -Wall -Wextra -std=gnu11 -Idv/model -fPIC
 SP_MODEL_SRC := dv/model/channel.c dv/model/afe.c dv/model/sample_path_fe.c \
 	dv/model/sample_path_al.c dv/model/sample_path_eq.c dv/model/sample_path_fr.c dv/model/sample_path_tr.c dv/model/sample_path_regs.c dv/model/sample_path.c
-SP_DPI_SRC := dv/model/dpi_unit.c dv/model/dpi_channel.c dv/model/dpi_top.c
+SP_DPI_SRC := dv/model/dpi_unit.c dv/model/dpi_channel.c dv/model/dpi_top.c $(RP_MODEL_SRC)
 SP_LIB    := $(SP_BUILD)/libsp_model.a
 SP_SIM_RUN := +verilator+rand+reset+2
 
@@ -58,7 +58,7 @@ $(eval $(call sp_unit_test,unit_timing,tb_unit_tr,timing,15,200000))
 
 # top level: one simulation binary, one case file per test
 SP_TOP_BIN := $(SP_BUILD)/top/tb_top
-SP_TB_SRC  := dv/tb/tb_axis_checker.sv dv/tb/tb_apb_checker.sv dv/tb/tb_axis_sink.sv dv/tb/tb_top.sv
+SP_TB_SRC  := dv/tb/tb_axis_checker.sv dv/tb/tb_apb_checker.sv dv/tb/tb_axis_sink.sv $(RP_TB_SRC) dv/tb/tb_top.sv
 
 $(SP_TOP_BIN): $(SP_LIB) $(SP_TB_SRC) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/*.f $(RTL_DIR)/checkers/*.sv $(RTL_DIR)/macros/*.v)
 	@test -f $(RTL_F) || { echo "FAIL: $(RTL_F) is missing"; exit 1; }

@@ -31,8 +31,9 @@ void wrc_det_free(wrc_det_packet_t *packet) {
 }
 
 /* one window on a fresh engine; emitted bits do not depend on earlier windows */
-static void run_window(const wrc_sova_table_t *table, const int *y, int p0, int p1, int lo, int hi,
-                       int known, int state, const int history[2], int8_t *llr, uint8_t *dec) {
+static void run_window(const wrc_sova_table_t *table, const int *y, const int8_t *prior, int prior_bits,
+                       int p0, int p1, int lo, int hi, int known, int state, const int history[2],
+                       int8_t *llr, uint8_t *dec) {
   wrc_sova_engine_t *engine = malloc(sizeof(*engine));
   wrc_sova_init(engine);
   int pairs = (p1 - p0) / 2;
@@ -51,6 +52,7 @@ static void run_window(const wrc_sova_table_t *table, const int *y, int p0, int 
       in.history[1] = history[1];
       in.sample[0] = y[p];
       in.sample[1] = y[p + 1];
+      for (int j = 0; j < 2; j++) in.prior[j] = prior && p + j < prior_bits ? prior[p + j] : 0;
       in.emit = (p >= lo && p < hi) | (p + 1 >= lo && p + 1 < hi) << 1;
       in.tag = p;
       in.table = table;
@@ -69,6 +71,11 @@ static void run_window(const wrc_sova_table_t *table, const int *y, int p0, int 
 }
 
 int wrc_det_sector(const wrc_det_sector_t *sector, wrc_det_packet_t *packet) {
+  return wrc_det_sector_prior(sector, NULL, 0, packet);
+}
+
+int wrc_det_sector_prior(const wrc_det_sector_t *sector, const int8_t *prior, int prior_bits,
+                         wrc_det_packet_t *packet) {
   memset(packet, 0, sizeof(*packet));
   if (sector->words < 9) {
     packet->error = 1;
@@ -132,7 +139,8 @@ int wrc_det_sector(const wrc_det_sector_t *sector, wrc_det_packet_t *packet) {
     int history[2];
     history[0] = w == 0 ? y[-2] : WRC_SOVA_ERASED;
     history[1] = w == 0 ? y[-1] : WRC_SOVA_ERASED;
-    run_window(&table, y, p0, p1, lo, hi, w == 0, start_state, history, packet->llr, packet->dec);
+    run_window(&table, y, prior, prior_bits, p0, p1, lo, hi, w == 0, start_state, history, packet->llr,
+               packet->dec);
   }
   for (int b = 0; b < received; b++) packet->erased[b] = y[b] == WRC_SOVA_ERASED;
 

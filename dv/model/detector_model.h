@@ -54,6 +54,9 @@ typedef struct {
 } wrc_det_packet_t;
 
 int wrc_det_sector(const wrc_det_sector_t *sector, wrc_det_packet_t *packet);
+/* the same windows with a prior for each codeword bit below prior_bits, zero elsewhere */
+int wrc_det_sector_prior(const wrc_det_sector_t *sector, const int8_t *prior, int prior_bits,
+                         wrc_det_packet_t *packet);
 void wrc_det_free(wrc_det_packet_t *packet);
 
 /* coefficient fields of one zone from the zone_np_* buses */

@@ -368,6 +368,8 @@ int sp_case_load(const char *path) {
       if (status == 0) {
         status = add_random_sectors(&r);
       }
+    } else if (!strcmp(keyword, "replay")) {
+      /* decoder model lines, read by the replay testbench */
     } else if (!strcmp(keyword, "run")) {
       status = parse_pairs(rest, apply_run, &state.run_cycles);
     } else if (!strcmp(keyword, "write") || !strcmp(keyword, "poll") || !strcmp(keyword, "race")) {

@@ -444,18 +444,19 @@ static int expect_sector(const wrc_sector_t *sec, int length, int margin, int *l
   return *last_bit < 24 || *last_bit > length + WRC_TAIL_BITS - 24 ? EXPECT_UNSURE : EXPECT_ABORT;
 }
 
-static const fr_seen_t *find_fr(int tag) {
+/* the nth framer sector and packet with a tag, for cases that read a tag again */
+static const fr_seen_t *find_fr(int tag, int nth) {
   for (int i = 0; i < top.fr_count; i++) {
-    if (top.fr_seen[i].tag == tag) {
+    if (top.fr_seen[i].tag == tag && nth-- == 0) {
       return &top.fr_seen[i];
     }
   }
   return NULL;
 }
 
-static const packet_t *find_packet(int tag) {
+static const packet_t *find_packet(int tag, int nth) {
   for (int i = 0; i < top.packet_count; i++) {
-    if (top.packets[i].tag == tag) {
+    if (top.packets[i].tag == tag && nth-- == 0) {
       return &top.packets[i];
     }
   }
@@ -481,8 +482,17 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
     if (kind == EXPECT_UNSURE) {
       continue;
     }
-    const fr_seen_t *seen = find_fr(sec->tag);
-    const packet_t *packet = find_packet(sec->tag);
+    int nth = 0;
+    for (int j = 0; j < i; j++) {
+      const wrc_sector_t *earlier = wrc_channel_sector(ch, j);
+      int earlier_last = 0;
+      int earlier_kind = earlier->gate_fall_cycle < 0 || earlier->tag != sec->tag
+                             ? EXPECT_NONE
+                             : expect_sector(earlier, length, margin, &earlier_last);
+      nth += earlier_kind == EXPECT_HIT || earlier_kind == EXPECT_ABORT;
+    }
+    const fr_seen_t *seen = find_fr(sec->tag, nth);
+    const packet_t *packet = find_packet(sec->tag, nth);
     int words = 9 + last_bit / 4;
     int slack = kind == EXPECT_ABORT ? 5 : 0;
 
@@ -574,3 +584,6 @@ int sp_regs_list(int index, int *addr, int *access, int *reset) {
   *reset = (int)value;
   return listed;
 }
+
+/* a word of the register model, for the replay model's coefficient snapshot */
+uint32_t sp_top_live_word(int addr) { return top.regs ? wrc_regs_peek(top.regs, addr) : 0; }

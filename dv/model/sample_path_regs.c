@@ -32,9 +32,9 @@ static const reg_entry_t global_table[] = {
     {0x048, WRC_ACCESS_RW, 0x00000303u, 0x00003f3fu},  /* FR_THRESHOLD */
     {0x04c, WRC_ACCESS_RW, 0x000000a0u, 0x00000fffu},  /* FR_SEARCH_WINDOW */
     {0x050, WRC_ACCESS_RW, 0x00009000u, 0x0000ffffu},  /* FR_CODEWORD_LENGTH */
-    {0x100, WRC_ACCESS_W1C, 0x00000000u, 0x0001ffffu}, /* IRQ_RAW */
-    {0x104, WRC_ACCESS_RW, 0x00000000u, 0x0001ffffu},  /* IRQ_MASK */
-    {0x108, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* IRQ_STATUS */
+    {0x100, WRC_ACCESS_W1C, 0x00000000u, 0x000fffffu}, /* IRQ_RAW */
+    {0x104, WRC_ACCESS_RW, 0x00000000u, 0x000fffffu},  /* IRQ_MASK */
+    {0x108, WRC_ACCESS_RO, 0x00000000u, 0x000fffffu},  /* IRQ_STATUS */
     {0x10c, WRC_ACCESS_RO, 0x00000000u, 0x00000137u},  /* LAST_RESULT */
     {0x110, WRC_ACCESS_RO, 0x00000000u, 0x0000ffffu},  /* DROP_TAGS */
     {0x114, WRC_ACCESS_WO, 0x00000000u, 0x0000001fu},  /* COUNT_CLEAR */
@@ -43,6 +43,14 @@ static const reg_entry_t global_table[] = {
     {0x128, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ABORT_COUNT */
     {0x12c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* LLR_OVERFLOW_COUNT */
     {0x130, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* AL_OVERFLOW_COUNT */
+    {0x140, WRC_ACCESS_RO, 0x00000000u, 0x003f3f3fu},  /* RP_SLOTS */
+    {0x144, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* RP_SLOT_TAGS */
+    {0x148, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* RP_EXT_TAGS */
+    {0x14c, WRC_ACCESS_WO, 0x00000000u, 0x0000000fu},  /* RP_COUNT_CLEAR */
+    {0x150, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_REPLAY_COUNT */
+    {0x154, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_DROP_COUNT */
+    {0x158, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_LENGTH_COUNT */
+    {0x15c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_NOT_REPLAYABLE_COUNT */
 };
 
 /* zone bank layout, offsets from a bank base */
@@ -91,7 +99,8 @@ static const reg_entry_t bank_table[] = {
 
 /* irq sources and counters fed by units outside the sample path */
 #define UNKNOWN_SOURCES ((1u << WRC_IRQ_LLR_OVERFLOW) | (1u << WRC_IRQ_LLR_DROP) | \
-                         (1u << WRC_IRQ_POOL_EXHAUSTED) | (1u << WRC_IRQ_EXT_DROP) | (1u << WRC_IRQ_EXT_LENGTH))
+                         (1u << WRC_IRQ_POOL_EXHAUSTED) | (1u << WRC_IRQ_EXT_DROP) | (1u << WRC_IRQ_EXT_LENGTH) | \
+                         (1u << WRC_IRQ_REPLAY_DONE) | (1u << WRC_IRQ_SLOT_LOST) | (1u << WRC_IRQ_NOT_REPLAYABLE))
 
 typedef struct {
   int zone;
@@ -235,6 +244,18 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
       return m->counter[(addr - 0x120) >> 2];
     case 0x12c:
       *unknown = 0xffffffffu;
+      return 0;
+    case 0x14c:
+      return 0;
+    case 0x140:
+    case 0x144:
+    case 0x148:
+    case 0x150:
+    case 0x154:
+    case 0x158:
+    case 0x15c:
+      /* the replay model checks these against its slot table */
+      *unknown = e->mask;
       return 0;
     default:
       return m->global[addr >> 2] & e->mask;

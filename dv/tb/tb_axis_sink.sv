@@ -1,5 +1,6 @@
 module tb_axis_sink #(
-    parameter bit LINE = 1'b1
+    parameter bit    LINE      = 1'b1,
+    parameter string STALL_ARG = "stall"
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -20,9 +21,17 @@ module tb_axis_sink #(
 
   int unsigned stall_percent = 0;
   int unsigned beats = 0;
+  int unsigned burst_max = 0;
+  int unsigned burst_left = 0;
 
+  // +<arg>_burst=n adds a stall of up to n cycles in about one cycle of 500
   initial begin
-    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 2;
+    string rate_format;
+    string burst_format;
+    rate_format  = {STALL_ARG, "=%d"};
+    burst_format = {STALL_ARG, "_burst=%d"};
+    if (!$value$plusargs(rate_format, stall_percent)) stall_percent = 2;
+    void'($value$plusargs(burst_format, burst_max));
     tready = 1'b0;
   end
 
@@ -31,7 +40,9 @@ module tb_axis_sink #(
       beats++;
       if (LINE) sp_top_llr_beat(int'(tdata), int'(tkeep), int'(tlast), int'(tuser));
     end
-    tready <= ($urandom % 100) >= stall_percent;
+    if (burst_left == 0 && burst_max > 0 && ($urandom % 500) == 0) burst_left = $urandom_range(burst_max, 1);
+    if (burst_left > 0) burst_left--;
+    tready <= burst_left == 0 && ($urandom % 100) >= stall_percent;
   end
 
 endmodule

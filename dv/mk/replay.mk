@@ -1,0 +1,74 @@
+# replay path: decoder model, replay model and top-level replay tests
+
+# read by sample_path.mk, which is included after this fragment, into the shared top-level binary
+RP_MODEL_SRC := dv/model/detector_model.c dv/model/sova_model.c dv/model/replay_model.c dv/model/dpi_replay.c
+RP_TB_SRC    := dv/tb/tb_llr_order.sv dv/tb/tb_ldpc.sv
+
+# top-level replay tests on the shared binary; sample_path.mk defines the binary after this
+# fragment is read, so the prerequisite names its path
+RP_TOP_BIN = $(BUILD)/sp/top/tb_top
+
+# $(1) test, $(2) case file, $(3) seed, $(4) more plusargs
+define rp_top_test
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/sp/top/tb_top
+	$$(RP_TOP_BIN) $$(SP_SIM_RUN) +verilator+seed+$(3) +ldpc_seed=$(3) +name=$(1) +case=dv/tests/cases/$(2) $(4)
+endef
+
+TESTS += top_replay_basic top_replay_full top_replay_priors top_replay_stall_both top_replay_oldest_slot
+TESTS += top_replay_reserve top_replay_duplicate_tag top_replay_unknown_tag top_replay_length
+TESTS += top_replay_back_to_back top_replay_early top_replay_gate_drop top_replay_head_word
+TESTS += top_replay_snapshot top_replay_reset top_replay_reset_output top_replay_time
+
+$(eval $(call rp_top_test,top_replay_basic,replay_basic.case,41,+test=stream +rstall=20))
+$(eval $(call rp_top_test,top_replay_full,replay_full.case,42,+test=stream +rstall=10))
+$(eval $(call rp_top_test,top_replay_priors,replay_priors.case,43,+test=stream +rstall=5 +mark_margin=1))
+$(eval $(call rp_top_test,top_replay_stall_both,replay_stall_both.case,44,+test=stream +stall=1 +stall_burst=40 +rstall=30 +rstall_burst=300))
+$(eval $(call rp_top_test,top_replay_oldest_slot,replay_oldest_slot.case,45,+test=stream))
+$(eval $(call rp_top_test,top_replay_reserve,replay_reserve.case,46,+test=stream))
+$(eval $(call rp_top_test,top_replay_duplicate_tag,replay_duplicate_tag.case,47,+test=stream))
+$(eval $(call rp_top_test,top_replay_unknown_tag,replay_unknown_tag.case,48,+test=stream))
+$(eval $(call rp_top_test,top_replay_length,replay_length.case,49,+test=stream))
+$(eval $(call rp_top_test,top_replay_back_to_back,replay_back_to_back.case,50,+test=stream +rstall=0))
+$(eval $(call rp_top_test,top_replay_early,replay_early.case,51,+test=stream))
+$(eval $(call rp_top_test,top_replay_gate_drop,replay_gate_drop.case,52,+test=stream))
+$(eval $(call rp_top_test,top_replay_head_word,replay_head_word.case,53,+test=stream))
+$(eval $(call rp_top_test,top_replay_snapshot,replay_snapshot.case,54,+test=stream))
+$(eval $(call rp_top_test,top_replay_reset,replay_reset.case,55,+test=reset +reset_at=3000 +reset_cycles=4))
+$(eval $(call rp_top_test,top_replay_reset_output,replay_reset_output.case,56,+test=reset +reset_at=3000 +reset_cycles=7 +rstall=60))
+$(eval $(call rp_top_test,top_replay_time,replay_time.case,57,+test=stream +stall=0 +rstall=0))
+
+# one-iteration replay time in the reference format under continuous reading, outside make test
+.PHONY: target-replay
+target-replay: $(BUILD)/sp/top/tb_top
+	@mkdir -p $(BUILD)/targets
+	$(RP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+58 +ldpc_seed=58 +name=target_replay \
+		+case=dv/tests/cases/replay_target.case +test=stream +stall=0 +rstall=0 | tee $(BUILD)/targets/replay.log
+	@grep -q '^PASS target_replay' $(BUILD)/targets/replay.log
+	@grep 'one-iteration replay time' $(BUILD)/targets/replay.log
+
+# unit tests of the sample buffer and the extrinsic input
+RP_UNIT_BUILD := $(BUILD)/replay
+RP_UNIT_F     := -F $(RTL_DIR)/ram.f -F $(RTL_DIR)/macros.f -F $(RTL_DIR)/sample_buffer.f \
+	-F $(RTL_DIR)/sample_buffer_sim.f $(RTL_DIR)/wrc_ext_in.v
+
+TESTS += unit_sample_buffer unit_ext_in
+
+# $(1) test, $(2) top module, $(3) seeds
+define rp_unit_test
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(RP_UNIT_BUILD)/$(1)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME -Wno-IMPLICITSTATIC --top-module $(2) \
+		$(RP_UNIT_F) dv/replay/$(2).sv --Mdir $(RP_UNIT_BUILD)/$(1) -o $(2) \
+		>$(RP_UNIT_BUILD)/$(1).build.log 2>&1 || { tail -n 30 $(RP_UNIT_BUILD)/$(1).build.log; echo "FAIL $(1): build"; exit 1; }
+	@rm -f $(RP_UNIT_BUILD)/$(1)/run.log
+	@for seed in $(3); do \
+	  $(RP_UNIT_BUILD)/$(1)/$(2) +verilator+seed+$$$$seed +verilator+rand+reset+2 +seed=$$$$seed \
+	    | tee -a $(RP_UNIT_BUILD)/$(1)/run.log; \
+	done
+	@test $$$$(grep -c '^PASS $(2)' $(RP_UNIT_BUILD)/$(1)/run.log) -eq $$(words $(3))
+endef
+
+$(eval $(call rp_unit_test,unit_sample_buffer,tb_sample_buffer,21 22 23))
+$(eval $(call rp_unit_test,unit_ext_in,tb_ext_in,31 32 33))
