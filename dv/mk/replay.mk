@@ -4,6 +4,16 @@
 RP_MODEL_SRC := dv/model/detector_model.c dv/model/sova_model.c dv/model/replay_model.c dv/model/dpi_replay.c
 RP_TB_SRC    := dv/tb/tb_llr_order.sv dv/tb/tb_ldpc.sv
 
+TESTS += replay_model
+.PHONY: test-replay_model
+
+# slot rules and replay packets of the model against directed cases
+test-replay_model:
+	@mkdir -p $(BUILD)/rp
+	gcc -O2 -Wall -Wextra -std=gnu11 -Idv/model -o $(BUILD)/rp/replay_model_test dv/model/replay_model_test.c \
+		dv/model/replay_model.c dv/model/detector_model.c dv/model/sova_model.c -lm
+	$(BUILD)/rp/replay_model_test
+
 # top-level replay tests on the shared binary; sample_path.mk defines the binary after this
 # fragment is read, so the prerequisite names its path
 RP_TOP_BIN = $(BUILD)/sp/top/tb_top
