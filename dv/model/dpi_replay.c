@@ -23,7 +23,7 @@
 #define REG_RP_EXT_DROP_COUNT 0x154
 #define REG_RP_EXT_LENGTH_COUNT 0x158
 #define REG_SETTLE 8
-enum { EVENT_DONE, EVENT_DROP, EVENT_LENGTH };
+enum { EVENT_DONE, EVENT_DROP, EVENT_LENGTH, EVENT_START, EVENT_KINDS };
 #define REG_ZONE_LIVE 0x800
 #define ZONE_NP_PRED 0xa0
 #define ZONE_NP_VAR 0xc0
@@ -138,15 +138,16 @@ static struct {
   int after_reset;
   int expect_changed;
   int64_t max_time;
+  int expect_better;
   int expect_replays;
   int expect_drops;
   int expect_length;
   int64_t hold;
   int64_t hold_until;
   long long line_equal_beats;
-  int64_t event_cycle[3][RP_PACKETS];   /* replay done, drop, length error */
-  int events[3];
-  int event_tag[3][RP_PACKETS];
+  int64_t event_cycle[EVENT_KINDS][RP_PACKETS];
+  int events[EVENT_KINDS];
+  int event_tag[EVENT_KINDS][RP_PACKETS];
   int64_t slot_event;
   long long register_checks;
   rp_script_t script[64];
@@ -169,6 +170,7 @@ static struct {
   int64_t replay_time_max;
   int64_t replay_load_max;
   int64_t replay_time_sum;
+  int64_t replay_load_sum;
   int replay_times;
   int64_t last_irq_read;
   uint32_t last_irq_raw;
@@ -218,6 +220,7 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "after_reset")) rp.after_reset = (int)value;
   else if (!strcmp(key, "expect_changed")) rp.expect_changed = (int)value;
   else if (!strcmp(key, "max_time")) rp.max_time = value;
+  else if (!strcmp(key, "expect_better")) rp.expect_better = (int)value;
   else if (!strcmp(key, "expect_replays")) rp.expect_replays = (int)value;
   else if (!strcmp(key, "expect_drops")) rp.expect_drops = (int)value;
   else if (!strcmp(key, "expect_length")) rp.expect_length = (int)value;
@@ -340,6 +343,8 @@ static void add_event(int kind, int tag) {
   }
 }
 
+static void compare_line(rp_sector_t *s);
+
 static void rp_abandon_all(void) {
   for (int i = 0; i < rp.sectors; i++) {
     rp_sector_t *s = &rp.sector[i];
@@ -404,6 +409,7 @@ void rp_fr(int data, int sb, long long desc) {
     }
     wrc_rp_sector_end(&rp.table, s->slot, !s->aborted && s->modelled);
     rp.slot_event = rp.cycle;
+    compare_line(s);
     rp.fr_open = -1;
   }
 }
@@ -634,6 +640,7 @@ void rp_replay_beat(int data, int keep, int last, int user) {
   if (span > rp.replay_time_max) rp.replay_time_max = span;
   if (load > rp.replay_load_max) rp.replay_load_max = load;
   rp.replay_time_sum += span;
+  rp.replay_load_sum += load;
   rp.replay_times++;
   printf("replay: tag %d pass %d, %d beats, %lld cycles from the first extrinsic beat presented, %lld from its "
          "transfer\n",
@@ -712,6 +719,7 @@ static void start(rp_ext_t *e) {
     e->outcome = wrc_rp_lock(&rp.table, e->slot);
   }
   if (e->outcome == WRC_EXT_REPLAY) {
+    add_event(EVENT_START, e->tag);
     e->locked = 1;
     e->replay_sector = rp.table.slot[e->slot].sector;
     if (e->sector >= 0 && e->replay_sector != e->sector) {
@@ -894,8 +902,8 @@ static void check_slots(int addr, uint32_t data) {
     }
     int state = field & 3;
     int age = field >> 4 & 3;
-    int want_age = slot->state == WRC_SLOT_FREE ? -1 : wrc_rp_age(&rp.table, s);
-    if (state != slot->state || (want_age >= 0 && age != want_age)) {
+    int want_age = slot->state == WRC_SLOT_FREE ? 0 : wrc_rp_age(&rp.table, s);
+    if (state != slot->state || age != want_age) {
       snprintf(text, sizeof(text), "RP_SLOTS slot %d reads state %d age %d, the model has %s, age %d", s, state, age,
                wrc_rp_state_name(slot->state), want_age);
       fail(text);
@@ -922,6 +930,7 @@ void rp_apb(int write, int addr, int data) {
     case REG_RP_EXT_TAGS:
       check_tag(EVENT_DROP, "RP_EXT_TAGS.DROP_TAG", data & 0xff);
       check_tag(EVENT_LENGTH, "RP_EXT_TAGS.LENGTH_TAG", data >> 8 & 0xff);
+      check_tag(EVENT_START, "RP_EXT_TAGS.REPLAY_TAG", data >> 16 & 0xff);
       break;
     case REG_RP_REPLAY_COUNT:
       check_counter(EVENT_DONE, "RP_REPLAY_COUNT", (uint32_t)data);
@@ -998,6 +1007,8 @@ int rp_end(void) {
   check_status_bit(WRC_IRQ_EXT_DROP, rp.first_drop, "EXT_DROP");
   check_status_bit(WRC_IRQ_EXT_LENGTH, rp.first_length, "EXT_LENGTH");
   if (rp.expect_changed && rp.changed_decisions == 0) fail("the priors changed no decision");
+  if (rp.expect_better && !(rp.line_errors > 0 && rp.replay_errors < rp.line_errors))
+    fail("the priors from the written bits did not lower the bit errors of the line pass");
   if (rp.max_time > 0 && (rp.replay_times == 0 || rp.replay_load_max > rp.max_time)) {
     snprintf(text, sizeof(text), "one-iteration replay time %lld cycles over %d replays, limit %lld",
              (long long)rp.replay_load_max, rp.replay_times, (long long)rp.max_time);
@@ -1026,10 +1037,10 @@ int rp_end(void) {
   printf("replay: %lld decisions changed by the priors; bit errors %lld on the line pass, %lld after replay\n",
          rp.changed_decisions, rp.line_errors, rp.replay_errors);
   if (rp.replay_times)
-    printf("replay: one-iteration replay time max %lld cycles from presentation (mean %.0f), max %lld from the "
-           "first transfer\n",
-           (long long)rp.replay_time_max, (double)rp.replay_time_sum / rp.replay_times,
-           (long long)rp.replay_load_max);
+    printf("replay: one-iteration replay time, first extrinsic transfer to last replay beat: worst %lld cycles, "
+           "mean %.0f, over %d replays (limit %lld); from the first beat presented: worst %lld\n",
+           (long long)rp.replay_load_max, (double)rp.replay_load_sum / rp.replay_times, rp.replay_times,
+           (long long)rp.max_time, (long long)rp.replay_time_max);
   printf("replay: %d failures\n", rp.failures);
   return rp.failures;
 }

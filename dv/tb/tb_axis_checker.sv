@@ -75,9 +75,12 @@ module tb_axis_checker #(
     tvalid && tlast |-> tkeep inside {4'h1, 4'h3, 4'h7, 4'hf})
   else $error("%s: tkeep 0x%h on the last beat", NAME, tkeep);
 
-  a_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> lanes_ok(tdata, tkeep))
-  else $error("%s: lane not a sign-extended llr in -31..31 (tdata 0x%h)", NAME, tdata);
+  // a prior byte may take any value, because the extrinsic input saturates it
+  if (DUT_IS_SOURCE) begin : g_lanes
+    a_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> lanes_ok(tdata, tkeep))
+    else $error("%s: lane not a sign-extended llr in -31..31 (tdata 0x%h)", NAME, tdata);
+  end
 
   a_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !tuser[15])

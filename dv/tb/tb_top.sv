@@ -445,6 +445,15 @@ module tb_top;
     $display("registers: sweep of the register map done");
   endtask
 
+  // the host writes the case's settings again after a reset, behind the timed read
+  task automatic reapply_settings();
+    int kind, addr, data, start;
+    for (int i = 0; i < sp_script_count(); i++) begin
+      void'(sp_script_entry(i, kind, addr, data, start));
+      if (kind == 0) apb_push(-1, 1, addr, data, 15);
+    end
+  endtask
+
   // a reset in mid-traffic, then an apb read and an extrinsic beat in the first cycle after it
   task automatic run_reset_test();
     while (cycle < reset_until + reset_at) @(posedge clk);
@@ -454,6 +463,7 @@ module tb_top;
     reset_end   = reset_until;
     ext_offered = 1;
     apb_push(reset_until, 0, 'h000, 0, 0);
+    reapply_settings();
     while (cycle <= reset_until + 1) @(posedge clk);
   endtask
 
