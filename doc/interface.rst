@@ -179,7 +179,8 @@ head word have zero priors.
 
 A length error pulses ``evt_ext_length`` (EXT_LENGTH) once the packet's
 ``tlast`` is accepted, records the tag and sets bit 14 of the last beat of the
-replay packet. A drop pulses ``evt_ext_drop`` (EXT_DROP) when the first beat
+replay packet. Only a packet that replays can have a length error, so a
+dropped packet never raises EXT_LENGTH, whatever its length. A drop pulses ``evt_ext_drop`` (EXT_DROP) when the first beat
 is accepted and records the tag. Both are counted (Registers).
 
 Acceptance

@@ -37,7 +37,40 @@ module wrc_detector_bank (
     output wire       ns_last,
     output wire [7:0] ns_tag,
 
+    // sample buffer
+    output wire         snap_valid,
+    output wire         snap_ok,
+    output wire [  3:0] snap_set,
+    input  wire         pin_valid,
+    input  wire [  3:0] pin_set,
+    input  wire [ 15:0] unpin_mask,
+    input  wire [ 47:0] slot_length,
+    input  wire [ 11:0] slot_set,
+    input  wire [ 11:0] slot_start,
+    output wire [  1:0] sb_rd_valid,
+    output wire [  3:0] sb_rd_slot,
+    output wire [ 21:0] sb_rd_word,
+    input  wire [  1:0] sb_rd_ready,
+    input  wire [  1:0] sb_rd_data_valid,
+    input  wire [255:0] sb_rd_data,
+
+    // extrinsic input
+    input  wire         replay_start,
+    input  wire [  1:0] replay_slot,
+    input  wire [  7:0] replay_tag,
+    output wire         replay_end,
+    input  wire [ 10:0] prior_entries,
+    input  wire         prior_full,
+    input  wire         prior_done,
+    input  wire         prior_length_error,
+    output wire [ 10:0] ring_base,
+    output wire         ring_rd_en,
+    output wire [  5:0] ring_rd_entry,
+    input  wire [191:0] ring_rd_data,
+
     output wire       evt_llr_overflow,
+    output wire [7:0] evt_llr_overflow_tag,
+    output wire       evt_replay_done,
     output wire       evt_llr_drop,
     output wire [7:0] evt_llr_drop_tag,
     output wire       evt_pool_exhausted,
@@ -55,6 +88,7 @@ module wrc_detector_bank (
   localparam INDEX_W = 8;
   localparam REL_W = 10;
   localparam CONTEXT_LINE = 1'b0;
+  localparam [REL_W-1:0] ERASE_NONE = 10'd1023;
 
   // window loader
   wire                      alloc_ok;
@@ -70,6 +104,7 @@ module wrc_detector_bank (
   wire [      ENGINE_W-1:0] target_engine;
   wire                      target_half;
   wire [       ENGINES-1:0] loading_mask;
+  wire                      placing;
   wire [         SLOTS-1:0] slot_write;
   wire [         SLOTS-1:0] slot_open;
   wire [         SLOTS-1:0] slot_end;
@@ -116,6 +151,7 @@ module wrc_detector_bank (
       .target_engine     (target_engine),
       .target_half       (target_half),
       .loading_mask      (loading_mask),
+      .placing           (placing),
       .slot_write        (slot_write),
       .slot_open         (slot_open),
       .slot_end          (slot_end),
@@ -140,7 +176,34 @@ module wrc_detector_bank (
   // engine lanes
   wire [    2*ENGINES-1:0] half_busy;
   wire [      ENGINES-1:0] next_half;
+  wire [      ENGINES-1:0] next_context;
   wire [      ENGINES-1:0] running;
+  wire [      ENGINES-1:0] lane_fetch;
+  wire [    3*ENGINES-1:0] lane_sub;
+  wire [      ENGINES-1:0] lane_last;
+  wire [      ENGINES-1:0] lane_started;
+  wire [   32*ENGINES-1:0] lane_word;
+  wire [   24*ENGINES-1:0] lane_prior;
+
+  // replay dispatch
+  wire                replay_open;
+  wire [ENGINE_W-1:0] replay_open_engine;
+  wire                replay_open_half;
+  wire                replay_open_first;
+  wire [         3:0] replay_open_state;
+  wire [   SET_W-1:0] replay_open_set;
+  wire [   REL_W-1:0] replay_open_data_end;
+  wire                replay_open_codeword_last;
+  wire                replay_open_length_error;
+  wire [         7:0] replay_open_tag;
+  wire [ ENGINES-1:0] replay_mask;
+  wire [ ENGINES-1:0] replay_full;
+  wire                replay_ready;
+  wire [ENGINE_W-1:0] replay_ready_engine;
+  wire                replay_ready_half;
+  wire                replay_ready_first;
+  wire [        15:0] replay_ready_history;
+
   wire [      ENGINES-1:0] start_request;
   wire [ENGINES*SET_W-1:0] start_set;
   wire [      ENGINES-1:0] start_grant;
@@ -170,6 +233,11 @@ module wrc_detector_bank (
       assign match[1] = (slot_engine[ENGINE_W+:ENGINE_W] == engine);
       wire slot = !(match[0] & (slot_write[0] | slot_open[0] | slot_end[0] | slot_ready[0] |
                                 slot_cancel[0]));
+      wire line_open = slot_open[slot] & match[slot];
+      wire line_end = slot_end[slot] & match[slot];
+      wire line_ready = slot_ready[slot] & match[slot];
+      wire replay_here = replay_open & (replay_open_engine == engine);
+      wire replay_ready_here = replay_ready & (replay_ready_engine == engine);
 
       wrc_detector_bank_lane #(
           .SETS   (SETS),
@@ -182,21 +250,25 @@ module wrc_detector_bank (
           .wr_half          (slot_half[slot]),
           .wr_index         (slot ? slot_index[INDEX_W+:INDEX_W] : slot_index[0+:INDEX_W]),
           .wr_data          (cmd_data),
-          .open_valid       (slot_open[slot] & match[slot]),
-          .open_half        (slot_half[slot]),
-          .open_first       (slot_first[slot]),
-          .open_state       (cmd_state),
+          .open_valid       (line_open | replay_here),
+          .open_half        (replay_here ? replay_open_half : slot_half[slot]),
+          .open_first       (replay_here ? replay_open_first : slot_first[slot]),
+          .open_state       (replay_here ? replay_open_state : cmd_state),
           .open_history     (cmd_history),
-          .open_set         (cmd_set),
-          .open_context     (CONTEXT_LINE),
-          .end_valid        (slot_end[slot] & match[slot]),
-          .end_half         (slot_half[slot]),
-          .end_data_end     (slot ? slot_data_end[REL_W+:REL_W] : slot_data_end[0+:REL_W]),
-          .end_erase_from   (slot ? slot_erase_from[REL_W+:REL_W] : slot_erase_from[0+:REL_W]),
-          .end_codeword_last(slot_codeword_last[slot]),
-          .end_abort        (slot_abort[slot]),
-          .ready_valid      (slot_ready[slot] & match[slot]),
-          .ready_half       (slot_half[slot]),
+          .open_set         (replay_here ? replay_open_set : cmd_set),
+          .open_context     (replay_here),
+          .end_valid        (line_end | replay_here),
+          .end_half         (replay_here ? replay_open_half : slot_half[slot]),
+          .end_data_end     (replay_here ? replay_open_data_end :
+                             slot ? slot_data_end[REL_W+:REL_W] : slot_data_end[0+:REL_W]),
+          .end_erase_from   (replay_here ? ERASE_NONE :
+                             slot ? slot_erase_from[REL_W+:REL_W] : slot_erase_from[0+:REL_W]),
+          .end_codeword_last(replay_here ? replay_open_codeword_last : slot_codeword_last[slot]),
+          .end_abort        (replay_here ? replay_open_length_error : slot_abort[slot]),
+          .ready_valid      (line_ready | replay_ready_here),
+          .ready_half       (replay_ready_here ? replay_ready_half : slot_half[slot]),
+          .ready_history_valid(replay_ready_here & replay_ready_first),
+          .ready_history    (replay_ready_history),
           .cancel_valid     (slot_cancel[slot] & match[slot]),
           .cancel_half      (slot_half[slot]),
           .set_ready        (set_ready),
@@ -206,7 +278,13 @@ module wrc_detector_bank (
           .table_data       (table_data),
           .half_busy        (half_busy[2*engine+:2]),
           .next_half        (next_half[engine]),
+          .next_context     (next_context[engine]),
           .running          (running[engine]),
+          .replay_fetch     (lane_fetch[engine]),
+          .replay_sub       (lane_sub[3*engine+:3]),
+          .replay_last      (lane_last[engine]),
+          .replay_word      (lane_word[32*engine+:32]),
+          .replay_prior     (lane_prior[24*engine+:24]),
           .window_start     (window_start[engine]),
           .pair_valid       (pair_valid[engine]),
           .pair_context     (pair_context[engine]),
@@ -248,6 +326,7 @@ module wrc_detector_bank (
       .next_half      (next_half),
       .running        (running),
       .loading_mask   (loading_mask),
+      .replay_mask    (replay_mask),
       .target_valid   (target_valid),
       .target_engine  (target_engine),
       .target_half    (target_half),
@@ -259,6 +338,9 @@ module wrc_detector_bank (
       .release_engine (cancel_engine),
       .drain_valid    (drain_valid),
       .drain_engine   (drain_engine),
+      .replay_reserve_valid(replay_open),
+      .replay_reserve_engine(replay_open_engine),
+      .replay_full    (replay_full),
       .start_request  (start_request),
       .start_set      (start_set),
       .start_grant    (start_grant),
@@ -286,6 +368,9 @@ module wrc_detector_bank (
       .take_g2         (alloc_g2),
       .close_valid     (close_valid),
       .close_set       (close_set),
+      .pin_valid       (pin_valid),
+      .pin_set         (pin_set),
+      .unpin_mask      (unpin_mask),
       .ref_add_valid   (open_any),
       .ref_add_set     (cmd_set),
       .ref_cancel_valid(cancel_any),
@@ -308,14 +393,15 @@ module wrc_detector_bank (
   wire        line_abort;
   wire [ 7:0] line_tag;
 
-  // replay beats, idle until replay windows are dispatched
+  // replay beats
+  wire        replay_ready_out;
   wire        replay_valid;
   wire [23:0] replay_llr;
   wire [ 3:0] replay_erase;
   wire [ 3:0] replay_keep;
   wire        replay_last;
   wire        replay_abort;
-  wire [ 7:0] replay_tag;
+  wire [ 7:0] replay_beat_tag;
 
   wrc_reassembler #(
       .ENGINES (ENGINES),
@@ -338,6 +424,10 @@ module wrc_detector_bank (
       .s_order_engine     (order_engine),
       .s_order_first      (order_first),
       .s_order_tag        (cmd_tag),
+      .s_replay_order_valid (replay_open),
+      .s_replay_order_engine(replay_open_engine),
+      .s_replay_order_first (replay_open_first),
+      .s_replay_order_tag   (replay_open_tag),
       .drain_valid        (drain_valid),
       .drain_engine       (drain_engine),
       .m_line_valid       (line_valid),
@@ -355,13 +445,13 @@ module wrc_detector_bank (
       .m_dec_last         (ns_last),
       .m_dec_tag          (ns_tag),
       .m_replay_valid     (replay_valid),
-      .m_replay_ready     (m_axis_rllr_tready),
+      .m_replay_ready     (replay_ready_out),
       .m_replay_llr       (replay_llr),
       .m_replay_erase     (replay_erase),
       .m_replay_keep      (replay_keep),
       .m_replay_last      (replay_last),
       .m_replay_abort     (replay_abort),
-      .m_replay_tag       (replay_tag)
+      .m_replay_tag       (replay_beat_tag)
   );
 
   wrc_llr_out u_llr_out (
@@ -382,27 +472,97 @@ module wrc_detector_bank (
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .evt_llr_overflow (evt_llr_overflow),
+      .evt_llr_overflow_tag(evt_llr_overflow_tag),
       .evt_llr_drop     (evt_llr_drop),
       .evt_llr_drop_tag (evt_llr_drop_tag)
   );
 
-  // replay stream
-  genvar lane;
-  generate
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin : g_replay_lane
-      wire [WRC_LLR_W-1:0] llr = replay_llr[lane*WRC_LLR_W+:WRC_LLR_W];
-      assign m_axis_rllr_tdata[lane*8+:8] = {{(8 - WRC_LLR_W) {llr[WRC_LLR_W-1]}}, llr};
-    end
-  endgenerate
+  // replay output
+  wrc_llr_out_replay u_llr_out_replay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_beat_valid       (replay_valid),
+      .s_beat_ready       (replay_ready_out),
+      .s_beat_llr         (replay_llr),
+      .s_beat_erase       (replay_erase),
+      .s_beat_keep        (replay_keep),
+      .s_beat_last        (replay_last),
+      .s_beat_length_error(replay_abort),
+      .s_beat_tag         (replay_beat_tag),
+      .m_axis_rllr_tvalid (m_axis_rllr_tvalid),
+      .m_axis_rllr_tready (m_axis_rllr_tready),
+      .m_axis_rllr_tdata  (m_axis_rllr_tdata),
+      .m_axis_rllr_tkeep  (m_axis_rllr_tkeep),
+      .m_axis_rllr_tlast  (m_axis_rllr_tlast),
+      .m_axis_rllr_tuser  (m_axis_rllr_tuser),
+      .evt_replay_done    (evt_replay_done)
+  );
 
-  assign m_axis_rllr_tvalid = replay_valid & rst_n;
-  assign m_axis_rllr_tkeep = replay_keep;
-  assign m_axis_rllr_tlast = replay_last;
-  assign m_axis_rllr_tuser[WRC_TUSER_TAG_LSB+:WRC_TAG_W] = replay_tag;
-  assign m_axis_rllr_tuser[WRC_TUSER_ERASE_LSB+:WRC_LANES] = replay_erase;
-  assign m_axis_rllr_tuser[WRC_TUSER_ABORT] = replay_last & replay_abort;
-  assign m_axis_rllr_tuser[WRC_TUSER_OVERFLOW] = 1'b0;
-  assign m_axis_rllr_tuser[WRC_TUSER_LENERR] = 1'b0;
-  assign m_axis_rllr_tuser[WRC_TUSER_W-1] = 1'b0;
+  // replay windows
+  assign lane_started = start_grant & next_context;
+
+  wrc_detector_bank_replay #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W),
+      .SET_W   (SET_W)
+  ) u_replay (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .replay_start      (replay_start),
+      .replay_slot       (replay_slot),
+      .replay_tag        (replay_tag),
+      .slot_length       (slot_length),
+      .slot_set          (slot_set),
+      .slot_start        (slot_start),
+      .replay_end        (replay_end),
+      .prior_entries     (prior_entries),
+      .prior_full        (prior_full),
+      .prior_done        (prior_done),
+      .prior_length_error(prior_length_error),
+      .ring_base         (ring_base),
+      .ring_rd_en        (ring_rd_en),
+      .ring_rd_entry     (ring_rd_entry),
+      .ring_rd_data      (ring_rd_data),
+      .half_busy         (half_busy),
+      .running           (running),
+      .next_half         (next_half),
+      .loading_mask      (loading_mask),
+      .placing           (placing),
+      .target_engine     (target_engine),
+      .replay_full       (replay_full),
+      .open_valid        (replay_open),
+      .open_engine       (replay_open_engine),
+      .open_half         (replay_open_half),
+      .open_first        (replay_open_first),
+      .open_state        (replay_open_state),
+      .open_set          (replay_open_set),
+      .open_data_end     (replay_open_data_end),
+      .open_codeword_last(replay_open_codeword_last),
+      .open_length_error (replay_open_length_error),
+      .open_tag          (replay_open_tag),
+      .replay_mask       (replay_mask),
+      .ready_valid       (replay_ready),
+      .ready_engine      (replay_ready_engine),
+      .ready_half        (replay_ready_half),
+      .ready_first       (replay_ready_first),
+      .ready_history     (replay_ready_history),
+      .lane_fetch        (lane_fetch),
+      .lane_sub          (lane_sub),
+      .lane_last         (lane_last),
+      .lane_started      (lane_started),
+      .lane_word         (lane_word),
+      .lane_prior        (lane_prior),
+      .rd_valid          (sb_rd_valid),
+      .rd_slot           (sb_rd_slot),
+      .rd_word           (sb_rd_word),
+      .rd_ready          (sb_rd_ready),
+      .rd_data_valid     (sb_rd_data_valid),
+      .rd_data           (sb_rd_data)
+  );
+
+  // table set of each sector for its slot
+  assign snap_valid = alloc_valid | evt_pool_exhausted;
+  assign snap_ok = alloc_valid;
+  assign snap_set = alloc_take;
 
 endmodule

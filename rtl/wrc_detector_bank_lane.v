@@ -28,6 +28,8 @@ module wrc_detector_bank_lane #(
     input wire             end_abort,
     input wire             ready_valid,
     input wire             ready_half,
+    input wire             ready_history_valid,
+    input wire [     15:0] ready_history,
     input wire             cancel_valid,
     input wire             cancel_half,
     input wire [ SETS-1:0] set_ready,
@@ -41,7 +43,15 @@ module wrc_detector_bank_lane #(
     // placement state
     output wire [1:0] half_busy,
     output wire       next_half,
+    output wire       next_context,
     output wire       running,
+
+    // replay windows read their pairs from a replay stream
+    output wire        replay_fetch,
+    output wire [ 2:0] replay_sub,
+    output wire        replay_last,
+    input  wire [31:0] replay_word,
+    input  wire [23:0] replay_prior,
 
     // engine output
     output wire             window_start,
@@ -188,6 +198,9 @@ module wrc_detector_bank_lane #(
       end
       if (ready_valid) begin
         ready_reg[ready_half] <= 1'b1;
+        if (ready_history_valid) begin
+          history_reg[ready_half] <= ready_history;
+        end
       end
       if (cancel_valid) begin
         busy_reg[cancel_half]  <= 1'b0;
@@ -203,10 +216,16 @@ module wrc_detector_bank_lane #(
 
   assign half_busy = busy_reg;
   assign next_half = next_half_reg;
-  assign running   = run_reg;
+  assign next_context = context_reg[next_half_reg];
+  assign running = run_reg;
 
-  // input store
+  // input store, or the replay stream for a replay window
   wire fetch = run_reg & !rel_reg[1];
+  wire replay_half = context_reg[half_reg];
+
+  assign replay_fetch = fetch & replay_half;
+  assign replay_sub = rel_reg[4:2];
+  assign replay_last = last_pair & replay_half;
   wire [ADDR_W-1:0] wr_addr = (wr_half ? HALF_WORDS[ADDR_W-1:0] : {ADDR_W{1'b0}}) +
       {1'b0, wr_index};
   wire [ADDR_W-1:0] rd_addr = (half_reg ? HALF_WORDS[ADDR_W-1:0] : {ADDR_W{1'b0}}) +
@@ -222,7 +241,7 @@ module wrc_detector_bank_lane #(
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
-      .rd_en  (fetch),
+      .rd_en  (fetch & !replay_half),
       .rd_addr(rd_addr),
       .rd_data(store_data)
   );
@@ -242,6 +261,10 @@ module wrc_detector_bank_lane #(
   reg [SET_W-1:0] pair_set_reg;
   reg             pair_data_end_reg;
   reg [     31:0] word_reg;
+  reg [     23:0] prior_word_reg;
+
+  wire            fetched_context;
+  wire [    31:0] fetched = fetched_context ? replay_word : store_data;
 
   // the flags are final once the last pair is read, and that happens before the last
   // data bit leaves the engine because the 32 tail pairs take fewer cycles than the engine
@@ -264,6 +287,7 @@ module wrc_detector_bank_lane #(
       pair_set_reg <= {SET_W{1'b0}};
       pair_data_end_reg <= 1'b0;
       word_reg <= 32'd0;
+      prior_word_reg <= 24'd0;
       closing_codeword_last_reg <= 1'b0;
       closing_abort_reg <= 1'b0;
     end else begin
@@ -285,12 +309,17 @@ module wrc_detector_bank_lane #(
         closing_abort_reg <= abort_reg[half_reg];
       end
       if (pair_fetch_reg) begin
-        word_reg <= store_data;
+        word_reg <= fetched;
+        prior_word_reg <= replay_prior;
       end
     end
   end
 
-  wire [     31:0] word = pair_fetch_reg ? store_data : word_reg;
+  assign fetched_context = pair_context_reg;
+  wire [     31:0] word = pair_fetch_reg ? fetched : word_reg;
+  wire [     23:0] prior_word = pair_fetch_reg ? replay_prior : prior_word_reg;
+  wire [     11:0] pair_prior = pair_context_reg ? (pair_upper_reg ? prior_word[23:12] :
+      prior_word[11:0]) : 12'd0;
   wire [     15:0] raw_pair = pair_upper_reg ? word[31:16] : word[15:0];
   wire [      7:0] sample0 = pair_substitute_reg[0] ? ERASED : raw_pair[7:0];
   wire [      7:0] sample1 = pair_substitute_reg[1] ? ERASED : raw_pair[15:8];
@@ -319,7 +348,7 @@ module wrc_detector_bank_lane #(
       .in_state  (pair_state_reg),
       .in_history(pair_history_reg),
       .in_sample ({sample1, sample0}),
-      .in_prior  (12'd0),
+      .in_prior  (pair_prior),
       .in_emit   (pair_emit_reg),
       .in_tag    (in_tag),
       .in_table  (table_data),
@@ -342,7 +371,8 @@ module wrc_detector_bank_lane #(
   assign pair_window_end = out_tag[TAG_DATA_END];
   assign pair_codeword_end = closing_codeword_last_reg;
   assign pair_abort = closing_abort_reg;
-  assign done_valid = out_valid & out_last;
+  // replay windows hold no reference, their set is pinned by the slot
+  assign done_valid = out_valid & out_last & !out_tag[TAG_CONTEXT];
   assign done_set = out_tag[SET_W-1:0];
 
 endmodule

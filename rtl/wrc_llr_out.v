@@ -22,6 +22,7 @@ module wrc_llr_out #(
     output wire [15:0] m_axis_llr_tuser,
 
     output wire       evt_llr_overflow,
+    output wire [7:0] evt_llr_overflow_tag,
     output wire       evt_llr_drop,
     output wire [7:0] evt_llr_drop_tag
 );
@@ -54,6 +55,7 @@ module wrc_llr_out #(
   reg                  drop_event_next;
   reg  [WRC_TAG_W-1:0] drop_tag_reg;
   reg  [WRC_TAG_W-1:0] drop_tag_next;
+  reg  [WRC_TAG_W-1:0] overflow_tag_reg;
 
   reg                  push;
   wire [  ENTRY_W-1:0] push_entry;
@@ -119,7 +121,11 @@ module wrc_llr_out #(
       overflow_event_reg <= 1'b0;
       drop_event_reg <= 1'b0;
       drop_tag_reg <= {WRC_TAG_W{1'b0}};
+      overflow_tag_reg <= {WRC_TAG_W{1'b0}};
     end else begin
+      if (overflow_event_next) begin
+        overflow_tag_reg <= s_beat_tag;
+      end
       truncate_reg <= truncate_next;
       open_reg <= open_next;
       overflow_event_reg <= overflow_event_next;
@@ -173,6 +179,7 @@ module wrc_llr_out #(
   assign m_axis_llr_tuser[WRC_TUSER_W-1] = 1'b0;
 
   assign evt_llr_overflow = overflow_event_reg;
+  assign evt_llr_overflow_tag = overflow_tag_reg;
   assign evt_llr_drop = drop_event_reg;
   assign evt_llr_drop_tag = drop_tag_reg;
 

@@ -26,6 +26,12 @@ module wrc_reassembler #(
     input wire                s_order_first,
     input wire [         7:0] s_order_tag,
 
+    // replay window order, one entry per dispatched replay window
+    input wire                s_replay_order_valid,
+    input wire [ENGINE_W-1:0] s_replay_order_engine,
+    input wire                s_replay_order_first,
+    input wire [         7:0] s_replay_order_tag,
+
     // window drained, returns its reservation
     output wire [           1:0] drain_valid,
     output wire [2*ENGINE_W-1:0] drain_engine,
@@ -207,7 +213,12 @@ module wrc_reassembler #(
       reg beat_first_reg;
       reg [WRC_TAG_W-1:0] beat_tag_reg;
 
-      wire order_push = s_order_valid & (s_order_context == ctx);
+      wire order_push = (ctx == CONTEXT_REPLAY) ?
+          (s_replay_order_valid | (s_order_valid & s_order_context)) :
+          (s_order_valid & !s_order_context);
+      wire [ORDER_W-1:0] order_entry = ((ctx == CONTEXT_REPLAY) & s_replay_order_valid) ?
+          {s_replay_order_tag, s_replay_order_first, s_replay_order_engine} :
+          {s_order_tag, s_order_first, s_order_engine};
       wire order_nonempty = (order_count_reg != {ORDER_COUNT_W{1'b0}});
       wire [ORDER_W-1:0] order_head = order_mem[order_rd_ptr_reg];
       wire [ENGINE_W-1:0] head_engine = order_head[ORDER_ENGINE_LSB+:ENGINE_W];
@@ -274,7 +285,7 @@ module wrc_reassembler #(
 
       always @(posedge clk) begin
         if (order_push) begin
-          order_mem[order_wr_ptr_reg] <= {s_order_tag, s_order_first, s_order_engine};
+          order_mem[order_wr_ptr_reg] <= order_entry;
         end
       end
 

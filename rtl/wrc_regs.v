@@ -106,7 +106,21 @@ module wrc_regs (
     input wire       evt_pool_exhausted,
     input wire [7:0] evt_pool_tag,
     input wire       evt_ext_drop,
-    input wire       evt_ext_length
+    input wire       evt_ext_length,
+
+    // replay status
+    input wire [ 7:0] evt_ext_drop_tag,
+    input wire [ 7:0] evt_ext_length_tag,
+    input wire        evt_replay_start,
+    input wire [ 7:0] evt_replay_tag,
+    input wire        evt_replay_done,
+    input wire        evt_slot_lost,
+    input wire [ 1:0] evt_not_replayable,
+    input wire [ 5:0] rp_slot_state,
+    input wire [ 2:0] rp_slot_locked,
+    input wire [ 2:0] rp_slot_reserved,
+    input wire [ 5:0] rp_slot_age,
+    input wire [23:0] rp_slot_tag
 );
 
   `include "wrc_regs_global_fields.vh"
@@ -132,6 +146,12 @@ module wrc_regs (
   localparam [5:0] WORD_COUNT_CLEAR = 6'd5;
   localparam [5:0] WORD_COUNT_FIRST = 6'd8;
   localparam [5:0] WORD_COUNT_LAST = 6'd12;
+  localparam [5:0] WORD_RP_SLOTS = 6'd16;
+  localparam [5:0] WORD_RP_SLOT_TAGS = 6'd17;
+  localparam [5:0] WORD_RP_EXT_TAGS = 6'd18;
+  localparam [5:0] WORD_RP_COUNT_CLEAR = 6'd19;
+  localparam [5:0] WORD_RP_COUNT_FIRST = 6'd20;
+  localparam [5:0] WORD_RP_COUNT_LAST = 6'd23;
 
   // interrupt sources
   localparam IRQ_SECTOR = 0;
@@ -151,7 +171,10 @@ module wrc_regs (
   localparam IRQ_SEQ_OVERRUN = 14;
   localparam IRQ_FREQ_SAT = 15;
   localparam IRQ_PHASE_SAT = 16;
-  localparam IRQ_BITS = 17;
+  localparam IRQ_REPLAY_DONE = 17;
+  localparam IRQ_SLOT_LOST = 18;
+  localparam IRQ_NOT_REPLAYABLE = 19;
+  localparam IRQ_BITS = 20;
 
   // counters
   localparam COUNT_SECTOR = 0;
@@ -160,6 +183,13 @@ module wrc_regs (
   localparam COUNT_LLR_OVERFLOW = 3;
   localparam COUNT_AL_OVERFLOW = 4;
   localparam COUNTERS = 5;
+
+  // replay counters
+  localparam RP_COUNT_REPLAY = 0;
+  localparam RP_COUNT_EXT_DROP = 1;
+  localparam RP_COUNT_EXT_LENGTH = 2;
+  localparam RP_COUNT_NOT_REPLAYABLE = 3;
+  localparam RP_COUNTERS = 4;
 
   localparam [1:0] RES_SYNC_MISS = 2'd1;
   localparam [1:0] RES_ABORT = 2'd2;
@@ -231,9 +261,11 @@ module wrc_regs (
   wire global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
   wire status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||
       (word == WORD_DROP_TAGS) ||
-      ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST));
+      ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) ||
+      (word == WORD_RP_SLOTS) || (word == WORD_RP_SLOT_TAGS) || (word == WORD_RP_EXT_TAGS) ||
+      ((word >= WORD_RP_COUNT_FIRST) && (word <= WORD_RP_COUNT_LAST));
   wire status_defined = status_ro || (word == WORD_IRQ_RAW) || (word == WORD_IRQ_MASK) ||
-      (word == WORD_COUNT_CLEAR);
+      (word == WORD_COUNT_CLEAR) || (word == WORD_RP_COUNT_CLEAR);
   wire bank_defined;
 
   wire defined = (in_global && global_defined) || (in_status && status_defined) ||
@@ -385,6 +417,9 @@ module wrc_regs (
   reg [8:0] last_result_reg;
   reg [7:0] drop_tag_reg;
   reg [7:0] pool_tag_reg;
+  reg [7:0] ext_drop_tag_reg;
+  reg [7:0] ext_length_tag_reg;
+  reg [7:0] replay_tag_reg;
 
   always @(*) begin
     events = {IRQ_BITS{1'b0}};
@@ -405,6 +440,9 @@ module wrc_regs (
     events[IRQ_SEQ_OVERRUN] = evt_seq_overrun;
     events[IRQ_FREQ_SAT] = evt_freq_sat;
     events[IRQ_PHASE_SAT] = evt_phase_sat;
+    events[IRQ_REPLAY_DONE] = evt_replay_done;
+    events[IRQ_SLOT_LOST] = evt_slot_lost;
+    events[IRQ_NOT_REPLAYABLE] = |evt_not_replayable;
   end
 
   wire status_write = write_now && in_status;
@@ -421,7 +459,19 @@ module wrc_regs (
       last_result_reg <= 9'd0;
       drop_tag_reg <= 8'd0;
       pool_tag_reg <= 8'd0;
+      ext_drop_tag_reg <= 8'd0;
+      ext_length_tag_reg <= 8'd0;
+      replay_tag_reg <= 8'd0;
     end else begin
+      if (evt_ext_drop) begin
+        ext_drop_tag_reg <= evt_ext_drop_tag;
+      end
+      if (evt_ext_length) begin
+        ext_length_tag_reg <= evt_ext_length_tag;
+      end
+      if (evt_replay_start) begin
+        replay_tag_reg <= evt_replay_tag;
+      end
       irq_raw_reg  <= (irq_raw_reg & ~irq_clear) | events;
       irq_mask_reg <= (irq_mask_reg & ~mask_strobe) | (s_apb_pwdata[IRQ_BITS-1:0] & mask_strobe);
       if (res_valid) begin
@@ -465,6 +515,48 @@ module wrc_regs (
     end
   end
 
+  // replay counters
+  reg [31:0] rp_count_reg[0:RP_COUNTERS-1];
+  reg [1:0] rp_count_step[0:RP_COUNTERS-1];
+  wire [RP_COUNTERS-1:0] rp_count_clear =
+      (status_write && (word == WORD_RP_COUNT_CLEAR)) ? set_bits[RP_COUNTERS-1:0] :
+      {RP_COUNTERS{1'b0}};
+
+  always @(*) begin
+    rp_count_step[RP_COUNT_REPLAY] = {1'b0, evt_replay_done};
+    rp_count_step[RP_COUNT_EXT_DROP] = {1'b0, evt_ext_drop};
+    rp_count_step[RP_COUNT_EXT_LENGTH] = {1'b0, evt_ext_length};
+    rp_count_step[RP_COUNT_NOT_REPLAYABLE] = evt_not_replayable;
+  end
+
+  always @(posedge clk) begin : p_rp_counters
+    integer index;
+    for (index = 0; index < RP_COUNTERS; index = index + 1) begin
+      if (!rst_n) begin
+        rp_count_reg[index] <= 32'd0;
+      end else begin
+        rp_count_reg[index] <= (rp_count_clear[index] ? 32'd0 : rp_count_reg[index]) +
+            {30'd0, rp_count_step[index]};
+      end
+    end
+  end
+
+  // slot table view
+  wire [REG_W-1:0] rp_slots_word;
+  genvar slot_view;
+  generate
+    for (slot_view = 0; slot_view < 3; slot_view = slot_view + 1) begin : g_rp_slots
+      assign rp_slots_word[8*slot_view+:8] = {
+        2'b00,
+        rp_slot_age[2*slot_view+:2],
+        rp_slot_reserved[slot_view],
+        rp_slot_locked[slot_view],
+        rp_slot_state[2*slot_view+:2]
+      };
+    end
+  endgenerate
+  assign rp_slots_word[31:24] = 8'd0;
+
   // read data
   reg [REG_W-1:0] global_rdata;
   reg [REG_W-1:0] status_rdata;
@@ -494,9 +586,15 @@ module wrc_regs (
       WORD_IRQ_STATUS: status_rdata[IRQ_BITS-1:0] = irq_raw_reg & irq_mask_reg;
       WORD_LAST_RESULT: status_rdata[8:0] = last_result_reg;
       WORD_DROP_TAGS: status_rdata[15:0] = {pool_tag_reg, drop_tag_reg};
+      WORD_RP_SLOTS: status_rdata = rp_slots_word;
+      WORD_RP_SLOT_TAGS: status_rdata[23:0] = rp_slot_tag;
+      WORD_RP_EXT_TAGS: status_rdata[23:0] = {replay_tag_reg, ext_length_tag_reg, ext_drop_tag_reg};
       default: begin
         if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin
           status_rdata = count_reg[word[2:0]];
+        end
+        if ((word >= WORD_RP_COUNT_FIRST) && (word <= WORD_RP_COUNT_LAST)) begin
+          status_rdata = rp_count_reg[word[1:0]];
         end
       end
     endcase

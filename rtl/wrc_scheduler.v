@@ -11,6 +11,7 @@ module wrc_scheduler #(
     input wire [  ENGINES-1:0] next_half,
     input wire [  ENGINES-1:0] running,
     input wire [  ENGINES-1:0] loading_mask,
+    input wire [  ENGINES-1:0] replay_mask,
 
     // placement of a line window
     output reg                target_valid,
@@ -26,6 +27,9 @@ module wrc_scheduler #(
     input wire [  ENGINE_W-1:0] release_engine,
     input wire [           1:0] drain_valid,
     input wire [2*ENGINE_W-1:0] drain_engine,
+    input wire                  replay_reserve_valid,
+    input wire [  ENGINE_W-1:0] replay_reserve_engine,
+    output reg [   ENGINES-1:0] replay_full,
 
     // window starts, one table read a cycle
     input  wire [      ENGINES-1:0] start_request,
@@ -62,6 +66,9 @@ module wrc_scheduler #(
         if (drain_valid[ctx] & (drain_engine[ctx*ENGINE_W+:ENGINE_W] == engine[ENGINE_W-1:0])) begin
           hold = hold - 1'b1;
         end
+        if (replay_reserve_valid & (ctx == 1) & (replay_reserve_engine == engine[ENGINE_W-1:0])) begin
+          hold = hold + 1'b1;
+        end
         hold_next[(ctx*ENGINES+engine)*HOLD_W+:HOLD_W] = hold;
       end
     end
@@ -82,8 +89,10 @@ module wrc_scheduler #(
   always @(*) begin
     for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
       empty[candidate] = !half_busy[2*candidate] & !half_busy[2*candidate+1] &
-          !loading_mask[candidate] & (hold_reg[candidate*HOLD_W+:HOLD_W] < HOLD_MAX);
-      queue[candidate] = running[candidate] &
+          !loading_mask[candidate] & !replay_mask[candidate] &
+          (hold_reg[candidate*HOLD_W+:HOLD_W] < HOLD_MAX);
+      replay_full[candidate] = (hold_reg[(ENGINES+candidate)*HOLD_W+:HOLD_W] >= HOLD_MAX);
+      queue[candidate] = running[candidate] & !replay_mask[candidate] &
           !(next_half[candidate] ? half_busy[2*candidate+1] : half_busy[2*candidate]) &
           !loading_mask[candidate] &
           (hold_reg[candidate*HOLD_W+:HOLD_W] < HOLD_MAX);

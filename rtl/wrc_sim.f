@@ -7,3 +7,4 @@
 -F framer_sim.f
 -F sova_sim.f
 -F detector_sim.f
+-F sample_buffer_sim.f

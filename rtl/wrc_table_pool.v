@@ -23,6 +23,11 @@ module wrc_table_pool #(
     input  wire             close_valid,
     input  wire [SET_W-1:0] close_set,
 
+    // sets kept with the slots of the sample buffer
+    input wire             pin_valid,
+    input wire [SET_W-1:0] pin_set,
+    input wire [ SETS-1:0] unpin_mask,
+
     // windows that use a set
     input wire                     ref_add_valid,
     input wire [        SET_W-1:0] ref_add_set,
@@ -45,6 +50,7 @@ module wrc_table_pool #(
   reg     [      SETS-1:0] used_reg;
   reg     [      SETS-1:0] open_reg;
   reg     [      SETS-1:0] ready_reg;
+  reg     [      SETS-1:0] pinned_reg;
   reg     [SETS*REF_W-1:0] refs_reg;
   reg     [     SET_W-1:0] deriving_set_reg;
 
@@ -100,6 +106,7 @@ module wrc_table_pool #(
       used_reg <= {SETS{1'b0}};
       open_reg <= {SETS{1'b0}};
       ready_reg <= {SETS{1'b0}};
+      pinned_reg <= {SETS{1'b0}};
       refs_reg <= {(SETS * REF_W) {1'b0}};
       deriving_set_reg <= {SET_W{1'b0}};
     end else begin
@@ -108,7 +115,13 @@ module wrc_table_pool #(
         if (close_valid & (close_set == slot[SET_W-1:0])) begin
           open_reg[slot] <= 1'b0;
         end
-        if (used_reg[slot] & !open_reg[slot] & ready_reg[slot] &
+        if (unpin_mask[slot]) begin
+          pinned_reg[slot] <= 1'b0;
+        end
+        if (pin_valid & (pin_set == slot[SET_W-1:0])) begin
+          pinned_reg[slot] <= 1'b1;
+        end
+        if (used_reg[slot] & !open_reg[slot] & ready_reg[slot] & !pinned_reg[slot] &
             (refs_reg[slot*REF_W+:REF_W] == {REF_W{1'b0}})) begin
           used_reg[slot]  <= 1'b0;
           ready_reg[slot] <= 1'b0;

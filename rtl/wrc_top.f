@@ -7,5 +7,6 @@
 -F framer.f
 -F sova.f
 -F detector.f
+-F sample_buffer.f
 wrc_ext_in.v
 wrc_top.v

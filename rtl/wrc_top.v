@@ -111,7 +111,15 @@ module wrc_top (
     wire evt_alternate;
     wire evt_eq_saturation;
     wire evt_ext_drop;
+    wire [7:0] evt_ext_drop_tag;
     wire evt_ext_length;
+    wire [7:0] evt_ext_length_tag;
+    wire evt_replay_start;
+    wire [7:0] evt_replay_tag;
+    wire evt_replay_done;
+    wire evt_slot_lost;
+    wire [1:0] evt_not_replayable;
+    wire [7:0] evt_llr_overflow_tag;
     wire evt_freq_sat;
     wire evt_llr_drop;
     wire [7:0] evt_llr_drop_tag;
@@ -331,6 +339,102 @@ module wrc_top (
         .evt_alternate(evt_alternate)
     );
 
+    // replay path: sample buffer, extrinsic input and their links to the bank
+    wire snap_valid;
+    wire snap_ok;
+    wire [3:0] snap_set;
+    wire pin_valid;
+    wire [3:0] pin_set;
+    wire [15:0] unpin_mask;
+    wire lookup_valid;
+    wire [7:0] lookup_tag;
+    wire lookup_hit;
+    wire [1:0] lookup_slot;
+    wire lookup_refused;
+    wire reserve_clear;
+    wire lock_valid;
+    wire [1:0] lock_slot;
+    wire unlock_valid;
+    wire [5:0] slot_state;
+    wire [2:0] slot_locked;
+    wire [2:0] slot_reserved;
+    wire [5:0] slot_age;
+    wire [23:0] slot_tag;
+    wire [47:0] slot_length;
+    wire [11:0] slot_start;
+    wire [11:0] slot_set;
+    wire [1:0] sb_rd_valid;
+    wire [3:0] sb_rd_slot;
+    wire [21:0] sb_rd_word;
+    wire [1:0] sb_rd_ready;
+    wire [1:0] sb_rd_data_valid;
+    wire [255:0] sb_rd_data;
+    wire rb_ready;
+    wire rb_data_valid;
+    wire [255:0] rb_data;
+    wire [1:0] sb_wr_slot;
+    wire replay_start;
+    wire [1:0] replay_slot;
+    wire [7:0] replay_tag;
+    wire replay_end;
+    wire [10:0] ring_base;
+    wire ring_rd_en;
+    wire [5:0] ring_rd_entry;
+    wire [191:0] ring_rd_data;
+    wire [10:0] prior_entries;
+    wire prior_full;
+    wire prior_done;
+    wire prior_length_error;
+
+    wrc_sample_buffer u_sample_buffer (
+        .clk(clk),
+        .rst_n(rst_n),
+        .fr_valid(fr_valid),
+        .fr_data(fr_data),
+        .fr_sb(fr_sb),
+        .fr_desc(fr_desc),
+        .snap_valid(snap_valid),
+        .snap_ok(snap_ok),
+        .snap_set(snap_set),
+        .pin_valid(pin_valid),
+        .pin_set(pin_set),
+        .unpin_mask(unpin_mask),
+        .overflow_valid(evt_llr_overflow),
+        .overflow_tag(evt_llr_overflow_tag),
+        .lookup_valid(lookup_valid),
+        .lookup_tag(lookup_tag),
+        .lookup_hit(lookup_hit),
+        .lookup_slot(lookup_slot),
+        .lookup_refused(lookup_refused),
+        .reserve_clear(reserve_clear),
+        .lock_valid(lock_valid),
+        .lock_slot(lock_slot),
+        .unlock_valid(unlock_valid),
+        .slot_state(slot_state),
+        .slot_locked(slot_locked),
+        .slot_reserved(slot_reserved),
+        .slot_age(slot_age),
+        .slot_tag(slot_tag),
+        .slot_length(slot_length),
+        .slot_start(slot_start),
+        .slot_set(slot_set),
+        .rd_valid(sb_rd_valid),
+        .rd_slot(sb_rd_slot),
+        .rd_word(sb_rd_word),
+        .rd_ready(sb_rd_ready),
+        .rd_data_valid(sb_rd_data_valid),
+        .rd_data(sb_rd_data),
+        .rb_valid(1'b0),
+        .rb_ready(rb_ready),
+        .rb_slot(2'd0),
+        .rb_word(11'd0),
+        .rb_data_valid(rb_data_valid),
+        .rb_data(rb_data),
+        .wr_slot(sb_wr_slot),
+        .evt_slot_lost(evt_slot_lost),
+        .evt_not_replayable(evt_not_replayable)
+    );
+
     wrc_detector_bank u_detector_bank (
         .clk(clk),
         .rst_n(rst_n),
@@ -359,7 +463,36 @@ module wrc_top (
         .ns_first(ns_first),
         .ns_last(ns_last),
         .ns_tag(ns_tag),
+        .snap_valid(snap_valid),
+        .snap_ok(snap_ok),
+        .snap_set(snap_set),
+        .pin_valid(pin_valid),
+        .pin_set(pin_set),
+        .unpin_mask(unpin_mask),
+        .slot_length(slot_length),
+        .slot_set(slot_set),
+        .slot_start(slot_start),
+        .sb_rd_valid(sb_rd_valid),
+        .sb_rd_slot(sb_rd_slot),
+        .sb_rd_word(sb_rd_word),
+        .sb_rd_ready(sb_rd_ready),
+        .sb_rd_data_valid(sb_rd_data_valid),
+        .sb_rd_data(sb_rd_data),
+        .replay_start(replay_start),
+        .replay_slot(replay_slot),
+        .replay_tag(replay_tag),
+        .replay_end(replay_end),
+        .prior_entries(prior_entries),
+        .prior_full(prior_full),
+        .prior_done(prior_done),
+        .prior_length_error(prior_length_error),
+        .ring_base(ring_base),
+        .ring_rd_en(ring_rd_en),
+        .ring_rd_entry(ring_rd_entry),
+        .ring_rd_data(ring_rd_data),
         .evt_llr_overflow(evt_llr_overflow),
+        .evt_llr_overflow_tag(evt_llr_overflow_tag),
+        .evt_replay_done(evt_replay_done),
         .evt_llr_drop(evt_llr_drop),
         .evt_llr_drop_tag(evt_llr_drop_tag),
         .evt_pool_exhausted(evt_pool_exhausted),
@@ -375,7 +508,35 @@ module wrc_top (
         .s_axis_ext_tkeep(s_axis_ext_tkeep),
         .s_axis_ext_tlast(s_axis_ext_tlast),
         .s_axis_ext_tuser(s_axis_ext_tuser),
-        .evt_ext_drop(evt_ext_drop)
+        .lookup_valid(lookup_valid),
+        .lookup_tag(lookup_tag),
+        .lookup_hit(lookup_hit),
+        .lookup_slot(lookup_slot),
+        .lookup_refused(lookup_refused),
+        .reserve_clear(reserve_clear),
+        .lock_valid(lock_valid),
+        .lock_slot(lock_slot),
+        .unlock_valid(unlock_valid),
+        .slot_state(slot_state),
+        .slot_length(slot_length),
+        .replay_start(replay_start),
+        .replay_slot(replay_slot),
+        .replay_tag(replay_tag),
+        .replay_end(replay_end),
+        .ring_base(ring_base),
+        .ring_rd_en(ring_rd_en),
+        .ring_rd_entry(ring_rd_entry),
+        .ring_rd_data(ring_rd_data),
+        .prior_entries(prior_entries),
+        .prior_full(prior_full),
+        .prior_done(prior_done),
+        .prior_length_error(prior_length_error),
+        .evt_ext_drop(evt_ext_drop),
+        .evt_ext_drop_tag(evt_ext_drop_tag),
+        .evt_ext_length(evt_ext_length),
+        .evt_ext_length_tag(evt_ext_length_tag),
+        .evt_replay_start(evt_replay_start),
+        .evt_replay_tag(evt_replay_tag)
     );
 
     wrc_regs u_regs (
@@ -470,7 +631,19 @@ module wrc_top (
         .evt_pool_exhausted(evt_pool_exhausted),
         .evt_pool_tag(evt_pool_tag),
         .evt_ext_drop(evt_ext_drop),
-        .evt_ext_length(evt_ext_length)
+        .evt_ext_length(evt_ext_length),
+        .evt_ext_drop_tag(evt_ext_drop_tag),
+        .evt_ext_length_tag(evt_ext_length_tag),
+        .evt_replay_start(evt_replay_start),
+        .evt_replay_tag(evt_replay_tag),
+        .evt_replay_done(evt_replay_done),
+        .evt_slot_lost(evt_slot_lost),
+        .evt_not_replayable(evt_not_replayable),
+        .rp_slot_state(slot_state),
+        .rp_slot_locked(slot_locked),
+        .rp_slot_reserved(slot_reserved),
+        .rp_slot_age(slot_age),
+        .rp_slot_tag(slot_tag)
     );
 
     // noise statistics is not built: its write-back is held inactive
@@ -479,7 +652,6 @@ module wrc_top (
     assign wb_ns_p1           = {80{1'b0}};
     assign wb_ns_p2           = {80{1'b0}};
     assign wb_ns_var          = {56{1'b0}};
-    assign evt_ext_length     = 1'b0;
 
     // outputs kept for later units and for the testbench probes
     wire unused_ok;
@@ -495,6 +667,10 @@ module wrc_top (
                          ns_last,
                          ns_tag,
                          tr_index,
-                         tr_mu};
+                         tr_mu,
+                         rb_ready,
+                         rb_data_valid,
+                         rb_data,
+                         sb_wr_slot};
 
 endmodule

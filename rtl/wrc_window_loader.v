@@ -29,6 +29,7 @@ module wrc_window_loader #(
     input  wire [ENGINE_W-1:0] target_engine,
     input  wire                target_half,
     output wire [ ENGINES-1:0] loading_mask,
+    output wire                placing,
 
     // per-slot commands, slot s in bits of index s
     output reg [           1:0] slot_write,
@@ -323,6 +324,8 @@ module wrc_window_loader #(
       end
     end
   end
+
+  assign placing = |open_cmd;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -129,7 +129,10 @@
 #define WRC_IRQ_SEQ_OVERRUN                 0x00004000u
 #define WRC_IRQ_FREQ_SAT                    0x00008000u
 #define WRC_IRQ_PHASE_SAT                   0x00010000u
-#define WRC_IRQ_ALL                         0x0001ffffu
+#define WRC_IRQ_REPLAY_DONE                 0x00020000u
+#define WRC_IRQ_SLOT_LOST                   0x00040000u
+#define WRC_IRQ_NOT_REPLAYABLE              0x00080000u
+#define WRC_IRQ_ALL                         0x000fffffu
 
 #define WRC_LAST_RESULT                     0x10cu
 #define WRC_LAST_RESULT_RESET               0x00000000u
@@ -166,6 +169,56 @@
 #define WRC_LLR_OVERFLOW_COUNT_RESET        0x00000000u
 #define WRC_AL_OVERFLOW_COUNT               0x130u
 #define WRC_AL_OVERFLOW_COUNT_RESET         0x00000000u
+
+/* replay: slot table, extrinsic tags and counters */
+#define WRC_RP_SLOTS                        0x140u
+#define WRC_RP_SLOTS_RESET                  0x00000000u
+#define WRC_RP_SLOTS_STATE_SHIFT(s)         (8 * (s))
+#define WRC_RP_SLOTS_STATE_MASK(s)          (0x3u << (8 * (s)))
+#define WRC_RP_SLOTS_LOCKED_MASK(s)         (0x4u << (8 * (s)))
+#define WRC_RP_SLOTS_RESERVED_MASK(s)       (0x8u << (8 * (s)))
+#define WRC_RP_SLOTS_AGE_SHIFT(s)           (8 * (s) + 4)
+#define WRC_RP_SLOTS_AGE_MASK(s)            (0x30u << (8 * (s)))
+#define WRC_RP_STATE_FREE                   0u
+#define WRC_RP_STATE_WRITING                1u
+#define WRC_RP_STATE_READY                  2u
+#define WRC_RP_STATE_NOT_REPLAYABLE         3u
+#define WRC_RP_SLOTS_COUNT                  3
+
+#define WRC_RP_SLOT_TAGS                    0x144u
+#define WRC_RP_SLOT_TAGS_RESET              0x00000000u
+#define WRC_RP_SLOT_TAGS_TAG_SHIFT(s)       (8 * (s))
+#define WRC_RP_SLOT_TAGS_TAG_MASK(s)        (0xffu << (8 * (s)))
+
+#define WRC_RP_EXT_TAGS                     0x148u
+#define WRC_RP_EXT_TAGS_RESET               0x00000000u
+#define WRC_RP_EXT_TAGS_DROP_TAG_SHIFT      0
+#define WRC_RP_EXT_TAGS_DROP_TAG_MASK       0x000000ffu
+#define WRC_RP_EXT_TAGS_LENGTH_TAG_SHIFT    8
+#define WRC_RP_EXT_TAGS_LENGTH_TAG_MASK     0x0000ff00u
+#define WRC_RP_EXT_TAGS_REPLAY_TAG_SHIFT    16
+#define WRC_RP_EXT_TAGS_REPLAY_TAG_MASK     0x00ff0000u
+
+#define WRC_RP_COUNT_CLEAR                  0x14cu
+#define WRC_RP_COUNT_CLEAR_RESET            0x00000000u
+#define WRC_RP_COUNT_CLEAR_REPLAY_SHIFT     0
+#define WRC_RP_COUNT_CLEAR_REPLAY_MASK      0x00000001u
+#define WRC_RP_COUNT_CLEAR_EXT_DROP_SHIFT   1
+#define WRC_RP_COUNT_CLEAR_EXT_DROP_MASK    0x00000002u
+#define WRC_RP_COUNT_CLEAR_EXT_LENGTH_SHIFT 2
+#define WRC_RP_COUNT_CLEAR_EXT_LENGTH_MASK  0x00000004u
+#define WRC_RP_COUNT_CLEAR_NOT_REPLAYABLE_SHIFT 3
+#define WRC_RP_COUNT_CLEAR_NOT_REPLAYABLE_MASK 0x00000008u
+#define WRC_RP_COUNT_CLEAR_ALL              0x0000000fu
+
+#define WRC_RP_REPLAY_COUNT                 0x150u
+#define WRC_RP_REPLAY_COUNT_RESET           0x00000000u
+#define WRC_RP_EXT_DROP_COUNT               0x154u
+#define WRC_RP_EXT_DROP_COUNT_RESET         0x00000000u
+#define WRC_RP_EXT_LENGTH_COUNT             0x158u
+#define WRC_RP_EXT_LENGTH_COUNT_RESET       0x00000000u
+#define WRC_RP_NOT_REPLAYABLE_COUNT         0x15cu
+#define WRC_RP_NOT_REPLAYABLE_COUNT_RESET   0x00000000u
 
 /* zone banks: staging is read/write, live is read-only */
 #define WRC_ZONES                           4

@@ -93,8 +93,8 @@ Each slot keeps, in flops:
    * - ``age``
      - 2
      - 0 for the slot taken last, 2 for the oldest
-   * - ``tag``, ``zone``
-     - 8, 2
+   * - ``tag``
+     - 8
      - from the SOS word
    * - ``length``
      - 16

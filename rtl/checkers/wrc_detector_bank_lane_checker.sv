@@ -108,7 +108,7 @@ bind wrc_detector_bank_lane wrc_detector_bank_lane_checker u_wrc_detector_bank_l
     .next_half      (next_half_reg),
     .busy           (busy_reg),
     .ready          (ready_reg),
-    .fetch          (fetch),
+    .fetch          (fetch & !replay_half),
     .read_half      (half_reg),
     .read_rel       (rel_reg),
     .read_erase_from(erase_from_reg[half_reg]),

@@ -1,0 +1,101 @@
+module wrc_detector_bank_replay_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       replay_start,
+    input logic       dispatch,
+    input logic       priors_loaded,
+    input logic [6:0] window,
+    input logic [6:0] total,
+    input logic [3:0] candidate,
+    input logic [1:0] chosen,
+    input logic [3:0] replay_full,
+    input logic [1:0] stream_active,
+    input logic [3:0] lane_fetch,
+    input logic [1:0] stream_engine0,
+    input logic [1:0] stream_engine1,
+    input logic [1:0] count0,
+    input logic [1:0] count1,
+    input logic [1:0] inflight0,
+    input logic [1:0] inflight1,
+    input logic [1:0] finish
+);
+
+  // codeword order, checked against a window count of its own
+  logic [6:0] dispatched;
+  always_ff @(posedge clk) begin
+    if (!rst_n || replay_start) begin
+      dispatched <= '0;
+    end else if (dispatch) begin
+      dispatched <= dispatched + 7'd1;
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> window == dispatched)
+  else $error("wrc_detector_bank_replay: window %0d dispatched after %0d", window, dispatched);
+
+  a_in_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> window < total)
+  else $error("wrc_detector_bank_replay: window past the codeword dispatched");
+
+  a_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> priors_loaded)
+  else $error("wrc_detector_bank_replay: window dispatched before its priors were loaded");
+
+  // output space is reserved before the window opens
+  a_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch |-> candidate[chosen] && !replay_full[chosen])
+  else $error("wrc_detector_bank_replay: window dispatched without output space");
+
+  a_two_streams :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> !(&stream_active))
+  else $error("wrc_detector_bank_replay: third replay window dispatched");
+
+  a_streams_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &stream_active |-> stream_engine0 != stream_engine1)
+  else $error("wrc_detector_bank_replay: two replay windows on one engine");
+
+  // an engine never reads a pair its stream does not hold
+  a_fed0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_active[0] && lane_fetch[stream_engine0] |-> count0 != 2'd0)
+  else $error("wrc_detector_bank_replay: stream 0 ran dry");
+
+  a_fed1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_active[1] && lane_fetch[stream_engine1] |-> count1 != 2'd0)
+  else $error("wrc_detector_bank_replay: stream 1 ran dry");
+
+  a_drained0 :
+  assert property (@(posedge clk) disable iff (!rst_n) finish[0] |-> inflight0 == 2'd0)
+  else $error("wrc_detector_bank_replay: stream 0 ended with reads in flight");
+
+  a_drained1 :
+  assert property (@(posedge clk) disable iff (!rst_n) finish[1] |-> inflight1 == 2'd0)
+  else $error("wrc_detector_bank_replay: stream 1 ended with reads in flight");
+
+endmodule
+
+bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_bank_replay_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .replay_start  (replay_start),
+    .dispatch      (dispatch),
+    .priors_loaded (priors_loaded),
+    .window        (window_reg),
+    .total         (total_reg),
+    .candidate     (candidate),
+    .chosen        (chosen),
+    .replay_full   (replay_full),
+    .stream_active (stream_active_reg),
+    .lane_fetch    (lane_fetch),
+    .stream_engine0(stream_engine_reg[0]),
+    .stream_engine1(stream_engine_reg[1]),
+    .count0        (g_stream[0].count_reg),
+    .count1        (g_stream[1].count_reg),
+    .inflight0     (g_stream[0].inflight_reg),
+    .inflight1     (g_stream[1].inflight_reg),
+    .finish        (stream_finish)
+);

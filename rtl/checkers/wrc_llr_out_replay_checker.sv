@@ -1,0 +1,76 @@
+module wrc_llr_out_replay_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        push,
+    input logic [ 4:0] count,
+    input logic        tvalid,
+    input logic        tready,
+    input logic [31:0] tdata,
+    input logic [ 3:0] tkeep,
+    input logic        tlast,
+    input logic [15:0] tuser
+);
+
+  logic       in_packet;
+  logic [7:0] packet_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet  <= 1'b0;
+      packet_tag <= '0;
+    end else if (tvalid && tready) begin
+      in_packet  <= !tlast;
+      packet_tag <= tuser[7:0];
+    end
+  end
+
+  a_valid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
+  else $error("m_axis_rllr: tvalid fell without a transfer");
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=>
+      $stable(tdata) && $stable(tkeep) && $stable(tlast) && $stable(tuser))
+  else $error("m_axis_rllr: beat changed while stalled");
+
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !tvalid)
+  else $error("m_axis_rllr: tvalid during reset");
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> tkeep == 4'hf)
+  else $error("m_axis_rllr: partial tkeep before tlast");
+
+  a_keep_low :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast |->
+      tkeep inside {4'h1, 4'h3, 4'h7, 4'hf})
+  else $error("m_axis_rllr: last beat with lanes out of order");
+
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid |-> tuser[13:12] == 2'b00 && tuser[15] == 1'b0 && (tlast || !tuser[14]))
+  else $error("m_axis_rllr: abort, overflow or length flag out of place");
+
+  a_one_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && in_packet |->
+      tuser[7:0] == packet_tag)
+  else $error("m_axis_rllr: tag changed inside a packet");
+
+  a_push_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < 5'd16)
+  else $error("wrc_llr_out_replay: beat written into a full fifo");
+
+endmodule
+
+bind wrc_llr_out_replay wrc_llr_out_replay_checker u_wrc_llr_out_replay_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .push  (push),
+    .count (count_reg),
+    .tvalid(m_axis_rllr_tvalid),
+    .tready(m_axis_rllr_tready),
+    .tdata (m_axis_rllr_tdata),
+    .tkeep (m_axis_rllr_tkeep),
+    .tlast (m_axis_rllr_tlast),
+    .tuser (m_axis_rllr_tuser)
+);

@@ -1,0 +1,2 @@
+wrc_sample_buffer_slots.v
+wrc_sample_buffer.v

@@ -1,0 +1,2 @@
+checkers/wrc_sample_buffer_checker.sv
+checkers/wrc_ext_in_checker.sv
