@@ -85,10 +85,11 @@ Results
      - ``target-ber``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
-     - one-iteration replay under continuous reading
-     - not measured, replay is not built
-     -
-     - not measured
+     - one-iteration replay under continuous reading, at most 16,718 cycles
+       in the reference format
+     - at most 15,869 cycles (mean 15,556) over 8 replays
+     - ``target-replay``, ``test-top_replay_time``
+     - met
 
 BER sweep
 ---------
@@ -269,11 +270,43 @@ inside the bit's cell to the cycle in which its LLR beat is first presented on
 from the ``fr_*`` word to the beat, is at most 209 cycles in every run, which
 is the figure of its chapter.
 
+Replay time
+-----------
+
+The replay time runs from the cycle in which the first beat of an extrinsic
+packet is transferred on ``s_axis_ext`` to the cycle in which the last beat
+of its replay packet is transferred on ``m_axis_rllr``. ``make
+target-replay`` reads 16 sectors of 36,864 bits back to back (64-bit gaps,
+zone 0, reference equalizer, 22 dB) and replays every other one once, as
+soon as its line packet has left, with priors derived from its line LLRs.
+The decoder model sends one beat a cycle and both LLR sinks are always
+ready, which is the condition of the figure in the detector chapter (Replay
+windows, Replay time). Every replay beat is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - replays
+     - worst
+     - mean
+     - limit
+   * - 8, of which the first 7 ran while the line pass read without a pause
+     - 15,869 cycles (1.71 sector times)
+     - 15,556 cycles
+     - 16,718 cycles (1.8 sector times)
+
+The last replay ends after the last sector has been read and takes 14,165
+cycles. ``test-top_replay_time`` repeats the measurement for one replay among
+three sectors in ``make test`` and measured 15,923 cycles. The packet's first
+beat waits two cycles for its lookup, which the time from the first
+presentation includes (at most 15,872 cycles). Replays were run one at a
+time; a decoder that asks for the next replay before the previous one has
+loaded adds the wait to its own figure.
+
 What was not run
 ----------------
 
-The replay target needs the replay path, which is not built. The
-requirements give no SNR for the acquisition and slip targets, so the
+The requirements give no SNR for the acquisition and slip targets, so the
 acquisition was run at 18 dB, next to the BER 1e-3 point, and at 24 dB, and
 the slips at 18.5 dB and 20 dB. The BER, mutual information and slip figures
 use one seed each, and no run used the adaptation of the equalizer or the

@@ -126,7 +126,8 @@ cycles so that the first word after the release was quantized with reset
 codes. AXI4-Stream sinks on both LLR streams stall at random in 2 % of the
 cycles by default. The line rate fills one beat a cycle during a codeword, so
 a higher stall rate only measures the overflow path, which the detector tests
-cover. The extrinsic source stays idle except in the reset test.
+cover. The extrinsic source stays idle except in the reset test and in the
+replay tests, where the decoder model below drives it.
 
 An APB host runs a queue of transfers, each either as soon as the bus is free
 or in a given cycle. A case file lists settings written after the reset,
@@ -251,8 +252,9 @@ units outside the sample path.
      - passes
    * - ``top_reset``
      - reset in the middle of a sector, an APB read and an extrinsic beat
-       offered in the first cycle after the release, later sectors read
-       normally
+       offered in the first cycle after the release (the read completes
+       without a wait state, the beat is accepted in the third cycle), later
+       sectors read normally
      - interface specification, Reset
      - passes
    * - ``top_registers``
@@ -292,14 +294,189 @@ units outside the sample path.
      - Register banks and write-back, Write-back; design review R3
      - passes
 
+Replay path
+-----------
+
+The replay tests run on the same top-level binary. A case file with
+``replay`` lines turns on three more parts of the testbench, and every
+sample-path check above stays on.
+
+Replay model
+~~~~~~~~~~~~
+
+The replay model follows the interface specification (Extrinsic stream,
+Sample buffer slots, Requests that meet) and the detector chapter (Replay
+windows). It keeps a slot table of three slots with the states free,
+writing, ready and not replayable and the locked and reserved flags. The
+``fr_*`` stream, which the sample buffer taps, drives it: the SOS word takes
+the oldest slot that is neither locked nor reserved and makes every other
+writing or ready slot of the same tag not replayable, and the EOS word leaves
+the slot ready, or not replayable after an abort. A line packet with the
+overflow flag makes its slot not replayable. The first beat of an extrinsic
+packet is looked up two cycles after it is first presented and reserves the
+slot of its tag, or the packet is dropped. When its first beat is accepted,
+the packet locks a ready slot and replays it, or it is dropped because the
+slot became not replayable.
+
+The LLRs of a replay come from the detector model of the line pass, with the
+same windows and the table set derived from the zone's noise-predictor fields
+at the sector's SOS word (the coefficient snapshot), and with the priors of
+the packet. Every received byte is saturated to plus or minus 31, missing
+beats give zero priors, and beats past ``ceil(L / 4)`` are ignored. The
+engine model (NP-SOVA engine chapter) enters the priors into the branch
+metrics and emits the extrinsic value. The last beat of a packet with a short
+or long extrinsic packet carries the length-error flag. The model compares
+every beat of ``m_axis_llr`` and ``m_axis_rllr`` with its own, field by
+field, and replay packets are matched to replays in the order in which they
+started.
+
+The lock of a replay is released, in the model, when the next replay starts
+or when its last replay beat is transferred. The design releases it earlier,
+when the last window has read its last pair, which the ports do not show. The
+cases therefore place every new sector either well inside a loading replay
+or after its output.
+
+The model also checks the replay registers that the cases poll: STATE, AGE
+and TAG of every slot in RP_SLOTS and RP_SLOT_TAGS once eight cycles have
+passed since the last slot change, the three counters of replays, drops and
+length errors against the events up to the read, the latest tags in
+RP_EXT_TAGS, and the EXT_DROP and EXT_LENGTH bits of IRQ_RAW.
+
+Decoder model
+~~~~~~~~~~~~~
+
+The LDPC decoder model takes the line packets of the design and returns an
+extrinsic packet for the sectors that its settings select, after a random
+delay. The priors are a function of the model's LLRs of the sector and a seed
+(three quarters of the LLR plus a small offset), the written bits (plus or
+minus 20, so that the replay corrects the line pass), zeros, random values or
+random bytes over the whole 8-bit range. A case can ask for further global
+iterations, whose priors come from the previous replay's output, for a packet
+that is sent while its sector is still being written, and for scripted
+packets: a given sector after the line packet of another, a made-up tag, a
+short or a long packet. The model inserts random stalls between beats of
+``s_axis_ext``, and the sink of each LLR stream drops ``tready`` at random
+and in bursts (``+stall``, ``+stall_burst``, ``+rstall``,
+``+rstall_burst``). The model can also hold ``m_axis_rllr`` for a given time
+after the first replay packet has been sent, which keeps that replay loading.
+It never makes ``tready`` of ``m_axis_rllr`` wait for ``s_axis_ext``, as the
+stream dependency rule requires.
+
+The extrinsic beat is driven from the middle of the cycle, from the reset and
+``s_axis_ext_tready`` of that cycle, because both come from registers. The
+model can therefore present a beat in the first cycle after the release of a
+reset.
+
+Order checker and watchdog
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An order checker on each LLR stream counts the bits of every packet from 0
+upwards, rejects a beat with a partial ``tkeep`` before the last, and hands
+the packet's tag and length to the model. The model matches line packets to
+sectors in the order in which they reached ``fr_*`` and replay packets to
+replays in the order in which they started. A packet that arrives with no
+codeword or replay due, with the wrong tag or with the wrong number of bits
+fails the test, and so does a sector or replay still without its packet at
+the end of the run. Every bit position of a codeword thus leaves exactly once
+and in order on each stream, for every pass. A packet cut by a reset is
+dropped from the checker. The watchdog fails the test when work is
+outstanding (a line packet, an extrinsic packet or a replay) and no transfer
+happens on any of the three streams for 20,000 cycles.
+
+Replay tests
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - covers
+   * - ``top_replay_basic``
+     - six sectors over all zones, each requested twice, the second time
+       with priors from the first replay, extrinsic gaps, 20 % replay
+       stalls; requests for sectors whose slot a later sector took are
+       dropped
+     - replay LLR beats, global iterations
+   * - ``top_replay_full``
+     - reference format: an aborted sector, a complete one and the aborted
+       tag read again; the aborted copy is dropped, the others replayed
+     - full and aborted-then-reread sectors
+   * - ``top_replay_priors``
+     - priors from the written bits at 15 dB; the replay must change
+       decisions of the line pass and leave fewer bit errors
+     - priors in the branch metrics
+   * - ``top_replay_stall_both``
+     - seven sectors requested twice, extrinsic stalls in 30 % of the beats
+       (up to 12 cycles), 1 % line and 30 % replay stalls plus bursts of up
+       to 40 and 300 cycles, watchdog on
+     - extrinsic stalls during replay with LLR backpressure, design review R8
+   * - ``top_replay_oldest_slot``
+     - the oldest slot is locked by a loading replay when a new sector
+       arrives; the next oldest is taken, and its tag is dropped later
+     - slot allocation
+   * - ``top_replay_reserve``
+     - two sectors requested back to back; the second packet waits with the
+       oldest slot reserved while a new sector arrives
+     - design review R9
+   * - ``top_replay_duplicate_tag``
+     - a tag read twice; the request replays the newer copy
+     - same-tag rule
+   * - ``top_replay_unknown_tag``
+     - a tag never read and an aborted sector, both dropped, then a replay
+     - drop rule, EXT_DROP
+   * - ``top_replay_length``
+     - a short, a long and a complete packet
+     - length rule, EXT_LENGTH, length flag
+   * - ``top_replay_back_to_back``
+     - two packets without a gap, priors over the whole byte range
+     - acceptance order, prior saturation
+   * - ``top_replay_early``
+     - every packet sent while its sector is still written
+     - reservation of a writing slot
+   * - ``top_replay_gate_drop``
+     - gate falls inside a window overlap and in a tail while replays run,
+       the aborted tag read again
+     - read gate dropped mid-window during a replay
+   * - ``top_replay_head_word``
+     - zero priors, one sector found on the alternate mark; every replay beat
+       equals the design's own line beat
+     - design review R12
+   * - ``top_replay_snapshot``
+     - new noise-predictor fields for the zone between sectors; each replay
+       uses the tables of its line pass
+     - coefficient snapshot
+   * - ``top_replay_reset``, ``top_replay_reset_output``
+     - a reset while a replay loads and while replay beats wait on a stalled
+       consumer; an extrinsic beat and an APB read in the first cycle after
+       the release, later sectors replayed
+     - interface specification, Reset
+   * - ``top_replay_time``
+     - reference format, continuous reading, one replay with no stall; the
+       time from the first extrinsic transfer to the last replay beat must
+       stay within 16,718 cycles
+     - replay target, short form
+
+``make target-replay`` runs 16 sectors of the reference format back to back
+and replays every other one, with a decoder and consumers that never stall,
+and reports the worst one-iteration replay time against 16,718 cycles
+(results document).
+
+Every replay test and ``make target-replay`` passes on the wired design.
+The comparison was shown to fail when the model's priors differ from the
+sent ones in a single bit. In the cases as written, the raw bit errors of the
+line pass against the written bits are high (the reset noise-predictor
+fields and an equalizer not fitted to each channel), so ``top_replay_priors``
+shows that the priors drive the decisions, not an accuracy figure. The
+register and interrupt checks of the replay model run only on the registers
+that a case polls.
+
 Status
 ------
 
 All tests above were run on the wired design. Every internal stream and
 every register transfer matches the model in both modes in every test. All
-pass. The extrinsic input drains and drops every packet, because no sector is
-buffered for replay yet, so ``top_reset`` checks the acceptance of the first
-beat after the release but not its use. The unit harnesses were also run for
+pass. The unit harnesses were also run for
 300,000 cycles on three more seeds each, and only the aligner checker fired,
 at a reset one cycle after an overflow drop. Seven top-level tests were run
 on two more testbench seeds, and the random mix on four more sector seeds
