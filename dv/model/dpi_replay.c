@@ -149,6 +149,7 @@ static struct {
   int events[EVENT_KINDS];
   int event_tag[EVENT_KINDS][RP_PACKETS];
   int64_t slot_event;
+  int64_t flag_event[WRC_RP_SLOTS];
   long long register_checks;
   rp_script_t script[64];
   int scripts;
@@ -608,6 +609,7 @@ void rp_replay_beat(int data, int keep, int last, int user) {
   }
   if (e->locked) {
     e->locked = 0;
+    rp.flag_event[e->slot] = rp.cycle;
     wrc_rp_unlock(&rp.table, e->slot);
   }
 
@@ -699,6 +701,7 @@ static const char *outcome_name(int outcome) {
 static void look_up(rp_ext_t *e) {
   e->looked_up = 1;
   e->outcome = wrc_rp_request(&rp.table, e->tag, &e->slot);
+  if (e->slot >= 0) rp.flag_event[e->slot] = rp.cycle;
 }
 
 /* the first beat is accepted: the replay starts and locks its slot, or the packet is dropped */
@@ -707,12 +710,14 @@ static void start(rp_ext_t *e) {
   if (!e->looked_up) look_up(e);
   e->started = 1;
   e->first_accept = rp.cycle;
+  if (e->slot >= 0) rp.flag_event[e->slot] = rp.cycle;
   if (e->outcome == WRC_EXT_REPLAY) {
     /* a replay starts only once the one before it has released its lock */
     for (int i = 0; i < rp.exts; i++) {
       rp_ext_t *other = &rp.ext[i];
       if (other != e && other->outcome == WRC_EXT_REPLAY && other->locked) {
         other->locked = 0;
+        rp.flag_event[other->slot] = rp.cycle;
         wrc_rp_unlock(&rp.table, other->slot);
       }
     }
@@ -906,6 +911,24 @@ static void check_slots(int addr, uint32_t data) {
     if (state != slot->state || age != want_age) {
       snprintf(text, sizeof(text), "RP_SLOTS slot %d reads state %d age %d, the model has %s, age %d", s, state, age,
                wrc_rp_state_name(slot->state), want_age);
+      fail(text);
+    }
+
+    /* the lock is certain while the packet is still taken and absent with no replay on the slot */
+    if (rp.cycle - rp.flag_event[s] <= REG_SETTLE) continue;
+    int locked = field >> 2 & 1;
+    int reserved = field >> 3 & 1;
+    int want_locked = 0;
+    int sure = 1;
+    for (int i = 0; i < rp.exts; i++) {
+      const rp_ext_t *e = &rp.ext[i];
+      if (!e->locked || e->slot != s || e->abandoned) continue;
+      want_locked = 1;
+      sure = e->sent < e->beats;
+    }
+    if ((sure && locked != want_locked) || reserved != slot->reserved) {
+      snprintf(text, sizeof(text), "RP_SLOTS slot %d reads locked %d reserved %d, the model has locked %d%s, "
+               "reserved %d", s, locked, reserved, want_locked, sure ? "" : " or released", slot->reserved);
       fail(text);
     }
   }
