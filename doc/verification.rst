@@ -338,7 +338,9 @@ or after its output.
 
 The model also checks the replay registers that the cases poll: STATE, AGE
 and TAG of every slot in RP_SLOTS and RP_SLOT_TAGS once eight cycles have
-passed since the last slot change, the three counters of replays, drops and
+passed since the last slot change, the RESERVED flag, and the LOCKED flag
+where the ports decide it (set while the replay's packet is still being
+taken, clear when no replay holds the slot), the three counters of replays, drops and
 length errors against the events up to the read, the latest tags in
 RP_EXT_TAGS, and the EXT_DROP and EXT_LENGTH bits of IRQ_RAW.
 
