@@ -67,10 +67,51 @@ Ports
      - out
      - 1, 1, 8
      - first and last beat of a codeword, sector tag
-   * - ``evt_llr_overflow``
+   * - ``snap_valid``, ``snap_ok``, ``snap_set``
+     - out
+     - 1, 1, 4
+     - a sector's table set was taken (``snap_ok``) or none was free, for the
+       sample buffer's slot
+   * - ``pin_valid``, ``pin_set``, ``unpin_mask``
+     - in
+     - 1, 4, 16
+     - table sets kept with the slots (Sample buffer, Coefficient snapshot)
+   * - ``slot_length``, ``slot_set``, ``slot_start``
+     - in
+     - 48, 12, 12
+     - ``L``, table set and start state of the three slots, slot ``s`` in the
+       ``s``-th field
+   * - ``sb_rd_valid``, ``sb_rd_slot``, ``sb_rd_word``, ``sb_rd_ready`` (in),
+       ``sb_rd_data_valid`` (in), ``sb_rd_data`` (in)
+     - out
+     - 2, 4, 22, 2, 2, 256
+     - reads of the two replay streams from the sample buffer
+   * - ``replay_start``, ``replay_slot``, ``replay_tag``
+     - in
+     - 1, 2, 8
+     - a replay of the slot begins (extrinsic input)
+   * - ``replay_end``
      - out
      - 1
-     - a codeword lost beats in the line FIFO
+     - the last window of the replay has read its last pair
+   * - ``prior_entries``, ``prior_full``, ``prior_done``,
+       ``prior_length_error``
+     - in
+     - 11, 1, 1, 1
+     - ring entries written, all ``N`` beats received, ``tlast`` accepted, and
+       the packet's length error
+   * - ``ring_base``, ``ring_rd_en``, ``ring_rd_entry``, ``ring_rd_data`` (in)
+     - out
+     - 11, 1, 6, 192
+     - first ring entry still needed, and reads of the prior ring
+   * - ``evt_llr_overflow``, ``evt_llr_overflow_tag``
+     - out
+     - 1, 8
+     - a codeword lost beats in the line FIFO, with its tag
+   * - ``evt_replay_done``
+     - out
+     - 1
+     - the last beat of a replay packet was transferred
    * - ``evt_llr_drop``, ``evt_llr_drop_tag``
      - out
      - 1, 8
@@ -275,6 +316,22 @@ Line windows are never placed on an engine that holds a replay window that has
 not started, and they can queue behind a running one as behind a line window.
 The replay's lock on its slot is released when its last window has read its
 last pair, which also ends the loading of the replay.
+
+Prior ring
+~~~~~~~~~~
+
+``wrc_ext_in`` writes the priors of the loading replay into a
+``wrc_ram_1r1w`` of 64 entries of 192 bits. Entry ``k`` holds the 6-bit
+priors of bits ``32 k`` to ``32 k + 31``, bit ``32 k + i`` in bits
+``6 i + 5 : 6 i``, and sits at address ``k mod 64``. Beats are gathered eight
+to an entry, and an entry is written when its eighth beat, beat ``N - 1`` or
+the ``tlast`` beat is accepted, with the lanes of beats not received set to
+zero. ``prior_entries`` counts the entries written. The bank reads entry
+``j - 1`` with sample word ``j``, and a replay stream sets a prior to zero when
+its entry is not below ``prior_entries`` or its bit is not below ``L``.
+``ring_base`` is the first entry of the oldest replay window that has not read
+its last pair, or of the next window to dispatch, and the extrinsic input
+writes entry ``k`` only while ``k < ring_base + 64``.
 
 Replay time
 ~~~~~~~~~~~

@@ -246,7 +246,8 @@ module tb_ext_in;
 
   // packet driver
   task automatic send_packet(input logic [7:0] tag, input int beats, input int stall,
-                             input int capture_beats, input int replay_number);
+                             input int capture_beats, input int replay_number, input logic drop);
+    int waited;
     for (int k = 0; k < beats; k++) begin
       logic [31:0] data;
       for (int lane = 0; lane < 4; lane++) data[8*lane+:8] = 8'($urandom);
@@ -261,11 +262,19 @@ module tb_ext_in;
       tlast <= (k == beats - 1);
       tuser <= {8'($urandom), (k == 0) ? tag : 8'($urandom)};
       // tready is sampled half a cycle before the edge that takes the beat
+      waited = 0;
       forever begin
         @(negedge clk);
         if (tready) break;
+        waited++;
       end
       @(posedge clk);
+      // a dropped packet is taken two cycles after its first beat is shown, then one beat a cycle
+      if (drop) begin
+        checks++;
+        if (waited != ((k == 0) ? 2 : 0))
+          fail($sformatf("dropped packet beat %0d waited %0d cycles on tready", k, waited));
+      end
       if (k < capture_beats) begin
         for (int lane = 0; lane < 4; lane++) begin
           logic signed [7:0] value = data[8*lane+:8];
@@ -356,7 +365,8 @@ module tb_ext_in;
         $display("%0t packet %0d tag %0d slot %0d kind %0d beats %0d of %0d", $time, n, tag, slot, kind,
                  beats, expected_beats);
       // the bank compares against the capture, which fills as beats are accepted
-      send_packet(tag, beats, stall, (kind == 1) ? expected_beats : 0, queued_replays);
+      send_packet(tag, beats, stall, (kind == 1) ? expected_beats : 0, queued_replays,
+                  (kind == 0) && !refuse_now);
       if (kind == 1) queued_replays++;
 
       // at most one replay loads while the next packet is sent
