@@ -361,8 +361,9 @@ short or a long packet. The model inserts random stalls between beats of
 and in bursts (``+stall``, ``+stall_burst``, ``+rstall``,
 ``+rstall_burst``). The model can also hold ``m_axis_rllr`` for a given time
 after the first replay packet has been sent, which keeps that replay loading.
-It never makes ``tready`` of ``m_axis_rllr`` wait for ``s_axis_ext``, as the
-stream dependency rule requires.
+Except in ``top_replay_rule_broken``, it never makes ``tready`` of
+``m_axis_rllr`` wait for ``s_axis_ext``, as the stream dependency rule
+requires.
 
 The extrinsic beat is driven from the middle of the cycle, from the reset and
 ``s_axis_ext_tready`` of that cycle, because both come from registers. The
@@ -453,6 +454,12 @@ Replay tests
        consumer; an extrinsic beat and an APB read in the first cycle after
        the release, later sectors replayed
      - interface specification, Reset
+   * - ``top_replay_rule_broken``
+     - a consumer that breaks the stream dependency rule holds
+       ``m_axis_rllr`` from the start of a replay for 9,000 cycles;
+       ``s_axis_ext`` must stall inside the packet for at least 3,000
+       cycles while the line pass goes on, and both replays complete
+     - interface specification, Stream dependency rule
    * - ``top_replay_time``
      - reference format, continuous reading, one replay with no stall; the
        time from the first extrinsic transfer to the last replay beat must

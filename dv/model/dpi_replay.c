@@ -143,7 +143,11 @@ static struct {
   int expect_drops;
   int expect_length;
   int64_t hold;
+  int64_t hold_start;
   int64_t hold_until;
+  int64_t expect_ext_stall;
+  int64_t ext_stall;
+  int64_t ext_stall_max;
   long long line_equal_beats;
   int64_t event_cycle[EVENT_KINDS][RP_PACKETS];
   int events[EVENT_KINDS];
@@ -226,6 +230,8 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "expect_drops")) rp.expect_drops = (int)value;
   else if (!strcmp(key, "expect_length")) rp.expect_length = (int)value;
   else if (!strcmp(key, "hold")) rp.hold = value;
+  else if (!strcmp(key, "hold_start")) rp.hold_start = value;
+  else if (!strcmp(key, "expect_ext_stall")) rp.expect_ext_stall = value;
   else if (!strcmp(key, "seed")) rp.seed = (uint64_t)value;
   else return -1;
   return 0;
@@ -725,6 +731,11 @@ static void start(rp_ext_t *e) {
   }
   if (e->outcome == WRC_EXT_REPLAY) {
     add_event(EVENT_START, e->tag);
+    /* a consumer that breaks the dependency rule: no replay beat until the packet has been sent */
+    if (rp.hold_start > 0 && rp.hold_until < 0) {
+      rp.hold_until = rp.cycle + rp.hold_start;
+      printf("replay: m_axis_rllr held from cycle %lld to %lld\n", (long long)rp.cycle, (long long)rp.hold_until);
+    }
     e->locked = 1;
     e->replay_sector = rp.table.slot[e->slot].sector;
     if (e->sector >= 0 && e->replay_sector != e->sector) {
@@ -849,7 +860,11 @@ void rp_ext_cycle(int rst_n, int tready, int *valid, int *data, int *keep, int *
   *keep = e->sent == e->beats - 1 ? e->keep_last : 0xf;
   *last = e->sent == e->beats - 1;
   *user = e->tag;
-  if (!tready) return;
+  if (!tready) {
+    if (e->started && ++rp.ext_stall > rp.ext_stall_max) rp.ext_stall_max = rp.ext_stall;
+    return;
+  }
+  rp.ext_stall = 0;
   if (e->sent == 0) start(e);
   if ((int)rp.ext_head == rp.probe && e->sent == 0) rp.probe_accept = rp.cycle;
   e->sent++;
@@ -1040,6 +1055,14 @@ int rp_end(void) {
   if (rp.expect_replays >= 0 && rp.replays != rp.expect_replays) {
     snprintf(text, sizeof(text), "%d replays completed, the case expects %d", rp.replays, rp.expect_replays);
     fail(text);
+  }
+  if (rp.expect_ext_stall > 0) {
+    printf("replay: longest stall of s_axis_ext inside a packet %lld cycles\n", (long long)rp.ext_stall_max);
+    if (rp.ext_stall_max < rp.expect_ext_stall) {
+      snprintf(text, sizeof(text), "s_axis_ext stalled at most %lld cycles inside a packet, the case expects %lld",
+               (long long)rp.ext_stall_max, (long long)rp.expect_ext_stall);
+      fail(text);
+    }
   }
   if (rp.expect_length >= 0 && rp.length_errors != rp.expect_length) {
     snprintf(text, sizeof(text), "%d replays with a length error, the case expects %d", rp.length_errors,
