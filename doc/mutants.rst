@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 40 deliberate one-line
 faults in the RTL, each with the test that is meant to catch it. They are test
 bugs. ``dv/mutants/apply.py`` writes a fault into a copy of ``rtl/`` in the
 build folder, and the named test runs on that copy. No fault exists in the
@@ -32,6 +32,10 @@ Rows are drawn once. A later draw only appends rows, and a row leaves the table
 only if it does not build or its line is gone. Loop headers have been excluded
 since the draw of M24 to M30. M01 and M23, which change a loop bound, were
 drawn before that and stay in the table.
+
+Rows M61 to M70 were drawn for the sample buffer, the extrinsic input and the
+replay windows. Row numbers are given out in blocks, so the numbering has
+gaps.
 
 Running
 -------
@@ -141,6 +145,21 @@ Each proved row, with the reason it cannot change an output:
      - sby, 3-induction on ``wrc_framer``
      - The search passes its stored length on only for words before the
        first SOS, and the track reads the length only on an SOS word.
+   * - M64
+     - sby, 3-induction on ``wrc_sample_buffer`` with the RAM cut out
+     - The write data register is compared only while ``write_reg`` is high,
+       and ``write_reg`` rises only in the cycle after a gathered line loads
+       the register.
+   * - M69
+     - sby, 3-induction on ``wrc_detector_bank_replay``
+     - ``ready_first`` is compared only while ``ready_valid`` is high, and
+       ``ready_valid`` rises only in the cycle after a stream is served, which
+       loads ``ready_first``.
+   * - M70
+     - sby, 3-induction on ``wrc_detector_bank_replay``
+     - ``open_set`` is compared only while ``open_valid`` is high, and
+       ``open_valid`` rises only in the cycle after a dispatch, which loads
+       ``open_set``.
 
 Waived mutants
 --------------
@@ -165,6 +184,9 @@ The outcomes below are those of the last full run,
 
    mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
 
+Rows M61 to M70 came later and were run one at a time
+(``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above), not
+as part of that full run. Their outcomes are in the table.
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
 
@@ -246,7 +268,7 @@ numbers below are those of the current RTL.
    * - M09
      - llr_out
      - control
-     - ``wrc_llr_out.v:68``
+     - ``wrc_llr_out.v:70``
      - ``assign room_data  = (count < DATA_FULL_LEVEL);``
      - ``assign room_data  = (count <= DATA_FULL_LEVEL);``
      - ``test-bank_llr_out``
@@ -254,7 +276,7 @@ numbers below are those of the current RTL.
    * - M10
      - llr_out
      - data
-     - ``wrc_llr_out.v:73``
+     - ``wrc_llr_out.v:75``
      - ``push = 1'b0;``
      - ``push = 1'b1;``
      - ``test-bank_llr_out``
@@ -262,7 +284,7 @@ numbers below are those of the current RTL.
    * - M11
      - detector
      - control
-     - ``wrc_detector_bank_lane.v:170``
+     - ``wrc_detector_bank_lane.v:180``
      - ``ready_reg[half_reg] <= 1'b0;``
      - ``ready_reg[half_reg] <= 1'b1;``
      - ``test-det_bank_stream``
@@ -270,7 +292,7 @@ numbers below are those of the current RTL.
    * - M12
      - detector
      - control
-     - ``wrc_window_loader.v:270``
+     - ``wrc_window_loader.v:271``
      - ``if (slot_valid_next[slot] & sector_keep) begin``
      - ``if (slot_valid_next[slot] | sector_keep) begin``
      - ``test-det_bank_stream``
@@ -278,7 +300,7 @@ numbers below are those of the current RTL.
    * - M13
      - detector
      - data
-     - ``wrc_scheduler.v:102``
+     - ``wrc_scheduler.v:111``
      - ``target_valid  = 1'b1;``
      - ``target_valid  = 1'b0;``
      - ``test-det_bank_stream``
@@ -286,7 +308,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:498``
+     - ``wrc_regs.v:593``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -418,4 +440,84 @@ numbers below are those of the current RTL.
      - ``length_reg              <= {WRC_CW_LEN_W{1'b0}};``
      - ``length_reg              <= {WRC_CW_LEN_W{1'b1}};``
      - ``test-unit_framer``
+     - equivalent
+   * - M61
+     - sample_buffer
+     - control
+     - ``wrc_sample_buffer.v:258``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-unit_sample_buffer``
+     - killed
+   * - M62
+     - sample_buffer
+     - control
+     - ``wrc_sample_buffer_slots.v:111``
+     - ``if (!held[candidate] & (state_reg[candidate] != STATE_FREE) &``
+     - ``if (!held[candidate] & (state_reg[candidate] == STATE_FREE) &``
+     - ``test-unit_sample_buffer``
+     - killed
+   * - M63
+     - sample_buffer
+     - data
+     - ``wrc_sample_buffer_slots.v:200``
+     - ``reserved_next[lookup_slot] = 1'b1;``
+     - ``reserved_next[lookup_slot] = 1'b0;``
+     - ``test-unit_sample_buffer``
+     - killed
+   * - M64
+     - sample_buffer
+     - data
+     - ``wrc_sample_buffer.v:197``
+     - ``write_data_reg <= {LINE_W{1'b0}};``
+     - ``write_data_reg <= {LINE_W{1'b1}};``
+     - ``test-unit_sample_buffer``
+     - equivalent
+   * - M65
+     - ext_in
+     - control
+     - ``wrc_ext_in.v:198``
+     - ``ready_next = 1'b1;``
+     - ``ready_next = 1'b0;``
+     - ``test-unit_ext_in``
+     - killed
+   * - M66
+     - ext_in
+     - control
+     - ``wrc_ext_in.v:192``
+     - ``if (!lookup_refused) begin``
+     - ``if (lookup_refused) begin``
+     - ``test-unit_ext_in``
+     - killed
+   * - M67
+     - ext_in
+     - data
+     - ``wrc_ext_in.v:213``
+     - ``length_error_next = 1'b0;``
+     - ``length_error_next = 1'b1;``
+     - ``test-unit_ext_in``
+     - killed
+   * - M68
+     - ext_in
+     - data
+     - ``wrc_ext_in.v:209``
+     - ``beat_next = {BEAT_W{1'b0}};``
+     - ``beat_next = {BEAT_W{1'b1}};``
+     - ``test-unit_ext_in``
+     - killed
+   * - M69
+     - replay_windows
+     - control
+     - ``wrc_detector_bank_replay.v:467``
+     - ``ready_first <= 1'b0;``
+     - ``ready_first <= 1'b1;``
+     - ``test-top_replay_basic``
+     - equivalent
+   * - M70
+     - replay_windows
+     - data
+     - ``wrc_detector_bank_replay.v:213``
+     - ``open_set <= {SET_W{1'b0}};``
+     - ``open_set <= {SET_W{1'b1}};``
+     - ``test-top_replay_basic``
      - equivalent

@@ -34,6 +34,10 @@ module tb_regs;
   localparam int A_ABORT_COUNT = 'h128;
   localparam int A_LLR_OVERFLOW_COUNT = 'h12c;
   localparam int A_AL_OVERFLOW_COUNT = 'h130;
+  localparam int A_RP_REPLAY_COUNT = 'h150;
+  localparam int A_RP_EXT_DROP_COUNT = 'h154;
+  localparam int A_RP_EXT_LENGTH_COUNT = 'h158;
+  localparam int A_RP_NOT_REPLAYABLE_COUNT = 'h15c;
   localparam int O_VGA_INIT = 'h00;
   localparam int O_OFFSET_INIT = 'h04;
   localparam int O_DC_FINE = 'h08;
@@ -147,7 +151,7 @@ module tb_regs;
   logic [79:0] wb_ns_p2 = '0;
   logic [55:0] wb_ns_var = '0;
 
-  logic [16:0] evt = '0;
+  logic [19:0] evt = '0;
   logic [7:0] evt_llr_drop_tag = '0;
   logic [7:0] evt_pool_tag = '0;
 
@@ -169,7 +173,10 @@ module tb_regs;
   localparam int IRQ_SEQ_OVERRUN = 14;
   localparam int IRQ_FREQ_SAT = 15;
   localparam int IRQ_PHASE_SAT = 16;
-  localparam int IRQ_SOURCES = 17;
+  localparam int IRQ_REPLAY_DONE = 17;
+  localparam int IRQ_SLOT_LOST = 18;
+  localparam int IRQ_NOT_REPLAYABLE = 19;
+  localparam int IRQ_SOURCES = 20;
 
   wrc_regs dut (
       .clk                    (clk),
@@ -263,7 +270,19 @@ module tb_regs;
       .evt_pool_exhausted     (evt[IRQ_POOL_EXHAUSTED]),
       .evt_pool_tag           (evt_pool_tag),
       .evt_ext_drop           (evt[IRQ_EXT_DROP]),
-      .evt_ext_length         (evt[IRQ_EXT_LENGTH])
+      .evt_ext_length         (evt[IRQ_EXT_LENGTH]),
+      .evt_ext_drop_tag       (8'd0),
+      .evt_ext_length_tag     (8'd0),
+      .evt_replay_start       (1'b0),
+      .evt_replay_tag         (8'd0),
+      .evt_replay_done        (evt[IRQ_REPLAY_DONE]),
+      .evt_slot_lost          (evt[IRQ_SLOT_LOST]),
+      .evt_not_replayable     ({1'b0, evt[IRQ_NOT_REPLAYABLE]}),
+      .rp_slot_state          (6'd0),
+      .rp_slot_locked         (3'd0),
+      .rp_slot_reserved       (3'd0),
+      .rp_slot_age            (6'd0),
+      .rp_slot_tag            (24'd0)
   );
 
   // expected register contents, by address

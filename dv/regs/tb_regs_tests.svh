@@ -690,6 +690,10 @@ task automatic test_interrupts();
           end
           if (source == IRQ_AL_OVERFLOW) model[A_AL_OVERFLOW_COUNT]++;
           if (source == IRQ_LLR_OVERFLOW) model[A_LLR_OVERFLOW_COUNT]++;
+          if (source == IRQ_EXT_DROP) model[A_RP_EXT_DROP_COUNT]++;
+          if (source == IRQ_EXT_LENGTH) model[A_RP_EXT_LENGTH_COUNT]++;
+          if (source == IRQ_REPLAY_DONE) model[A_RP_REPLAY_COUNT]++;
+          if (source == IRQ_NOT_REPLAYABLE) model[A_RP_NOT_REPLAYABLE_COUNT]++;
         end
       endcase
       end_cycle();
