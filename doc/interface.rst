@@ -200,8 +200,9 @@ cycle in which that beat is first presented.
   lookup. It waits until no other replay is loading and its slot has left the
   writing state. The slot is then locked and the packet is accepted if the
   slot is ready, or dropped if it has become not replayable.
-* The priors of a replay go into a ring of 64 entries of 32 bits (256
-  beats). A beat is accepted while its entry is free. An entry is freed when
+* The priors of a replay go into a ring of 64 entries of 32 priors (256
+  beats). A beat is accepted only while its entry is free, and from the
+  third cycle after the entry is freed at the latest. An entry is freed when
   every replay window that uses it has read its last pair, so the ring runs
   at most 2,048 bits ahead of the oldest window still being read.
 * Beats past ``N`` are accepted at one beat a cycle and dropped.
