@@ -632,7 +632,7 @@ endtask
 // a second record before the first one's result, and a seq restarted without its result
 task automatic test_overrun();
   int errors_at_start = errors;
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, 'hfffff);
   start_sector(0, 1);
   start_sector(1, 2);
   send_record(0, 1, random_record());
@@ -644,7 +644,7 @@ task automatic test_overrun();
   checks++;
   if (!model[A_IRQ_RAW][IRQ_WB_OVERRUN]) fail("model expected a write-back overrun");
 
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, 'hfffff);
   start_sector(3, 4);
   send_record(2, 4, random_record());
   start_sector(3, 4);
@@ -659,7 +659,7 @@ endtask
 task automatic test_interrupts();
   int errors_at_start = errors;
   model_and_write(A_IRQ_MASK, 0);
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, 'hfffff);
   for (int source = 0; source < IRQ_SOURCES; source++) begin
     int expected_bits;
     // drive the source
@@ -712,7 +712,7 @@ task automatic test_interrupts();
     check_read(A_IRQ_STATUS, 1 << source, $sformatf("status of source %0d", source));
     model_and_write(A_IRQ_RAW, 1 << source, 4'h0);
     check_read(A_IRQ_RAW, expected_bits, "raw after a clear with no strobe");
-    model_and_write(A_IRQ_RAW, 'h1ffff);
+    model_and_write(A_IRQ_RAW, 'hfffff);
     #4;
     checks++;
     if (irq !== 1'b0) fail($sformatf("irq high after clearing source %0d", source));
@@ -725,7 +725,7 @@ task automatic test_interrupts();
   penable = 0;
   pwrite = 1;
   paddr = A_IRQ_RAW;
-  pwdata = 'h1ffff;
+  pwdata = 'hfffff;
   pstrb = 4'hf;
   @(negedge clk);
   penable = 1;
@@ -735,7 +735,7 @@ task automatic test_interrupts();
   penable = 0;
   evt = '0;
   release_time = $time;
-  model_write(A_IRQ_RAW, 'h1ffff, 4'hf);
+  model_write(A_IRQ_RAW, 'hfffff, 4'hf);
   model_irq(1 << IRQ_ADC_GAP);
   check_read(A_IRQ_RAW, 1 << IRQ_ADC_GAP, "event racing a clear");
   settle_and_check("interrupts");
