@@ -8,3 +8,4 @@
 -F sova_sim.f
 -F detector_sim.f
 -F noise_sim.f
+-F sample_buffer_sim.f

@@ -8,5 +8,6 @@
 -F sova.f
 -F detector.f
 -F noise.f
+-F sample_buffer.f
 wrc_ext_in.v
 wrc_top.v

@@ -45,6 +45,14 @@ static const reg_entry_t global_table[] = {
     {0x128, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ABORT_COUNT */
     {0x12c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* LLR_OVERFLOW_COUNT */
     {0x130, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* AL_OVERFLOW_COUNT */
+    {0x140, WRC_ACCESS_RO, 0x00000000u, 0x003f3f3fu},  /* RP_SLOTS */
+    {0x144, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* RP_SLOT_TAGS */
+    {0x148, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* RP_EXT_TAGS */
+    {0x14c, WRC_ACCESS_WO, 0x00000000u, 0x0000000fu},  /* RP_COUNT_CLEAR */
+    {0x150, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_REPLAY_COUNT */
+    {0x154, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_DROP_COUNT */
+    {0x158, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_LENGTH_COUNT */
+    {0x15c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_NOT_REPLAYABLE_COUNT */
     {0x160, WRC_ACCESS_RO, 0x00000000u, 0x0107ffffu},  /* NS_SNR */
     {0x164, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* NS_BITS */
     {0x168, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* TA_COUNT */
@@ -104,7 +112,8 @@ static const reg_entry_t bank_table[] = {
 
 /* irq sources and counters fed by units outside the sample path */
 #define UNKNOWN_SOURCES ((1u << WRC_IRQ_LLR_OVERFLOW) | (1u << WRC_IRQ_LLR_DROP) | \
-                         (1u << WRC_IRQ_POOL_EXHAUSTED) | (1u << WRC_IRQ_EXT_DROP) | (1u << WRC_IRQ_EXT_LENGTH))
+                         (1u << WRC_IRQ_POOL_EXHAUSTED) | (1u << WRC_IRQ_EXT_DROP) | (1u << WRC_IRQ_EXT_LENGTH) | \
+                         (1u << WRC_IRQ_REPLAY_DONE) | (1u << WRC_IRQ_SLOT_LOST) | (1u << WRC_IRQ_NOT_REPLAYABLE))
 
 typedef struct {
   int zone;
@@ -259,6 +268,18 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
       return m->ns_bits;
     case 0x168:
       return m->ta_count;
+    case 0x14c:
+      return 0;
+    case 0x140:
+    case 0x144:
+    case 0x148:
+    case 0x150:
+    case 0x154:
+    case 0x158:
+    case 0x15c:
+      /* the replay model checks these against its slot table */
+      *unknown = e->mask;
+      return 0;
     default:
       if (addr >= 0x180 && addr < 0x1a0) {
         return m->ns_mse[(addr - 0x180) >> 2];
