@@ -1,139 +1,23 @@
 Equalizer
 =========
 
-``wrc_equalizer`` is a 16-tap FIR filter on the four lanes of the ``al_*``
-stream, followed by a decision-feedback slicer that gives a tentative decision
-for every equalized sample. It advances only on valid words and never stalls.
-The filter shapes the samples towards the GPR target of the sector's zone,
-``32 * (a[k] + g1 * a[k-1] + g2 * a[k-2])`` (see the data path overview). The
-slicer uses the same target, and its decisions leave on ``eq_dec`` in the same
-word and lane as the sample they belong to.
+``wrc_equalizer`` filters the interpolated samples of the ``tr_*`` stream with
+a 16-tap FIR, slices them with a decision-feedback tentative detector and
+forms the errors that close the tracking timing loop, the decision-directed DC
+and AGC loops and its own sign-error LMS adaptation. It sits between the timing
+unit and the aligner, so every loop that uses its output sees a constant delay
+that does not depend on the aligner backlog. It takes the 3, 4 or 5 samples of
+each ``tr_*`` word and gives one equalized sample and one decision for each of
+them on the ``eq_*`` stream, in a word with the same count. It never stalls.
 
-Sample positions
-----------------
+The filter shapes the samples towards the GPR target ``32 * (a[k] + g1 *
+a[k-1] + g2 * a[k-2])`` of the overview chapter, with ``a[k]`` = +1 for bit 1
+and -1 for bit 0. The tentative detector, the loop errors and the LMS use the
+same target.
 
-Inside a sector, the samples of the ``al_*`` stream are numbered from the
-sector's SOS word: lane ``i`` of the ``w``-th valid word (``w`` = 0 for the SOS
-word) is input position ``n = 4w + i``. The ``eq_*`` stream has exactly one
-word for every ``al_*`` word, with the same sideband, so it has the same
-numbering. The filter needs eight samples after the one it equalizes, so the
-output is delayed by eight positions:
-
-* eq position ``m`` holds the equalized sample of input position ``m - 8``;
-* the first two eq words of every sector (positions 0 to 7) are erased in all
-  lanes;
-* the last two input words of a sector are filtered as history only and never
-  leave as equalized samples.
-
-The aligner ends every sector with a flush of 12 samples taken after the read
-gate fell, padded to a whole word, so the positions that are lost are flush
-samples or padding.
-
-Filter
-------
-
-Let ``x[n]`` be the input sample at position ``n`` as a signed integer (the
-8-bit code of ``al_data``). An erased input sample (``al_erase`` set) enters
-the filter as zero. Positions before the SOS word (``n < 0``) also count as
-zero, so the filter history is cleared at every sector start and no sample of
-the previous sector reaches the new one. With ``c[j]`` the signed 12-bit code
-of tap ``j``, the accumulator for output position ``n`` is
-
-``acc[n] = sum over j = 0..15 of c[j] * x[n + 8 - j]``
-
-Tap 8 is the cursor (it multiplies ``x[n]``). Taps 0 to 7 multiply the eight
-later samples and taps 9 to 15 the seven earlier ones. A tap code ``c`` stands
-for the value ``c / 1024``. Every product fits in 20 bits and the sum in 24
-bits, so the accumulator never overflows.
-
-The output is rounded half up and saturated:
-
-``y[n] = min(127, max(-127, floor((acc[n] + 512) / 1024)))``
-
-The floor is an arithmetic shift right by 10. The code -128 is never produced
-by the arithmetic. If input position ``n`` is erased (its own ``al_erase``
-bit), ``y[n]`` is -128 (``8'h80``), whatever the other samples in the span.
-An erased sample inside the span of a valid output only contributes zero.
-
-Tentative decisions
--------------------
-
-The slicer decides the bits in eq position order with two bits of decision
-feedback. Here ``y[m]`` is the ``eq_data`` sample at eq position ``m``. Let ``g1`` and ``g2`` be the signed 8-bit target codes (value
-``code / 64``) and ``s1 = 2 * d[m-1] - 1``, ``s2 = 2 * d[m-2] - 1`` the levels
-of the two previous decisions. Then
-
-``d[m] = 1`` if ``2 * y[m] - s1 * g1 - s2 * g2 >= 0``, otherwise ``d[m] = 0``,
-
-which compares ``y[m]`` with the post-cursor part of the target,
-``32 * (g1 * s1 + g2 * s2)``, without rounding. A tie decides 1. An erased
-sample (``y[m] = -128``) decides 0. Every decision, including one of an erased
-sample, feeds back into the next two. Because eq positions 0 to 7 are erased,
-the feedback at position 8 is ``d[6] = d[7] = 0``, so no state carries over
-from one sector to the next.
-
-The slicer also forms twice the error against the ideal level,
-
-``e[m] = 2 * y[m] - 64 * (2 * d[m] - 1) - s1 * g1 - s2 * g2``
-
-as an 11-bit signed value on ``eq_error``. It is zero in an erased lane, and in
-every lane of a word when ``freeze`` was high in the cycle before the word
-leaves.
-
-Coefficients and sector boundaries
-----------------------------------
-
-When an ``al_*`` word with SOS is accepted, the equalizer loads the 16 taps
-and the target of the zone in that word's ZONE field from ``zone_taps``,
-``zone_g1`` and ``zone_g2``. The loaded set filters every output position of
-the sector and is carried with each word to the slicer, so a sector never
-sees another sector's coefficients, even when two sectors follow each other
-without a gap.
-
-``eq_desc`` carries the sector's target on every word: ``g1`` in bits 7:0 and
-``g2`` in bits 15:8. Bits 35:16 are zero. SOS, EOS, SEQ, ZONE and TAG of every
-``al_sb`` word pass unchanged to the ``eq_sb`` of the same word. The other
-sideband bits are zero.
-
-In the cycle after an ``al_*`` word with EOS is accepted, ``wb_valid`` is high
-for one cycle with the sector's SEQ on ``wb_seq`` and the working taps and
-target on ``wb_taps``, ``wb_g1`` and ``wb_g2``. A sector whose single word has
-both SOS and EOS loads and writes back the same set. Until the adaptation is
-built, the working set is the loaded set.
-
-Latency
--------
-
-An ``al_*`` word accepted in cycle ``t`` leaves as the ``eq_*`` word with the
-same sideband in cycle ``t + 6``. Bubbles in the input pass through as
-bubbles. ``evt_saturation`` is high for one cycle, in the same cycle as the
-word, when the clamp changed a lane of an ``eq_*`` word, that is, when the
-rounded value ``floor((acc[n] + 512) / 1024)`` of a lane that is not erased
-was above 127 or below -127.
-
-Reset
------
-
-``rst_n`` clears the valid pipeline, the working coefficient set (all taps
-zero, target zero) and the slicer feedback, so a word in flight at the reset
-never leaves. The first ``al_*`` word after the reset is accepted in the first
-cycle after it. The sample history needs no reset, because the SOS word clears
-it.
-
-Adaptation
-----------
-
-Sign-error LMS on the taps and the target is not built yet, and ``freeze`` has
-no effect other than on ``eq_error``. With the loaded set held, the equalizer
-equals the static filter above bit for bit. The update will be added without
-changing the filter: the working tap registers already have their own next
-state, and ``eq_error`` gives the error of each decision. The update will
-leave the cursor (tap 8) and its earlier neighbour (tap 7) at their loaded
-values. A shift of the sampling phase by a fraction of a bit, matched by an
-opposite fractional delay in the taps, leaves the output unchanged, so an
-unconstrained update and the timing loop would drift together. Holding two
-adjacent main taps pins the filter's delay. The target stays monic, so its
-leading coefficient also fixes the gain.
+All arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor),
+``satN(v)`` clamps ``v`` to the ``N``-bit two's complement range and
+``sgn(v)`` is -1, 0 or +1.
 
 Ports
 -----
@@ -147,49 +31,74 @@ Ports
      - description
    * - ``clk``, ``rst_n``
      - in
-     - 1
+     - 1, 1
      - clock and synchronous active-low reset
-   * - ``al_valid``
+   * - ``tr_valid``, ``tr_count``
      - in
-     - 1
-     - input word valid
-   * - ``al_data``
+     - 1, 3
+     - interpolated word valid, 3 to 5 samples in lanes 0 up
+   * - ``tr_data``
      - in
-     - 32
-     - four 8-bit samples, lane ``i`` in bits ``8i+7:8i``
-   * - ``al_erase``
+     - 40
+     - lane ``i`` in bits ``8i+7:8i``, lane 0 the earliest
+   * - ``tr_erase``
      - in
-     - 4
-     - per-lane erasure flag
-   * - ``al_sb``
+     - 5
+     - erasure flag of each lane
+   * - ``tr_track``
+     - in
+     - 5
+     - the lane holds a tracking sample (after the end of acquisition of an
+       open sector)
+   * - ``tr_sb``
      - in
      - 22
      - sideband word
-   * - ``eq_valid``
+   * - ``eq_valid``, ``eq_count``
      - out
-     - 1
-     - output word valid
+     - 1, 3
+     - equalized word valid and its sample count, equal to ``tr_count`` of the
+       matching input word
    * - ``eq_data``
      - out
-     - 32
-     - four equalized samples, -128 for an erased position
+     - 40
+     - equalized samples, lane ``i`` in bits ``8i+7:8i``, -127 to 127, -128
+       for an erased sample, 0 in lanes ``eq_count`` and up
    * - ``eq_dec``
      - out
-     - 4
-     - tentative decision per lane, 1 for bit 1
-   * - ``eq_error``
-     - out
-     - 44
-     - twice the decision error per lane, 11-bit signed, lane ``i`` in bits
-       ``11i+10:11i``
+     - 5
+     - tentative decision of each lane, 1 for bit 1, 0 in lanes ``eq_count``
+       and up
    * - ``eq_sb``
      - out
      - 22
-     - sideband word of the matching input word
+     - sideband word of the matching input word (SOS, EOS, SEQ, ZONE, TAG)
    * - ``eq_desc``
      - out
      - 36
-     - sector target (``g1`` 7:0, ``g2`` 15:8), other bits zero
+     - committed target of the sector (``g1`` in 7:0, ``g2`` in 15:8), other
+       bits zero
+   * - ``te_valid``, ``te_seq``
+     - out
+     - 1, 3
+     - tracking timing error record, one for every ``eq_*`` word, with its SEQ
+   * - ``te_error``
+     - out
+     - 24
+     - Mueller and Muller timing error of the word, two's complement
+   * - ``te_count``
+     - out
+     - 3
+     - number of terms in ``te_error``, 0 to 5
+   * - ``dd_valid``, ``dd_seq``
+     - out
+     - 1, 3
+     - decision-directed DC and AGC error record for the front end, one for
+       every ``eq_*`` word, with its SEQ
+   * - ``dd_dc_error``, ``dd_agc_error``
+     - out
+     - 13, 13
+     - DC and AGC errors of the word, two's complement
    * - ``zone_taps``
      - in
      - 768
@@ -197,32 +106,243 @@ Ports
        ``12(16z+j)+11:12(16z+j)``
    * - ``zone_g1``, ``zone_g2``
      - in
-     - 32
+     - 32, 32
      - target codes of the four zones, zone ``z`` in bits ``8z+7:8z``
-   * - ``freeze``
+   * - ``zone_eq_tap_shift``, ``zone_eq_target_shift``
+     - in
+     - 20, 20
+     - LMS step shifts of the four zones, zone ``z`` in bits ``5z+4:5z``
+   * - ``cfg_eq_adapt_taps``, ``cfg_eq_adapt_target``
+     - in
+     - 1, 1
+     - enable the adaptation of the taps and of the target, latched at the
+       commit
+   * - ``cfg_eq_freeze``
      - in
      - 1
-     - adaptation freeze
-   * - ``wb_valid``
+     - hold the working set, read every cycle
+   * - ``wb_valid``, ``wb_seq``
      - out
-     - 1
-     - write-back record valid, one cycle
-   * - ``wb_seq``
-     - out
-     - 3
-     - SEQ of the written-back sector
+     - 1, 3
+     - write-back record valid for one cycle, with the sector's SEQ
    * - ``wb_taps``
      - out
      - 192
-     - working taps, tap ``j`` in bits ``12j+11:12j``
+     - working tap codes, tap ``j`` in bits ``12j+11:12j``
    * - ``wb_g1``, ``wb_g2``
      - out
-     - 8
+     - 8, 8
      - working target codes
    * - ``evt_saturation``
      - out
      - 1
-     - an output word had a saturated lane
+     - an ``eq_*`` word had a lane clamped by the output saturation
+   * - ``evt_adapt_limit``
+     - out
+     - 1
+     - an LMS update was clamped at the range of a working value
+
+The ``eq_*`` stream has one word for every ``tr_*`` word, in order, so it has
+bubbles exactly where ``tr_*`` has them. ``te_*`` and ``dd_*`` have one record
+for every ``eq_*`` word.
+
+Sample positions
+----------------
+
+The samples of the ``tr_*`` stream are numbered in arrival order over every
+valid word since reset. If the first sample of a word is number ``P``, lane
+``i`` (``i < tr_count``) is sample ``P + i``. For sample ``n``, ``x[n]`` is the
+signed 8-bit code of its lane, or 0 when its ``tr_erase`` bit is set, ``E[n]``
+is its ``tr_erase`` bit and ``K[n]`` its ``tr_track`` bit. Samples before the
+first word after reset count as ``x = 0``, ``E = 1`` and ``K = 0``. Lanes at and
+above ``tr_count`` are ignored.
+
+The filter needs eight samples after the one it equalizes, so every sample
+leaves eight positions late. Lane ``i`` of the ``eq_*`` word that matches the
+``tr_*`` word starting at ``P`` carries output position ``m = P + i - 8``, that
+is, the equalized sample ``y[m]`` and the decision ``d[m]`` of input sample
+``m``. Every sample therefore leaves exactly once and in order. With four
+samples a word, a sample leaves in lane ``i`` of the word two words after its
+own. The sideband stays with the word, so the first eight positions of the
+``eq_*`` SOS word and the words after it belong to the samples before the
+read-gate rise, and the eight samples before the gate fall leave in and after
+the EOS word.
+
+Filter
+------
+
+Each word is filtered with one coefficient set, the working tap codes ``c[j]``
+and target codes ``g1``, ``g2`` as held in the cycle after the word is on the
+``tr_*`` inputs (see `Adaptation`_). With ``c[j]`` the signed 12-bit code of
+tap ``j`` (value ``c / 1024``),
+
+``acc[m] = sum over j = 0..15 of c[j] * x[m + 8 - j]``
+
+Tap 8 is the cursor and multiplies ``x[m]``. Taps 0 to 7 multiply the eight
+later samples and taps 9 to 15 the seven earlier ones. Every product fits 20
+bits and the sum 24 bits. The output is
+
+``y[m] = -128`` when ``E[m]`` is set, otherwise
+``y[m] = min(127, max(-127, (acc[m] + 512) >>> 10))``
+
+so the arithmetic never produces -128. An erased sample inside the span of
+another output only contributes zero. A lane is saturated when it is not
+erased and ``(acc[m] + 512) >>> 10`` is above 127 or below -127.
+
+Tentative detector
+------------------
+
+The tentative detector is a decision-feedback slicer with two feedback taps.
+It decides the positions in order, across words and sectors without a
+restart. With ``s1 = 2 * d[m-1] - 1`` and ``s2 = 2 * d[m-2] - 1``,
+
+``d[m] = 1`` if ``2 * y[m] - s1 * g1 - s2 * g2 >= 0``, otherwise ``d[m] = 0``
+
+where ``g1`` and ``g2`` are the target codes of the word that holds ``m``. A tie
+decides 1, and an erased sample (``y[m] = -128``) decides 0. Every decision
+feeds back into the next two. Positions before the first word after reset have
+``d = 0``. A decision is final in the cycle it is made, so the detector adds no
+decision depth to the flush that the aligner takes after a gate fall.
+
+Loop errors
+-----------
+
+The errors use the ideal levels on the scale of twice the equalized sample,
+with ``a[m] = 2 * d[m] - 1``:
+
+``L[m] = 64 * a[m] + g1 * a[m-1] + g2 * a[m-2]``
+
+with the target codes of the word that holds ``m``. ``L`` fits 10 bits. The
+difference ``D[m] = 2 * y[m] - L[m]`` fits 11 bits. A position takes part in
+the loop errors and in the LMS only when it is usable:
+
+``ok[m]`` = ``K[m]`` and ``E[n]`` is clear for every ``n`` from ``m - 7`` to
+``m + 8``
+
+so a sample whose filter span holds an erased sample is left out of every
+loop, and so is every sample of the preamble, of the gate-low gap and of the
+flush.
+
+For each ``eq_*`` word, over its lanes ``i < eq_count`` with positions ``m``:
+
+| ``dd_dc_error = sum of D[m]`` over the lanes with ``ok[m]``
+| ``dd_agc_error = sum of -sgn(L[m]) * D[m]`` over the lanes with ``ok[m]``
+| ``te_error = sum of y[m] * L[m-1] - y[m-1] * L[m]`` over the lanes with
+  ``ok[m]`` and ``ok[m-1]``
+| ``te_count`` = the number of lanes in the ``te_error`` sum
+
+For lane 0, position ``m - 1`` is the last lane of the previous ``eq_*`` word,
+and ``L[m-1]`` is the level formed there with that word's target. Each term of
+``te_error`` fits 18 bits and the sum 21 bits, so ``te_error`` is exact and
+sign-extended to 24 bits. The DC and AGC sums fit 13 bits. ``te_error`` is
+positive when the sampling instants are early, with the sign convention of
+the timing chapter. ``dd_seq`` and ``te_seq`` are the SEQ field of the word's
+``eq_sb``. The front end applies the DC and AGC errors as described in its
+chapter, and the timing unit the timing error as described in its chapter.
+
+Adaptation
+----------
+
+The working set is 14 adapted taps ``W[j]`` (24-bit two's complement, the tap
+code times 4096 plus twelve fraction bits), the two held taps 7 and 8, and the
+target ``G1``, ``G2`` (20-bit two's complement, the code times 4096). The codes
+that the filter, the detector and the loop errors use are ``c[j] = W[j] >>>
+12``, ``g1 = G1 >>> 12`` and ``g2 = G2 >>> 12``.
+
+For each word, over its lanes ``i < eq_count`` with positions ``m``, the sign of
+the error of a usable position is ``u[m] = sgn(D[m])`` when ``ok[m]``, and 0
+otherwise. The word gives
+
+| ``S[j] = sum of u[m] * x[m + 8 - j]`` for ``j`` = 0 to 15
+| ``T1 = sum of u[m] * a[m-1]``, ``T2 = sum of u[m] * a[m-2]``
+
+where ``x`` are the same input values the filter used. ``S[j]`` fits 11 bits
+and ``T1``, ``T2`` fit 4 bits. The update of the word is
+
+| ``W[j] = sat24(W[j] - ((S[j] * 4096) >>> tap_shift))`` for every ``j``
+  except 7 and 8, when the taps adapt
+| ``G1 = sat20(G1 + ((T1 * 4096) >>> target_shift))`` and
+  ``G2 = sat20(G2 + ((T2 * 4096) >>> target_shift))``, when the target adapts
+
+with the shifts and enables latched at the commit. For a word on the ``tr_*``
+inputs in cycle ``t`` the update is applied at the end of cycle ``t + 9``. It is
+skipped when, in that cycle, ``cfg_eq_freeze`` is high, a commit takes place,
+or the word's SEQ differs from the SEQ latched at the last commit. A word
+therefore uses every update of the words that were on the ``tr_*`` inputs at
+least nine cycles before it. ``evt_adapt_limit`` is high in cycle ``t + 10``
+when an applied update was clamped by ``sat24`` or ``sat20``.
+
+Taps 7 and 8 stay at their committed codes. A shift of the sampling phase by a
+fraction of a bit, matched by an opposite fractional delay of the taps, leaves
+the output unchanged, so an unconstrained update and the timing loop would
+share a direction that neither restores. Holding the cursor and its neighbour
+pins the filter's delay, and the monic target fixes the gain. Because every
+usable position needs ``tr_track``, the erasure of any sample in its span, or
+an asperity flagged by the front end, stops the adaptation for that position.
+
+The detector bank uses the target committed at the sector start (``eq_desc``),
+so target adaptation within a sector leaves a small mismatch between the two
+that the write-back removes for the next sector of the zone.
+
+Commit and write-back
+---------------------
+
+When a word with SOS is on the ``tr_*`` inputs in cycle ``t`` (``tr_valid``
+high), the unit commits the zone in the word's ZONE field at the end of cycle
+``t``: ``W[j] = 4096 * taps[j]``, ``G1 = 4096 * g1`` and ``G2 = 4096 * g2`` from
+``zone_taps``, ``zone_g1`` and ``zone_g2``. The shifts of that zone, the two
+enables and the word's SEQ are latched in the same cycle. The SOS word is the
+first to be filtered with the new set, and ``eq_desc`` carries the committed
+target from the SOS word to the next commit.
+
+When the EOS word reaches its update cycle ``t + 9`` and its SEQ equals the
+latched SEQ, the record is formed from the working set at the end of that
+cycle, after the EOS word's own update, and ``wb_valid`` is high in cycle
+``t + 10`` with ``wb_seq`` (the EOS word's SEQ), ``wb_taps[j] = W[j] >>> 12``
+and ``wb_g1``, ``wb_g2`` likewise. The usable positions in the two words after
+the EOS word still update the working set, but not the record, and the next
+commit replaces the set. When the next sector's SOS arrives first, the earlier
+sector writes back nothing. The register block applies the record only after a
+sector that found sync without abort, and only when CTRL.WB_EQ is set.
+
+With adaptation off or frozen the working set holds the committed codes, so
+the filter equals the static FIR of the committed taps bit for bit. Committing
+a written-back record gives back the same codes, because the fraction bits
+start from zero.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - content
+   * - ``t``
+     - word on ``tr_*``, sample history shifted by ``tr_count``, commit at
+       the end of the cycle
+   * - ``t + 1``
+     - 80 products with the working set of this cycle
+   * - ``t + 2``, ``t + 3``
+     - partial sums, lane sums and rounding
+   * - ``t + 4``
+     - saturation and erasure, ``y``
+   * - ``t + 5``
+     - tentative detector over the word's lanes
+   * - ``t + 6``
+     - ``eq_*`` word and ``evt_saturation``, levels and differences
+   * - ``t + 7``
+     - error sums and LMS sums
+   * - ``t + 8``
+     - ``te_*`` and ``dd_*`` records, LMS step scaling
+   * - ``t + 9``
+     - update of the working set at the end of the cycle
+   * - ``t + 10``
+     - ``wb_*`` record, ``evt_adapt_limit``
+
+A sample therefore reaches ``te_*`` and ``dd_*`` about ten cycles after the
+``tr_*`` word that carried it (eight cycles plus the two words of look-ahead
+at four samples a word), whatever the aligner backlog.
 
 Configuration fields
 --------------------
@@ -232,27 +352,103 @@ Configuration fields
 
    * - name
      - width
-     - signedness
+     - signed
      - scope
-     - reset value
+     - reset
      - written back
-   * - ``taps`` (16 fields, tap 0 to tap 15)
+     - meaning
+   * - ``taps`` (tap 0 to tap 15)
      - 12 each
-     - signed, 10 fraction bits
-     - per zone
+     - yes
+     - zone
      - tap 8 is 1024 (1.0), all others 0
      - yes
+     - tap code, ten fraction bits
    * - ``g1``
      - 8
-     - signed, 6 fraction bits
-     - per zone
+     - yes
+     - zone
      - 64 (1.0)
      - yes
+     - target code, six fraction bits
    * - ``g2``
      - 8
-     - signed, 6 fraction bits
-     - per zone
+     - yes
+     - zone
      - 0
      - yes
+     - target code, six fraction bits
+   * - ``eq_tap_shift``
+     - 5
+     - no
+     - zone
+     - 12
+     - no
+     - tap step, ``2^-shift`` code per unit of ``S[j]``
+   * - ``eq_target_shift``
+     - 5
+     - no
+     - zone
+     - 10
+     - no
+     - target step, ``2^-shift`` code per unit of ``T1``, ``T2``
+   * - ``eq_adapt_taps``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - adapt the taps
+   * - ``eq_adapt_target``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - adapt the target
+   * - ``eq_freeze``
+     - 1
+     - no
+     - global
+     - 0
+     - no
+     - hold the working set
 
-The reset values give a pass-through filter and the target ``1 + D``.
+The reset values give a pass-through filter and the target ``1 + D``, with the
+adaptation off.
+
+Status events
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - pulse
+   * - ``evt_saturation``
+     - with the ``eq_*`` word that has a saturated lane
+   * - ``evt_adapt_limit``
+     - in the cycle after an update clamped a working value
+
+Reset
+-----
+
+``rst_n`` clears the valid pipeline and the record outputs, the sample history
+(``x = 0``, ``E = 1``, ``K = 0``), the detector feedback (``d = 0``), the state
+that the next word takes from the previous one (``y``, ``L`` and ``ok`` of the
+last position, all zero), the working set (every tap and the target zero),
+the latched SEQ, shifts and enables (zero), so a word in flight at the reset
+never leaves. The first word after the release is taken in the first cycle
+with ``rst_n`` high.
+
+Checks
+------
+
+The bound checker asserts that ``tr_count`` is 3 to 5 on every valid word,
+that every ``tr_*`` word leaves as one ``eq_*`` word six cycles later with the
+same count and sideband, and that lanes at and above the count are zero. It
+keeps its own copy of the committed taps and of the last 15 input samples, and
+while the adaptation of the sector is off (both enables latched at 0) or
+``cfg_eq_freeze`` has been high since the commit, it asserts that every lane of
+every ``eq_*`` word equals the static FIR of the committed taps, and that taps 7
+and 8 of the working set never differ from their committed codes.
