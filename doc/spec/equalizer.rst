@@ -234,9 +234,7 @@ For each ``eq_*`` word, over its lanes ``i < eq_count`` with positions ``m``:
 For lane 0, position ``m - 1`` is the last lane of the previous ``eq_*`` word,
 and ``L[m-1]`` is the level formed there with that word's target. Each term of
 ``te_error`` fits 18 bits and the sum 21 bits, so ``te_error`` is exact and
-sign-extended to 24 bits. The DC and AGC sums fit 13 bits. ``te_error`` is
-positive when the sampling instants are early, with the sign convention of
-the timing chapter. ``dd_seq`` and ``te_seq`` are the SEQ field of the word's
+sign-extended to 24 bits. The DC and AGC sums fit 13 bits. ``dd_seq`` and ``te_seq`` are the SEQ field of the word's
 ``eq_sb``. The front end applies the DC and AGC errors as described in its
 chapter, and the timing unit the timing error as described in its chapter.
 
