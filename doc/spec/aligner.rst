@@ -1,12 +1,14 @@
 Aligner
 =======
 
-``wrc_aligner`` packs the 3, 4 or 5 interpolated samples of each ``tr_*``
-group into 4-sample ``al_*`` words for the equalizer. It keeps the samples of
-a sector from the end of the skip to the end of the flush in an elastic ring
-and emits a word whenever the ring holds a complete one. A 3-sample group
-leaves a bubble downstream, and a 5-sample group grows the backlog, which
-drains while input is discarded between sectors.
+``wrc_aligner`` packs the 3, 4 or 5 equalized samples of each ``eq_*`` word,
+with their tentative decisions, into 4-sample ``al_*`` words for the framer.
+It keeps the samples of a sector from the end of the skip to the end of the
+flush in an elastic ring and emits a word whenever the ring holds a complete
+one. A 3-sample group leaves a bubble downstream, and a 5-sample group grows
+the backlog, which drains while input is discarded between sectors. No loop
+takes its error behind the aligner, so the backlog only delays the framer and
+the detectors. An ``eq_*`` word is called a group below.
 
 Ports
 -----
@@ -22,30 +24,36 @@ Ports
      - in
      - 1, 1
      - clock and synchronous active-low reset
-   * - ``tr_valid``
+   * - ``eq_valid``
      - in
      - 1
      - a group is present
-   * - ``tr_count``
+   * - ``eq_count``
      - in
      - 3
      - samples in the group, 3, 4 or 5, in lanes 0 up
-   * - ``tr_data``
+   * - ``eq_data``
      - in
      - 40
-     - lane ``i`` in bits ``8i+7:8i``, lane 0 the earliest
-   * - ``tr_erase``
+     - lane ``i`` in bits ``8i+7:8i``, lane 0 the earliest, -128 for an
+       erased sample
+   * - ``eq_dec``
      - in
      - 5
-     - erasure flag of each lane
-   * - ``tr_sb``
+     - tentative decision of each lane
+   * - ``eq_sb``
      - in
      - 22
      - sideband word of the group
-   * - ``al_valid``, ``al_data``, ``al_erase``, ``al_sb``
+   * - ``eq_desc``
+     - in
+     - 36
+     - sector descriptor of the group
+   * - ``al_valid``, ``al_data``, ``al_dec``, ``al_sb``, ``al_desc``
      - out
-     - 1, 32, 4, 22
-     - packed word, lane ``i`` in ``al_data[8i+7:8i]``
+     - 1, 32, 4, 22, 36
+     - packed word, lane ``i`` in ``al_data[8i+7:8i]`` with its decision in
+       ``al_dec[i]``
    * - ``cfg_al_skip``
      - in
      - 8
@@ -58,8 +66,8 @@ Ports
 Sector samples
 --------------
 
-The aligner acts only on groups with ``tr_valid`` high, and only the first
-``tr_count`` lanes of a group hold samples. The samples of a sector are
+The aligner acts only on groups with ``eq_valid`` high, and only the first
+``eq_count`` lanes of a group hold samples. The samples of a sector are
 numbered from 0 at lane 0 of its SOS group and on through every later group.
 The aligner is in one of three states for each group.
 
@@ -93,20 +101,25 @@ Each group is handled by the first rule that applies.
    closed with one word of four erased lanes that carries both SOS and EOS.
    The state becomes idle. Otherwise the state becomes flush, and the
    group's samples are the first of the 12-sample flush.
-#. Group in flush: the first ``min(tr_count, r)`` samples are accepted, where
+#. Group in flush: the first ``min(eq_count, r)`` samples are accepted, where
    ``r`` is the number of flush samples still due. When the flush is
    complete, the sector is closed and the state becomes idle.
 #. Group in active: its samples numbered ``K`` and above are accepted.
 #. Any other group is discarded.
 
 The accepted samples of a group are always consecutive lanes. They are
-written to the ring in order, with their erasure flags.
+written to the ring in order, each with its decision.
+
+The flush of 12 samples covers the eight samples of the equalizer's
+look-ahead, which leave in and after the EOS group, plus four. The tentative
+detector makes every decision in the cycle of its sample, so it adds no
+depth.
 
 Closing a sector
 ----------------
 
 A sector is closed by a write that holds its last accepted samples, if any,
-followed by ``p`` padding entries (data 0, erasure set). With ``w`` the number
+followed by ``p`` padding entries (data -128, decision 0). With ``w`` the number
 of entries of the sector in the ring after the accepted samples, ``p`` is
 ``(4 - w mod 4) mod 4``. When that is 0 and the closing write holds no
 samples (a sector without accepted samples, or a flush ended by the next SOS
@@ -116,11 +129,13 @@ ring, and at least one word leaves for every sector.
 
 The word that holds the first entry of a sector carries SOS, and the word
 that holds its last entry carries EOS. All words carry the SEQ, ZONE and TAG of
-their sector. The other sideband bits are zero.
+their sector. The other sideband bits are zero. ``al_desc`` carries, on every
+word of a sector, the ``eq_desc`` of the sector's SOS group, and it is zero on
+words of a sector whose SOS group was not seen after reset.
 
 When a sector is closed at a flush end, the sector has received
 ``n - K + 12`` samples (``n`` counted as above) unless samples were dropped.
-The last word holds the remainder and erased padding, so the equalizer and
+The last word holds the remainder and erased padding, so the framer and
 every later stage drain without waiting for the next sector. If the next SOS
 group arrives before the flush is complete, which takes a read gate low for
 fewer than three cycles, the flush ends early and the sector is closed in the
@@ -131,7 +146,7 @@ Ring and timing
 
 The ring holds ``CAP`` entries (256, a parameter that must be a power of two
 of at least 128). Let ``O(t)`` be the entries written before cycle ``t`` minus
-four times the words read before cycle ``t``. For a group on the ``tr_*``
+four times the words read before cycle ``t``. For a group on the ``eq_*``
 inputs in cycle ``t``:
 
 * its write happens in cycle ``t + 2``,
@@ -179,7 +194,7 @@ Configuration fields
      - no
      - sector samples discarded from the SOS group (values below 5 act as 5)
 
-The skip is read in the cycle after a group is on the ``tr_*`` inputs and
+The skip is read in the cycle after a group is on the ``eq_*`` inputs and
 should only be changed while the read gate is low. The flush length of 12
 samples and the ring size are fixed.
 
@@ -197,15 +212,15 @@ Status events
 Reset
 -----
 
-Reset empties the ring, sets the state to idle and clears ``al_valid`` and
-``evt_overflow``. A sector in progress is lost without an EOS, and the first
+Reset empties the ring, sets the state to idle and clears ``al_valid``,
+``al_sb`` and ``evt_overflow``. A sector in progress is lost without an EOS, and the first
 group accepted after the release is the one on the inputs in the first cycle
 with ``rst_n`` high. Outside reset nothing freezes the aligner.
 
 Checks
 ------
 
-The bound checker asserts that ``tr_count`` is 3, 4 or 5 on every valid
+The bound checker asserts that ``eq_count`` is 3, 4 or 5 on every valid
 group, that on both streams every SOS is followed by exactly one EOS before the
 next SOS, that ``O`` never exceeds ``CAP``, and that a group is dropped only
 when the ring is within 13 entries of full. It also runs an ideal queue that

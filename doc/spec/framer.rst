@@ -2,7 +2,7 @@ Framer
 ======
 
 ``wrc_framer`` finds the sync mark of each sector in the tentative decisions of
-the ``eq_*`` stream, realigns the equalized samples so that codeword bit 0 sits
+the ``al_*`` stream, realigns the equalized samples so that codeword bit 0 sits
 in lane 0, and sends each found sector on ``fr_*`` as head, codeword and tail
 words. It reports the outcome of every sector on ``res_*``. It never stalls
 its input, and the ``fr_*`` stream has no backpressure.
@@ -10,9 +10,9 @@ its input, and the ``fr_*`` stream has no backpressure.
 Positions and bits
 ------------------
 
-Positions are numbered inside a sector as in the equalizer chapter: lane ``i``
-of the ``w``-th ``eq_*`` word of the sector (``w`` = 0 for the SOS word) is
-position ``p = 4w + i``, and ``d[p]`` is its decision (``eq_dec``). The EOS word
+Positions are numbered inside a sector on the aligner's output: lane ``i``
+of the ``w``-th ``al_*`` word of the sector (``w`` = 0 for the SOS word) is
+position ``p = 4w + i``, and ``d[p]`` is its decision (``al_dec``). The EOS word
 is the last word of a sector, so lane 3 of the EOS word is the last received
 position ``P``. Words that arrive after EOS and before the next SOS are
 ignored.
@@ -36,13 +36,12 @@ when ``D_alternate(p) <= cfg_alternate_threshold``. A distance exactly at the
 threshold is a hit.
 
 Every setting of the framer is sampled in the cycle the sector's SOS word
-arrives on ``eq_*`` and holds for the whole sector, so the settings can be
+arrives on ``al_*`` and holds for the whole sector, so the settings can be
 changed between sectors without a gap in the stream.
 
 The search window covers the end positions ``p`` from 31 to ``W - 1``, where
-``W`` is ``cfg_search_window`` (a value below 32 runs as 32). Positions 0 to 7
-of every sector are erased by the equalizer and decide 0, and they take part
-in the comparison like any other decision. Four end positions are tested per
+``W`` is ``cfg_search_window`` (a value below 32 runs as 32). An erased
+sample decides 0 and takes part in the comparison like any other decision. Four end positions are tested per
 word, in position order:
 
 1. The first end position ``p`` at which either mark hits is taken.
@@ -88,7 +87,7 @@ Outcome
      - none
 
 ``evt_alternate`` pulses when an alternate hit is taken, whatever the later
-outcome, three cycles after the ``eq_*`` word that holds the hit position.
+outcome, three cycles after the ``al_*`` word that holds the hit position.
 
 Output words
 ------------
@@ -96,7 +95,7 @@ Output words
 The ``k``-th ``fr_*`` word of a sector (``k`` = 0 first) holds bits
 ``4k - 32`` to ``4k - 29``, bit ``4k - 32 + i`` in lane ``i``. The last bit
 sent is ``e = L + 63``, or ``e = P - c0`` when the sector aborted. A bit up to
-``e`` carries its ``eq_data`` value unchanged (-128 for an erased sample).
+``e`` carries its ``al_data`` value unchanged (-128 for an erased sample).
 Lanes past ``e`` in the last word carry -128. The sector therefore has
 ``9 + floor(e / 4)`` words, and its sideband is set as follows.
 
@@ -124,7 +123,7 @@ Lanes past ``e`` in the last word carry -128. The sector therefore has
    * - EOS
      - the last word
    * - SEQ, ZONE, TAG
-     - every word, copied from the sector's ``eq_sb``
+     - every word, copied from the sector's ``al_sb``
 
 If the codeword was complete when the gate fell (``e >= L - 1``), CWE stays
 on the word of bit ``L - 1`` with its normal LAST, and ABORT goes with EOS on
@@ -138,7 +137,7 @@ the last word. That word can be the CWE word itself.
    * - bits
      - field
    * - 7:0
-     - ``g1``, from ``eq_desc`` of the sector's SOS word
+     - ``g1``, from ``al_desc`` of the sector's SOS word
    * - 15:8
      - ``g2``, from the same word
    * - 31:16
@@ -152,20 +151,20 @@ Results
 Every sector that reaches the framer gives exactly one result, with
 ``res_valid`` high for one cycle, ``res_seq`` the sector's SEQ and
 ``res_code`` as in the outcome table. The result and its event leave three
-cycles after the ``eq_*`` word that decides it: the word holding ``c0 + L +
+cycles after the ``al_*`` word that decides it: the word holding ``c0 + L +
 63`` for code 0, the word holding ``W - 1`` for code 1, and the EOS word for
 codes 2 and 3. Results therefore leave in sector order.
 
 Latency and ordering
 --------------------
 
-An ``fr_*`` word is complete once the ``eq_*`` word holding its highest bit
+An ``fr_*`` word is complete once the ``al_*`` word holding its highest bit
 up to ``e`` has arrived. The eight head words also wait for the word holding
 bit 0, because a sector is sent only when bit 0 was received. A word
-that became complete with the ``eq_*`` word of cycle ``t`` leaves in cycle
+that became complete with the ``al_*`` word of cycle ``t`` leaves in cycle
 ``t + 4``, or in the cycle after the previous ``fr_*`` word if that is later.
 All words of one sector leave before any word of the next. The framer keeps
-the last nine ``eq_*`` words. The first word of a sector is read eight words
+the last nine ``al_*`` words. The first word of a sector is read eight words
 behind the input, and the output never falls further behind, because the
 previous sector has sent its last word by the time the next sector's bit 0
 arrives.
@@ -174,7 +173,7 @@ Reset
 -----
 
 ``rst_n`` clears the search, the sector records and the output. A sector in
-progress at the reset gives no result and no further words. The first ``eq_*``
+progress at the reset gives no result and no further words. The first ``al_*``
 word after the reset is taken as a sector start only if it carries SOS.
 
 Ports
@@ -191,10 +190,10 @@ Ports
      - in
      - 1
      - clock and synchronous active-low reset
-   * - ``eq_valid``, ``eq_data``, ``eq_dec``, ``eq_sb``, ``eq_desc``
+   * - ``al_valid``, ``al_data``, ``al_dec``, ``al_sb``, ``al_desc``
      - in
      - 1, 32, 4, 22, 36
-     - equalizer stream
+     - aligner stream, equalized samples and tentative decisions
    * - ``fr_valid``
      - out
      - 1

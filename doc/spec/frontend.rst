@@ -55,10 +55,10 @@ Ports
      - out
      - 1, 32, 4, 22
      - output stream, lane ``i`` in ``fe_data[8i+7:8i]``
-   * - ``eq_valid``, ``eq_data``, ``eq_dec``, ``eq_sb``, ``eq_desc``
+   * - ``dd_valid``, ``dd_seq``, ``dd_dc_error``, ``dd_agc_error``
      - in
-     - 1, 32, 4, 22, 36
-     - equalizer output, used by the decision-directed loops
+     - 1, 3, 13, 13
+     - decision-directed error record from the equalizer
    * - ``cfg_*``, ``zone_*``
      - in
      -
@@ -187,16 +187,10 @@ The error comes from one of two sources.
   ``e = fe_data[0] + fe_data[1] + fe_data[2] + fe_data[3]``. Four samples span
   one period of the 2T preamble, so the sum is four times the DC whatever the
   sampling phase.
-* Decision-directed error, from an ``eq_*`` word, over its lanes whose
-  ``eq_data`` is not -128: ``e = sum(d[i])`` with
-  ``d[i] = 2 * eq_data[i] - L[i]`` and
-  ``L[i] = 64 * a[i] + g1 * a[i-1] + g2 * a[i-2]``. ``a[i]`` is +1 when
-  ``eq_dec[i]`` is 1 and -1 otherwise, ``a[-1]`` and ``a[-2]`` are the
-  decisions of lanes 3 and 2 of the previous ``eq_*`` word with ``eq_valid``
-  (decision 0 after reset), and ``g1``, ``g2`` are the 8-bit codes of
-  ``eq_desc`` of the latest valid ``eq_*`` SOS word, the current one included
-  (0 after reset).
-  ``L`` is twice the ideal level of the overview chapter, so ``d`` is exact.
+* Decision-directed error, from a ``dd_*`` record of the equalizer:
+  ``e = dd_dc_error``, the sum over the word's usable samples of twice the
+  equalized sample minus twice its ideal level (see the equalizer chapter,
+  Loop errors).
 
 With shift ``s`` the update is ``F = sat(F + ((e * 2^10) >>> s))``, using the
 preamble shift ``dc_pre_shift`` or the decision-directed shift
@@ -215,8 +209,8 @@ There is no digital gain. The errors are positive when the gain is too low.
 * Preamble error: ``e = agc_ref - ((fe_data[0] - fe_data[2])^2 +
   (fe_data[1] - fe_data[3])^2)``. For a 2T preamble of amplitude ``A`` the
   bracket is ``4 A^2`` whatever the sampling phase and DC.
-* Decision-directed error, over the same lanes as the DC error:
-  ``e = -sum(sign(L[i]) * d[i])``, where ``sign`` is -1, 0 or +1.
+* Decision-directed error, from the same ``dd_*`` record:
+  ``e = dd_agc_error``.
 
 The update is ``G = sat(G + ((e * 2^10) >>> s))`` with ``agc_pre_shift`` or
 ``agc_dd_shift``.
@@ -226,14 +220,14 @@ Loop timing and order of updates
 
 A word on the ``fe_*`` outputs in cycle ``t`` yields a preamble error that is
 applied at the end of cycle ``t + 2`` (``F(t + 3)``, ``G(t + 3)``), and the new
-AFE codes are driven from cycle ``t + 4``. An ``eq_*`` word on the inputs in
+AFE codes are driven from cycle ``t + 4``. A ``dd_*`` record on the inputs in
 cycle ``t`` yields a decision-directed error that is applied at the end of
-cycle ``t + 3``. Loop delays measured on the sample stream are therefore eight
+cycle ``t + 2``. Loop delays measured on the sample stream are therefore eight
 cycles for the digital DC path (error word out to the first output word
 corrected by it) and 25 cycles for the AGC (four to the code, eight in the AFE,
 13 through the front end). The decision-directed loops add the latency of
-the timing unit, the aligner backlog and the equalizer, about 60 cycles in the
-worst case, and their default shifts are set for that delay.
+the timing unit and the equalizer, about 28 cycles from the ``fe_*`` word to
+the ``dd_*`` record. The aligner backlog is not inside these loops.
 
 The loops are open from a sector's SOS to its EOS, as seen in S2. In every
 cycle ``u`` the state is updated by the first rule that applies:
@@ -253,8 +247,9 @@ A preamble error is pending in cycle ``u`` when its word (on the outputs in
 commit, and a sector word index below ``cfg_pre_words``. The index counts the
 emitted words of the sector on the outputs, starting at 0 on the SOS word and
 saturating at 255. A
-decision-directed error is pending in cycle ``u`` when its word (on the inputs
-in ``u - 3``) had ``eq_valid`` high and the latched SEQ. A pending error that
+decision-directed error is pending in cycle ``u`` when its record (on the
+inputs in ``u - 2``) had ``dd_valid`` high and ``dd_seq`` equal to the latched
+SEQ. A pending error that
 is not applied is discarded. ``cfg_dc_freeze`` and ``cfg_agc_freeze`` in
 cycle ``u`` hold ``F`` and ``G`` respectively in place of rules 5 and 6, and
 do not affect commit or write-back.

@@ -22,17 +22,20 @@ Internal streams
      - 4 x 8 (ADC code times 4, two fraction bits)
      - ``fe_valid``, ``fe_data``, ``fe_erase``, ``fe_sb``
    * - ``tr_*``
-     - wrc_timing to wrc_aligner
+     - wrc_timing to wrc_equalizer
      - 5 x 8, ``tr_count`` of 3, 4 or 5 valid lanes
-     - ``tr_valid``, ``tr_count``, ``tr_data``, ``tr_erase``, ``tr_sb``
-   * - ``al_*``
-     - wrc_aligner to wrc_equalizer
-     - 4 x 8
-     - ``al_valid``, ``al_data``, ``al_erase``, ``al_sb``
+     - ``tr_valid``, ``tr_count``, ``tr_data``, ``tr_erase``, ``tr_track``,
+       ``tr_sb``
    * - ``eq_*``
-     - wrc_equalizer to wrc_framer
+     - wrc_equalizer to wrc_aligner
+     - 5 x 8 equalized, 5 tentative decisions, ``eq_count`` of 3, 4 or 5
+       valid lanes
+     - ``eq_valid``, ``eq_count``, ``eq_data``, ``eq_dec``, ``eq_sb``,
+       ``eq_desc``
+   * - ``al_*``
+     - wrc_aligner to wrc_framer
      - 4 x 8 equalized, 4 tentative decisions
-     - ``eq_valid``, ``eq_data``, ``eq_dec``, ``eq_sb``, ``eq_desc``
+     - ``al_valid``, ``al_data``, ``al_dec``, ``al_sb``, ``al_desc``
    * - ``fr_*``
      - wrc_framer to wrc_detector_bank
      - 4 x 8 equalized, realigned
@@ -116,11 +119,12 @@ rules are in the register chapter.
 Sector descriptor
 -----------------
 
-The ``eq_desc`` and ``fr_desc`` buses (``WRC_DESC_W`` bits) are valid on the
-SOS word of their stream. They carry the GPR target the equalizer committed
+The ``eq_desc``, ``al_desc`` and ``fr_desc`` buses (``WRC_DESC_W`` bits) are
+valid on the SOS word of their stream. They carry the GPR target the equalizer committed
 for the sector (g1 in bits 7:0 and g2 in bits 15:8, two's complement, six
 fraction bits), so that the detector always uses the target that shaped the
-sector's samples. The framer adds the codeword length in bits (31:16) and the
+sector's samples. The equalizer's target adaptation changes only its working
+target within the sector. The framer adds the codeword length in bits (31:16) and the
 detector start state (35:32), the last four bits of the alternate mark, with
 the most recent bit in bit 32.
 
@@ -132,14 +136,34 @@ where ``a[k]`` is +1 for bit 1 and -1 for bit 0. Every unit that forms an
 ideal level (the tentative detector, the timing and DC loops, the detector and
 the noise statistics) uses this scale.
 
-Feedback from the equalizer
----------------------------
+Loop errors from the equalizer
+------------------------------
 
-The equalizer output ``eq_*`` carries, in each lane, the equalized sample and
-the tentative decision for the same bit position (``eq_dec[i]`` is 1 for bit
-1, whose ideal NRZ level is +1). The decision-directed timing detector, the
-DC loop and the framer all work from this stream, so no unit needs a private
-feedback bus from the equalizer.
+The equalizer sits ahead of the aligner, so every loop that takes its error
+from the equalized samples sees a constant delay, whatever the aligner
+backlog. The equalizer forms these errors itself from its samples and the
+delay-matched tentative decisions, and hands each consumer one record for
+every ``eq_*`` word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - to
+     - fields
+   * - ``te_*``
+     - wrc_timing, tracking detector
+     - ``te_valid``, ``te_seq``, ``te_error``, ``te_count``
+   * - ``dd_*``
+     - wrc_frontend, decision-directed DC and AGC loops
+     - ``dd_valid``, ``dd_seq``, ``dd_dc_error``, ``dd_agc_error``
+
+Only samples after the end of acquisition (``tr_track``) whose filter span
+holds no erased sample enter these errors and the LMS, so an asperity, which
+the front end marks as erasures, freezes every loop downstream of the front
+end for the samples it touches. The framer searches the mark in the tentative
+decisions that the aligner carries with the samples (``al_dec[i]`` is 1 for
+bit 1, whose ideal NRZ level is +1).
 
 Configuration and status ports
 ------------------------------
