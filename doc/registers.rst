@@ -125,9 +125,9 @@ Framer, each under Configuration fields). A field name in parentheses is the
    * - ``0x030``
      - TR_CTRL
      - RW
-     - ``0x00000071``
-     - ``1:0`` ZPS_SKIP (``zps_skip``), ``4`` FREQ_PRESET (``freq_preset``),
-       ``5`` FREQ_REFINE (``freq_refine``), ``6`` TRK_EN (``trk_en``)
+     - ``0x00000051``
+     - ``1:0`` ZPS_SKIP (``zps_skip``), ``4`` FIT_EN (``fit_en``), ``6`` TRK_EN
+       (``trk_en``)
    * - ``0x034``
      - TR_ACQ
      - RW
@@ -165,6 +165,17 @@ Framer, each under Configuration fields). A field name in parentheses is the
      - RW
      - ``0x00009000``
      - ``15:0`` LENGTH (``codeword_length``)
+   * - ``0x060``
+     - TR_FREQ_CLAMP
+     - RW
+     - ``0x00000C4A``
+     - ``15:0`` CLAMP (``freq_clamp``)
+   * - ``0x070``
+     - EQ_CTRL
+     - RW
+     - ``0x00000000``
+     - ``0`` ADAPT_TAPS (``eq_adapt_taps``), ``1`` ADAPT_TARGET
+       (``eq_adapt_target``), ``2`` FREEZE (``eq_freeze``)
 
 ID holds the device code ``0x575243`` and the register map version, 1. CTRL
 enables the write-back of each adapting unit: the front end (WB_FE), timing
@@ -190,17 +201,17 @@ Status registers
      - IRQ_RAW
      - W1C
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``16:0`` and ``25:23``, one bit per source
    * - ``0x104``
      - IRQ_MASK
      - RW
      - ``0x00000000``
-     - ``16:0`` one bit per source
+     - ``16:0`` and ``25:23``, one bit per source
    * - ``0x108``
      - IRQ_STATUS
      - RO
      - ``0x00000000``
-     - ``16:0`` IRQ_RAW and IRQ_MASK
+     - ``16:0`` and ``25:23``, IRQ_RAW and IRQ_MASK
    * - ``0x10C``
      - LAST_RESULT
      - RO
@@ -242,6 +253,11 @@ Status registers
      - RO
      - ``0x00000000``
      - ``31:0`` COUNT
+   * - ``0x1C0``
+     - TR_LAST_FIT
+     - RO
+     - ``0x00000000``
+     - ``15:0`` FREQ, ``31`` VALID
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
 occurs, and the bit stays set until software writes 1 to it. An event in the
@@ -308,9 +324,22 @@ and it is low during reset.
    * - 16
      - PHASE_SAT
      - the timing loop phase saturated
+   * - 23
+     - TR_FIT_CLAMP
+     - a first-read frequency fit was clamped to FREQ_PROG plus or minus
+       TR_FREQ_CLAMP
+   * - 24
+     - TR_WB_CLAMP
+     - a learned-frequency write-back record was clamped the same way
+   * - 25
+     - EQ_ADAPT_LIMIT
+     - an equalizer LMS update was clamped at the range of a tap or target
+       code
 
 LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
-set by the first result after reset. DROP_TAGS keeps the tag of the latest
+set by the first result after reset. TR_LAST_FIT holds the frequency word of
+the latest first-read fit of the timing unit, after the clamp, and VALID is set
+by the first fit after reset. DROP_TAGS keeps the tag of the latest
 codeword dropped whole and of the latest sector dropped by the detector bank.
 
 The counters are 32 bits wide and wrap. SECTOR_COUNT counts sector starts,
@@ -376,7 +405,7 @@ field in the live bank.
    * - ``0x20``
      - FREQ_INIT
      - ``0x00000000``
-     - ``15:0`` FREQ (``freq_init``)
+     - ``15:0`` FREQ (``freq_init``), ``16`` LEARNED (``freq_learned``)
      - timing recovery
    * - ``0x24``
      - ACQ_SHIFT
@@ -394,6 +423,11 @@ field in the live bank.
      - ``0x0113010F``
      - ``8:0`` KI1 (``trk_ki1``), ``24:16`` KI2 (``trk_ki2``)
      - no
+   * - ``0x30``
+     - FREQ_PROG
+     - ``0x00000000``
+     - ``15:0`` PROG (``freq_prog``)
+     - no
    * - ``0x40 + 4 * j``
      - TAP\ ``j``, ``j`` = 0 to 15
      - ``0x00000400`` for ``j`` = 8, else ``0x00000000``
@@ -404,6 +438,11 @@ field in the live bank.
      - ``0x00000040``
      - ``7:0`` G1 (``g1``), ``15:8`` G2 (``g2``)
      - equalizer
+   * - ``0x84``
+     - EQ_STEP
+     - ``0x00000A0C``
+     - ``4:0`` TAP (``eq_tap_shift``), ``12:8`` TARGET (``eq_target_shift``)
+     - no
    * - ``0xA0 + 4 * c``
      - NP_PRED\ ``c``, ``c`` = 0 to 7
      - ``0x00000000``
@@ -416,6 +455,11 @@ field in the live bank.
      - ``8 * i + 6 : 8 * i`` VAR (``np_var``, pattern ``4k + i``),
        ``i`` = 0 to 3
      - noise statistics
+
+The register block sets FREQ_INIT.LEARNED to 1 in a live bank whenever it
+applies a timing-recovery record to that zone, in the same cycle as FREQ. A
+copy of the staging bank copies the staging bit, so software writes 0 for a
+zone whose frequency is not known and 1 to declare FREQ learned.
 
 Signed fields are stored as two's complement in their own width. A field
 written with a wider value keeps its low bits, and it reads back without sign
