@@ -1,20 +1,19 @@
-module wrc_equalizer_fir (
+module wrc_equalizer_fir #(
+    parameter SIDE_W = 8
+) (
     input wire clk,
     input wire rst_n,
 
-    input wire         s_valid,
-    input wire [151:0] s_line,
-    input wire [  3:0] s_erase,
-    input wire [ 21:0] s_sb,
-    input wire [ 15:0] s_target,
-    input wire [191:0] taps,
+    input wire              s_valid,
+    input wire [     159:0] s_line,
+    input wire [       4:0] s_erase,
+    input wire [SIDE_W-1:0] s_side,
+    input wire [     191:0] taps,
 
-    output wire        m_valid,
-    output wire [31:0] m_data,
-    output wire [ 3:0] m_erase,
-    output wire [ 3:0] m_saturated,
-    output wire [21:0] m_sb,
-    output wire [15:0] m_target
+    output wire              m_valid,
+    output wire [      39:0] m_data,
+    output wire [       4:0] m_saturated,
+    output wire [SIDE_W-1:0] m_side
 );
 
   `include "wrc_defs.vh"
@@ -28,7 +27,7 @@ module wrc_equalizer_fir (
   localparam GROUP_W = PRODUCT_W + 2;
   localparam SUM_W = PRODUCT_W + 4;
   localparam QUOTIENT_W = SUM_W - TAP_FRAC;
-  localparam TARGET_PAIR_W = 2 * WRC_TARGET_W;
+  localparam LANES = WRC_TR_LANES;
 
   // output lane i takes its newest sample from line position NEWEST + i
   localparam NEWEST = 15;
@@ -39,50 +38,45 @@ module wrc_equalizer_fir (
 
   // products
   reg                                 product_valid_reg;
-  reg        [          WRC_SB_W-1:0] product_sb_reg;
-  reg        [     TARGET_PAIR_W-1:0] product_target_reg;
-  reg        [         WRC_LANES-1:0] product_erase_reg;
-  reg signed [         PRODUCT_W-1:0] product_reg        [  0:WRC_LANES*TAPS-1];
+  reg        [            SIDE_W-1:0] product_side_reg;
+  reg        [             LANES-1:0] product_erase_reg;
+  reg signed [         PRODUCT_W-1:0] product_reg        [  0:LANES*TAPS-1];
 
   // partial sums
   reg                                 group_valid_reg;
-  reg        [          WRC_SB_W-1:0] group_sb_reg;
-  reg        [     TARGET_PAIR_W-1:0] group_target_reg;
-  reg        [         WRC_LANES-1:0] group_erase_reg;
-  reg signed [           GROUP_W-1:0] group_reg          [0:WRC_LANES*GROUPS-1];
+  reg        [            SIDE_W-1:0] group_side_reg;
+  reg        [             LANES-1:0] group_erase_reg;
+  reg signed [           GROUP_W-1:0] group_reg          [0:LANES*GROUPS-1];
 
   // lane sums
   reg                                 sum_valid_reg;
-  reg        [          WRC_SB_W-1:0] sum_sb_reg;
-  reg        [     TARGET_PAIR_W-1:0] sum_target_reg;
-  reg        [         WRC_LANES-1:0] sum_erase_reg;
-  reg signed [             SUM_W-1:0] sum_reg            [       0:WRC_LANES-1];
+  reg        [            SIDE_W-1:0] sum_side_reg;
+  reg        [             LANES-1:0] sum_erase_reg;
+  reg signed [             SUM_W-1:0] sum_reg            [       0:LANES-1];
 
   // rounded output
   reg                                 out_valid_reg;
-  reg        [          WRC_SB_W-1:0] out_sb_reg;
-  reg        [     TARGET_PAIR_W-1:0] out_target_reg;
-  reg        [         WRC_LANES-1:0] out_erase_reg;
-  reg        [         WRC_LANES-1:0] out_saturated_reg;
-  reg        [WRC_LANES*WRC_EQ_W-1:0] out_data_reg;
+  reg        [            SIDE_W-1:0] out_side_reg;
+  reg        [             LANES-1:0] out_saturated_reg;
+  reg        [LANES*WRC_EQ_W-1:0] out_data_reg;
 
-  reg signed [         PRODUCT_W-1:0] product_next       [  0:WRC_LANES*TAPS-1];
-  reg signed [           GROUP_W-1:0] group_next         [0:WRC_LANES*GROUPS-1];
-  reg signed [             SUM_W-1:0] sum_next           [       0:WRC_LANES-1];
-  reg signed [        QUOTIENT_W-1:0] quotient           [       0:WRC_LANES-1];
-  reg        [         WRC_LANES-1:0] saturated_next;
+  reg signed [         PRODUCT_W-1:0] product_next       [  0:LANES*TAPS-1];
+  reg signed [           GROUP_W-1:0] group_next         [0:LANES*GROUPS-1];
+  reg signed [             SUM_W-1:0] sum_next           [       0:LANES-1];
+  reg signed [        QUOTIENT_W-1:0] quotient           [       0:LANES-1];
+  reg        [         LANES-1:0] saturated_next;
   reg        [          WRC_EQ_W-1:0] sample;
   reg        [             TAP_W-1:0] coefficient;
   reg        [         PRODUCT_W-1:0] product;
   reg        [           GROUP_W-1:0] partial;
-  reg        [WRC_LANES*WRC_EQ_W-1:0] out_data_next;
+  reg        [LANES*WRC_EQ_W-1:0] out_data_next;
 
   // multiply
   always @* begin : p_multiply
     integer lane;
     integer tap;
 
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (tap = 0; tap < TAPS; tap = tap + 1) begin
         sample = s_line[(NEWEST+lane-tap)*WRC_EQ_W+:WRC_EQ_W];
         coefficient = taps[tap*TAP_W+:TAP_W];
@@ -99,7 +93,7 @@ module wrc_equalizer_fir (
     integer tap;
     integer group;
 
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
         group_next[lane*GROUPS+group] = {GROUP_W{1'b0}};
         for (tap = 0; tap < GROUP_TAPS; tap = tap + 1) begin
@@ -116,7 +110,7 @@ module wrc_equalizer_fir (
     integer lane;
     integer group;
 
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       sum_next[lane] = ROUND_HALF;
       for (group = 0; group < GROUPS; group = group + 1) begin
         partial = $unsigned(group_reg[lane*GROUPS+group]);
@@ -130,7 +124,7 @@ module wrc_equalizer_fir (
   always @* begin : p_scale
     integer lane;
 
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       quotient[lane] = $signed(sum_reg[lane][SUM_W-1:TAP_FRAC]);
       saturated_next[lane] = !sum_erase_reg[lane] && (quotient[lane] > Y_MAX || quotient[lane] < Y_MIN);
       if (sum_erase_reg[lane]) begin
@@ -164,33 +158,28 @@ module wrc_equalizer_fir (
     integer index;
 
     if (s_valid) begin
-      product_sb_reg     <= s_sb;
-      product_target_reg <= s_target;
-      product_erase_reg  <= s_erase;
-      for (index = 0; index < WRC_LANES * TAPS; index = index + 1) begin
+      product_side_reg  <= s_side;
+      product_erase_reg <= s_erase;
+      for (index = 0; index < LANES * TAPS; index = index + 1) begin
         product_reg[index] <= product_next[index];
       end
     end
     if (product_valid_reg) begin
-      group_sb_reg     <= product_sb_reg;
-      group_target_reg <= product_target_reg;
-      group_erase_reg  <= product_erase_reg;
-      for (index = 0; index < WRC_LANES * GROUPS; index = index + 1) begin
+      group_side_reg  <= product_side_reg;
+      group_erase_reg <= product_erase_reg;
+      for (index = 0; index < LANES * GROUPS; index = index + 1) begin
         group_reg[index] <= group_next[index];
       end
     end
     if (group_valid_reg) begin
-      sum_sb_reg     <= group_sb_reg;
-      sum_target_reg <= group_target_reg;
-      sum_erase_reg  <= group_erase_reg;
-      for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
+      sum_side_reg  <= group_side_reg;
+      sum_erase_reg <= group_erase_reg;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
         sum_reg[lane] <= sum_next[lane];
       end
     end
     if (sum_valid_reg) begin
-      out_sb_reg        <= sum_sb_reg;
-      out_target_reg    <= sum_target_reg;
-      out_erase_reg     <= sum_erase_reg;
+      out_side_reg      <= sum_side_reg;
       out_saturated_reg <= saturated_next;
       out_data_reg      <= out_data_next;
     end
@@ -198,9 +187,7 @@ module wrc_equalizer_fir (
 
   assign m_valid     = out_valid_reg;
   assign m_data      = out_data_reg;
-  assign m_erase     = out_erase_reg;
   assign m_saturated = out_saturated_reg;
-  assign m_sb        = out_sb_reg;
-  assign m_target    = out_target_reg;
+  assign m_side      = out_side_reg;
 
 endmodule

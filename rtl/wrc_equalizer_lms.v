@@ -1,0 +1,328 @@
+module wrc_equalizer_lms (
+    input wire clk,
+    input wire rst_n,
+
+    // commit at the sector start
+    input wire         commit,
+    input wire [191:0] commit_taps,
+    input wire [ 15:0] commit_target,
+    input wire [  2:0] commit_seq,
+    input wire [  4:0] commit_tap_shift,
+    input wire [  4:0] commit_target_shift,
+    input wire         commit_adapt_taps,
+    input wire         commit_adapt_target,
+
+    // filter input line, in the cycle after the word was on tr_*
+    input wire [159:0] s_line,
+
+    // error signs, six cycles later
+    input wire       s_valid,
+    input wire [4:0] s_sign_nonzero,
+    input wire [4:0] s_sign_negative,
+    input wire [4:0] s_dec1,
+    input wire [4:0] s_dec2,
+    input wire [2:0] s_seq,
+    input wire       s_eos,
+
+    input wire cfg_freeze,
+
+    // working codes
+    output wire [191:0] taps,
+    output wire [ 15:0] target,
+
+    // write-back
+    output wire         wb_valid,
+    output wire [  2:0] wb_seq,
+    output wire [191:0] wb_taps,
+    output wire [  7:0] wb_g1,
+    output wire [  7:0] wb_g2,
+
+    output wire evt_adapt_limit
+);
+
+  `include "wrc_defs.vh"
+
+  localparam LANES = WRC_TR_LANES;
+  localparam TAPS = 16;
+  localparam TAP_W = 12;
+  localparam FRACTION = 12;
+  localparam WORK_W = TAP_W + FRACTION;
+  localparam TARGET_WORK_W = WRC_TARGET_W + FRACTION;
+  localparam LINE_W = 20 * WRC_EQ_W;
+  localparam LINE_DELAY = 6;
+  localparam NEWEST = 15;
+  localparam GRADIENT_W = 11;
+  localparam TARGET_GRADIENT_W = 4;
+  localparam SHIFT_W = 5;
+  localparam HELD_LOW = 7;
+  localparam HELD_HIGH = 8;
+
+  localparam signed [WORK_W:0] WORK_MAX = (1 <<< (WORK_W - 1)) - 1;
+  localparam signed [WORK_W:0] WORK_MIN = -(1 <<< (WORK_W - 1));
+  localparam signed [TARGET_WORK_W:0] TARGET_MAX = (1 <<< (TARGET_WORK_W - 1)) - 1;
+  localparam signed [TARGET_WORK_W:0] TARGET_MIN = -(1 <<< (TARGET_WORK_W - 1));
+
+  // line delay to the error signs
+  reg [LINE_W-1:0] line_delay_reg[0:LINE_DELAY-1];
+
+  always @(posedge clk) begin : p_line_delay
+    integer stage;
+
+    line_delay_reg[0] <= s_line;
+    for (stage = 1; stage < LINE_DELAY; stage = stage + 1) begin
+      line_delay_reg[stage] <= line_delay_reg[stage-1];
+    end
+  end
+
+  wire [LINE_W-1:0] line = line_delay_reg[LINE_DELAY-1];
+
+  // gradient sums
+  reg signed [       GRADIENT_W-1:0] gradient_next[0:TAPS-1];
+  reg signed [TARGET_GRADIENT_W-1:0] g1_gradient_next;
+  reg signed [TARGET_GRADIENT_W-1:0] g2_gradient_next;
+  reg        [         WRC_EQ_W-1:0] sample;
+  reg signed [       GRADIENT_W-1:0] sample_wide;
+
+  always @* begin : p_gradient
+    integer lane;
+    integer tap;
+
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin
+      gradient_next[tap] = {GRADIENT_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        sample = line[(NEWEST+lane-tap)*WRC_EQ_W+:WRC_EQ_W];
+        sample_wide = $signed({{(GRADIENT_W - WRC_EQ_W) {sample[WRC_EQ_W-1]}}, sample});
+        if (s_sign_nonzero[lane]) begin
+          gradient_next[tap] = s_sign_negative[lane] ? gradient_next[tap] - sample_wide :
+              gradient_next[tap] + sample_wide;
+        end
+      end
+    end
+
+    g1_gradient_next = {TARGET_GRADIENT_W{1'b0}};
+    g2_gradient_next = {TARGET_GRADIENT_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (s_sign_nonzero[lane]) begin
+        g1_gradient_next = (s_sign_negative[lane] ^ s_dec1[lane]) ? g1_gradient_next + 1'b1 :
+            g1_gradient_next - 1'b1;
+        g2_gradient_next = (s_sign_negative[lane] ^ s_dec2[lane]) ? g2_gradient_next + 1'b1 :
+            g2_gradient_next - 1'b1;
+      end
+    end
+  end
+
+  reg                                gradient_valid_reg;
+  reg        [         WRC_SEQ_W-1:0] gradient_seq_reg;
+  reg                                gradient_eos_reg;
+  reg signed [       GRADIENT_W-1:0] gradient_reg        [0:TAPS-1];
+  reg signed [TARGET_GRADIENT_W-1:0] g1_gradient_reg;
+  reg signed [TARGET_GRADIENT_W-1:0] g2_gradient_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gradient_valid_reg <= 1'b0;
+    end else begin
+      gradient_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin : p_gradient_reg
+    integer tap;
+
+    if (s_valid) begin
+      gradient_seq_reg <= s_seq;
+      gradient_eos_reg <= s_eos;
+      g1_gradient_reg  <= g1_gradient_next;
+      g2_gradient_reg  <= g2_gradient_next;
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        gradient_reg[tap] <= gradient_next[tap];
+      end
+    end
+  end
+
+  // step scaling
+  reg [  SHIFT_W-1:0] tap_shift_reg;
+  reg [  SHIFT_W-1:0] target_shift_reg;
+  reg                 adapt_taps_reg;
+  reg                 adapt_target_reg;
+  reg [WRC_SEQ_W-1:0] seq_reg;
+
+  reg                               step_valid_reg;
+  reg        [     WRC_SEQ_W-1:0] step_seq_reg;
+  reg                               step_eos_reg;
+  reg signed [        WORK_W-1:0] step_reg         [0:TAPS-1];
+  reg signed [ TARGET_WORK_W-1:0] g1_step_reg;
+  reg signed [ TARGET_WORK_W-1:0] g2_step_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid_reg <= 1'b0;
+    end else begin
+      step_valid_reg <= gradient_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin : p_step
+    integer tap;
+
+    if (gradient_valid_reg) begin
+      step_seq_reg <= gradient_seq_reg;
+      step_eos_reg <= gradient_eos_reg;
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        step_reg[tap] <= $signed(
+            {{(WORK_W - GRADIENT_W - FRACTION) {gradient_reg[tap][GRADIENT_W-1]}},
+             gradient_reg[tap], {FRACTION{1'b0}}}
+        ) >>> tap_shift_reg;
+      end
+      g1_step_reg <= $signed(
+          {{(TARGET_WORK_W - TARGET_GRADIENT_W - FRACTION) {g1_gradient_reg[TARGET_GRADIENT_W-1]}},
+           g1_gradient_reg, {FRACTION{1'b0}}}
+      ) >>> target_shift_reg;
+      g2_step_reg <= $signed(
+          {{(TARGET_WORK_W - TARGET_GRADIENT_W - FRACTION) {g2_gradient_reg[TARGET_GRADIENT_W-1]}},
+           g2_gradient_reg, {FRACTION{1'b0}}}
+      ) >>> target_shift_reg;
+    end
+  end
+
+  // working set
+  reg signed [       WORK_W-1:0] work_reg      [0:TAPS-1];
+  reg signed [       WORK_W-1:0] work_next     [0:TAPS-1];
+  reg signed [TARGET_WORK_W-1:0] g1_work_reg;
+  reg signed [TARGET_WORK_W-1:0] g2_work_reg;
+  reg signed [TARGET_WORK_W-1:0] g1_work_next;
+  reg signed [TARGET_WORK_W-1:0] g2_work_next;
+  reg signed [         WORK_W:0] tap_sum;
+  reg signed [  TARGET_WORK_W:0] target_sum;
+  reg                            limit_next;
+
+  wire apply = step_valid_reg && step_seq_reg == seq_reg && !cfg_freeze && !commit;
+  wire record = step_valid_reg && step_eos_reg && step_seq_reg == seq_reg && !commit;
+
+  always @* begin : p_update
+    integer tap;
+
+    limit_next = 1'b0;
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin
+      work_next[tap] = work_reg[tap];
+      tap_sum = $signed({work_reg[tap][WORK_W-1], work_reg[tap]}) -
+          $signed({step_reg[tap][WORK_W-1], step_reg[tap]});
+      if (apply && adapt_taps_reg && tap != HELD_LOW && tap != HELD_HIGH) begin
+        if (tap_sum > WORK_MAX) begin
+          work_next[tap] = WORK_MAX[WORK_W-1:0];
+          limit_next = 1'b1;
+        end else if (tap_sum < WORK_MIN) begin
+          work_next[tap] = WORK_MIN[WORK_W-1:0];
+          limit_next = 1'b1;
+        end else begin
+          work_next[tap] = tap_sum[WORK_W-1:0];
+        end
+      end
+    end
+
+    g1_work_next = g1_work_reg;
+    g2_work_next = g2_work_reg;
+    if (apply && adapt_target_reg) begin
+      target_sum = $signed({g1_work_reg[TARGET_WORK_W-1], g1_work_reg}) +
+          $signed({g1_step_reg[TARGET_WORK_W-1], g1_step_reg});
+      if (target_sum > TARGET_MAX) begin
+        g1_work_next = TARGET_MAX[TARGET_WORK_W-1:0];
+        limit_next   = 1'b1;
+      end else if (target_sum < TARGET_MIN) begin
+        g1_work_next = TARGET_MIN[TARGET_WORK_W-1:0];
+        limit_next   = 1'b1;
+      end else begin
+        g1_work_next = target_sum[TARGET_WORK_W-1:0];
+      end
+      target_sum = $signed({g2_work_reg[TARGET_WORK_W-1], g2_work_reg}) +
+          $signed({g2_step_reg[TARGET_WORK_W-1], g2_step_reg});
+      if (target_sum > TARGET_MAX) begin
+        g2_work_next = TARGET_MAX[TARGET_WORK_W-1:0];
+        limit_next   = 1'b1;
+      end else if (target_sum < TARGET_MIN) begin
+        g2_work_next = TARGET_MIN[TARGET_WORK_W-1:0];
+        limit_next   = 1'b1;
+      end else begin
+        g2_work_next = target_sum[TARGET_WORK_W-1:0];
+      end
+    end else begin
+      target_sum = {(TARGET_WORK_W + 1) {1'b0}};
+    end
+  end
+
+  reg                  wb_valid_reg;
+  reg  [WRC_SEQ_W-1:0] wb_seq_reg;
+  reg  [        191:0] wb_taps_reg;
+  reg  [          7:0] wb_g1_reg;
+  reg  [          7:0] wb_g2_reg;
+  reg                  limit_reg;
+
+  always @(posedge clk) begin : p_work
+    integer tap;
+
+    if (!rst_n) begin
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        work_reg[tap] <= {WORK_W{1'b0}};
+      end
+      g1_work_reg      <= {TARGET_WORK_W{1'b0}};
+      g2_work_reg      <= {TARGET_WORK_W{1'b0}};
+      seq_reg          <= {WRC_SEQ_W{1'b0}};
+      tap_shift_reg    <= {SHIFT_W{1'b0}};
+      target_shift_reg <= {SHIFT_W{1'b0}};
+      adapt_taps_reg   <= 1'b0;
+      adapt_target_reg <= 1'b0;
+      wb_valid_reg     <= 1'b0;
+      limit_reg        <= 1'b0;
+    end else begin
+      wb_valid_reg <= record;
+      limit_reg    <= limit_next;
+      if (commit) begin
+        for (tap = 0; tap < TAPS; tap = tap + 1) begin
+          work_reg[tap] <= {commit_taps[tap*TAP_W+:TAP_W], {FRACTION{1'b0}}};
+        end
+        g1_work_reg      <= {commit_target[0+:WRC_TARGET_W], {FRACTION{1'b0}}};
+        g2_work_reg      <= {commit_target[WRC_TARGET_W+:WRC_TARGET_W], {FRACTION{1'b0}}};
+        seq_reg          <= commit_seq;
+        tap_shift_reg    <= commit_tap_shift;
+        target_shift_reg <= commit_target_shift;
+        adapt_taps_reg   <= commit_adapt_taps;
+        adapt_target_reg <= commit_adapt_target;
+      end else begin
+        for (tap = 0; tap < TAPS; tap = tap + 1) begin
+          work_reg[tap] <= work_next[tap];
+        end
+        g1_work_reg <= g1_work_next;
+        g2_work_reg <= g2_work_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_record
+    integer tap;
+
+    if (record) begin
+      wb_seq_reg <= step_seq_reg;
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        wb_taps_reg[tap*TAP_W+:TAP_W] <= work_next[tap][WORK_W-1:FRACTION];
+      end
+      wb_g1_reg <= g1_work_next[TARGET_WORK_W-1:FRACTION];
+      wb_g2_reg <= g2_work_next[TARGET_WORK_W-1:FRACTION];
+    end
+  end
+
+  genvar code;
+  generate
+    for (code = 0; code < TAPS; code = code + 1) begin : g_code
+      assign taps[code*TAP_W+:TAP_W] = work_reg[code][WORK_W-1:FRACTION];
+    end
+  endgenerate
+
+  assign target          = {g2_work_reg[TARGET_WORK_W-1:FRACTION], g1_work_reg[TARGET_WORK_W-1:FRACTION]};
+  assign wb_valid        = wb_valid_reg;
+  assign wb_seq          = wb_seq_reg;
+  assign wb_taps         = wb_taps_reg;
+  assign wb_g1           = wb_g1_reg;
+  assign wb_g2           = wb_g2_reg;
+  assign evt_adapt_limit = limit_reg;
+
+endmodule
