@@ -378,12 +378,12 @@ when ``Ifit0`` was outside ``[Ilo, Ihi]``.
 Phase load
 ~~~~~~~~~~
 
-The load cycle is ``r = s + a + 13``. The frequency of the load is
+The load cycle is ``r = s + a + 14``. The frequency of the load is
 ``Fl = Ifit`` on a first read and ``Fl = 256 * freq_init`` (the committed
-word) otherwise. The phase at the window centre is advanced by the 2.5 words
+word) otherwise. The phase at the window centre is advanced by the 3.5 words
 from block 10.5 to the load cycle:
 
-| ``adv = (5 * -Fl) >>> 13`` (2.5 words of ``-Fl``, from ``2^-28`` to ``2^-16``)
+| ``adv = (7 * -Fl) >>> 13`` (3.5 words of ``-Fl``, from ``2^-28`` to ``2^-16``)
 | ``Zr = (Zc + adv) mod 2^16``
 | ``U = (-Zr) mod 2^16`` (the pattern peak after lane 0 of word ``r``, in
   ``2^-14`` bit)
