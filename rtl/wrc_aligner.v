@@ -4,18 +4,23 @@ module wrc_aligner #(
     input wire clk,
     input wire rst_n,
 
-    // interpolated groups
-    input wire        tr_valid,
-    input wire [ 2:0] tr_count,
-    input wire [39:0] tr_data,
-    input wire [ 4:0] tr_erase,
-    input wire [21:0] tr_sb,
+    // equalized groups
+    input wire        eq_valid,
+    input wire [ 2:0] eq_count,
+    input wire [39:0] eq_data,
+    input wire [ 4:0] eq_dec,
+    input wire [21:0] eq_sb,
+    // only the target bits of the descriptor are set before the framer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [35:0] eq_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // packed words
     output wire        al_valid,
     output wire [31:0] al_data,
-    output wire [ 3:0] al_erase,
+    output wire [ 3:0] al_dec,
     output wire [21:0] al_sb,
+    output wire [35:0] al_desc,
 
     input wire [7:0] cfg_al_skip,
 
@@ -42,6 +47,8 @@ module wrc_aligner #(
   localparam FLUSH_W = 4;
   localparam WRITE_MAX = 8;
   localparam WRITE_W = 4;
+  localparam TARGET_PAIR_W = 2 * WRC_TARGET_W;
+  localparam SEQS = 1 << WRC_SEQ_W;
 
   localparam [FLUSH_W-1:0] FLUSH_SAMPLES = 12;
   localparam [PTR_W-1:0] WORD_ENTRIES = WRC_LANES;
@@ -59,22 +66,24 @@ module wrc_aligner #(
   reg                        in_valid_reg;
   reg     [ WRC_COUNT_W-1:0] in_count_reg;
   reg     [            39:0] in_data_reg;
-  reg     [WRC_TR_LANES-1:0] in_erase_reg;
+  reg     [WRC_TR_LANES-1:0] in_dec_reg;
   reg     [    WRC_SB_W-1:0] in_sb_reg;
+  reg     [TARGET_PAIR_W-1:0] in_target_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
     end else begin
-      in_valid_reg <= tr_valid;
+      in_valid_reg <= eq_valid;
     end
   end
 
   always @(posedge clk) begin
-    in_count_reg <= tr_count;
-    in_data_reg  <= tr_data;
-    in_erase_reg <= tr_erase;
-    in_sb_reg    <= tr_sb;
+    in_count_reg  <= eq_count;
+    in_data_reg   <= eq_data;
+    in_dec_reg    <= eq_dec;
+    in_sb_reg     <= eq_sb;
+    in_target_reg <= eq_desc[0+:TARGET_PAIR_W];
   end
 
   // sample selection
@@ -169,7 +178,7 @@ module wrc_aligner #(
 
   always @(*) begin
     for (j = 0; j < WRC_TR_LANES; j = j + 1) begin
-      lane_entry[j] = {in_erase_reg[j], in_data_reg[j*WRC_TR_W+:WRC_TR_W]};
+      lane_entry[j] = {in_dec_reg[j], in_data_reg[j*WRC_TR_W+:WRC_TR_W]};
     end
     take_entries = {(WRC_TR_LANES * ENTRY_W) {1'b0}};
     for (j = 0; j < WRC_TR_LANES; j = j + 1) begin
@@ -282,7 +291,7 @@ module wrc_aligner #(
 
   // entries of this cycle's write, padding after the samples
   reg [WRITE_MAX*ENTRY_W-1:0] write_entries;
-  localparam [ENTRY_W-1:0] PAD_ENTRY = {1'b1, {WRC_TR_W{1'b0}}};
+  localparam [ENTRY_W-1:0] PAD_ENTRY = {1'b0, WRC_ERASED};
 
   always @(*) begin
     for (j = 0; j < WRITE_MAX; j = j + 1) begin
@@ -364,13 +373,29 @@ module wrc_aligner #(
     end
   end
 
+  // committed target of each sector, by seq
+  reg [TARGET_PAIR_W-1:0] target_by_seq_reg[0:SEQS-1];
+
+  always @(posedge clk) begin : p_targets
+    integer seq;
+
+    if (!rst_n) begin
+      for (seq = 0; seq < SEQS; seq = seq + 1) begin
+        target_by_seq_reg[seq] <= {TARGET_PAIR_W{1'b0}};
+      end
+    end else if (in_valid_reg && in_sos) begin
+      target_by_seq_reg[in_sb_reg[WRC_SB_SEQ_LSB+:WRC_SEQ_W]] <= in_target_reg;
+    end
+  end
+
   // output word
   reg                  out_valid_reg;
   reg  [         31:0] out_data_reg;
-  reg  [WRC_LANES-1:0] out_erase_reg;
+  reg  [WRC_LANES-1:0] out_dec_reg;
   reg  [ WRC_SB_W-1:0] out_sb_reg;
+  reg  [TARGET_PAIR_W-1:0] out_target_reg;
   reg  [         31:0] read_data;
-  reg  [WRC_LANES-1:0] read_erase;
+  reg  [WRC_LANES-1:0] read_dec;
   reg  [ WRC_SB_W-1:0] read_sb;
   reg  [  ENTRY_W-1:0] read_entry;
 
@@ -380,7 +405,7 @@ module wrc_aligner #(
     for (j = 0; j < WRC_LANES; j = j + 1) begin
       read_entry = bank_read[{read_ptr_reg[0], j[1:0]}];
       read_data[j*WRC_TR_W+:WRC_TR_W] = read_entry[WRC_TR_W-1:0];
-      read_erase[j] = read_entry[WRC_TR_W];
+      read_dec[j] = read_entry[WRC_TR_W];
     end
     read_sb = {WRC_SB_W{1'b0}};
     read_sb[WRC_SB_SOS] = word_sos_reg[read_word];
@@ -390,22 +415,25 @@ module wrc_aligner #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_sb_reg    <= {WRC_SB_W{1'b0}};
+      out_valid_reg  <= 1'b0;
+      out_sb_reg     <= {WRC_SB_W{1'b0}};
+      out_target_reg <= {TARGET_PAIR_W{1'b0}};
     end else begin
-      out_valid_reg <= read_now;
-      out_sb_reg    <= read_now ? read_sb : {WRC_SB_W{1'b0}};
+      out_valid_reg  <= read_now;
+      out_sb_reg     <= read_now ? read_sb : {WRC_SB_W{1'b0}};
+      out_target_reg <= target_by_seq_reg[read_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W]];
     end
   end
 
   always @(posedge clk) begin
-    out_data_reg  <= read_data;
-    out_erase_reg <= read_erase;
+    out_data_reg <= read_data;
+    out_dec_reg  <= read_dec;
   end
 
   assign al_valid = out_valid_reg;
   assign al_data  = out_data_reg;
-  assign al_erase = out_erase_reg;
+  assign al_dec   = out_dec_reg;
   assign al_sb    = out_sb_reg;
+  assign al_desc  = {{(WRC_DESC_W - TARGET_PAIR_W) {1'b0}}, out_target_reg};
 
 endmodule

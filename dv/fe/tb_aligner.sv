@@ -8,16 +8,18 @@ module tb_aligner;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  logic        tr_valid = 1'b0;
-  logic [ 2:0] tr_count = 3'd4;
-  logic [39:0] tr_data = '0;
-  logic [ 4:0] tr_erase = '0;
-  logic [21:0] tr_sb = '0;
+  logic        eq_valid = 1'b0;
+  logic [ 2:0] eq_count = 3'd4;
+  logic [39:0] eq_data = '0;
+  logic [ 4:0] eq_dec = '0;
+  logic [21:0] eq_sb = '0;
+  logic [35:0] eq_desc = '0;
   logic [ 7:0] cfg_al_skip = 8'd64;
   logic        al_valid;
   logic [31:0] al_data;
-  logic [ 3:0] al_erase;
+  logic [ 3:0] al_dec;
   logic [21:0] al_sb;
+  logic [35:0] al_desc;
   logic        evt_overflow;
 
   wrc_aligner #(
@@ -25,15 +27,17 @@ module tb_aligner;
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .tr_valid    (tr_valid),
-      .tr_count    (tr_count),
-      .tr_data     (tr_data),
-      .tr_erase    (tr_erase),
-      .tr_sb       (tr_sb),
+      .eq_valid    (eq_valid),
+      .eq_count    (eq_count),
+      .eq_data     (eq_data),
+      .eq_dec      (eq_dec),
+      .eq_sb       (eq_sb),
+      .eq_desc     (eq_desc),
       .al_valid    (al_valid),
       .al_data     (al_data),
-      .al_erase    (al_erase),
+      .al_dec      (al_dec),
       .al_sb       (al_sb),
+      .al_desc     (al_desc),
       .cfg_al_skip (cfg_al_skip),
       .evt_overflow(evt_overflow)
   );
@@ -44,7 +48,7 @@ module tb_aligner;
   // is written two cycles after the group and read whenever it holds a word
   typedef struct {
     logic [7:0]  data;
-    logic        erase;
+    logic        dec;
     logic        first;
     logic        last;
     logic [12:0] fields;
@@ -53,7 +57,7 @@ module tb_aligner;
   typedef struct {
     int          count;
     logic [7:0]  data[5];
-    logic        erase[5];
+    logic        dec[5];
     bit          close;
     bit          start;
     logic [12:0] fields;
@@ -76,6 +80,7 @@ module tb_aligner;
   bit            expect_valid = 0;
   entry_t        expect_word           [4];
   bit            expect_overflow = 0;
+  logic   [15:0] target_by_seq         [8];
 
   // statistics that the stimulus must reach
   int            words = 0;
@@ -89,8 +94,8 @@ module tb_aligner;
   int            mismatches = 0;
   int            resets = 0;
 
-  function automatic write_t select_group(logic [2:0] count, logic [39:0] data, logic [4:0] erase,
-                                          logic [21:0] sb, int skip_cfg);
+  function automatic write_t select_group(logic [2:0] count, logic [39:0] data, logic [4:0] dec,
+                                          logic [21:0] sb, logic [35:0] desc, int skip_cfg);
     write_t w;
     int skip = (skip_cfg < 5) ? 5 : skip_cfg;
     int first = 0;
@@ -100,6 +105,7 @@ module tb_aligner;
     w.start  = 0;
     w.fields = sb[SEQ_LSB+:13];
     if (sb[SOS]) begin
+      target_by_seq[sb[SEQ_LSB+:3]] = desc[15:0];
       if (state != IDLE) begin
         w.close = 1;
         cut_flushes++;
@@ -136,7 +142,7 @@ module tb_aligner;
     w.count = taken;
     for (int lane = 0; lane < 5; lane++) begin
       w.data[lane]  = (first + lane < 5) ? data[8*(first+lane)+:8] : 8'h00;
-      w.erase[lane] = (first + lane < 5) ? erase[first+lane] : 1'b0;
+      w.dec[lane]   = (first + lane < 5) ? dec[first+lane] : 1'b0;
     end
     return w;
   endfunction
@@ -157,8 +163,8 @@ module tb_aligner;
       if (w.close) pads_seen[pads]++;
       total = w.count + pads;
       for (int i = 0; i < total; i++) begin
-        e.data   = (i < w.count) ? w.data[i] : 8'h00;
-        e.erase  = (i < w.count) ? w.erase[i] : 1'b1;
+        e.data   = (i < w.count) ? w.data[i] : 8'h80;
+        e.dec    = (i < w.count) ? w.dec[i] : 1'b0;
         e.first  = !started && i == 0;
         e.last   = w.close && i == total - 1;
         e.fields = write_fields;
@@ -185,8 +191,8 @@ module tb_aligner;
     w.start  = 0;
     w.fields = '0;
     for (int lane = 0; lane < 5; lane++) begin
-      w.data[lane]  = '0;
-      w.erase[lane] = 1'b0;
+      w.data[lane] = '0;
+      w.dec[lane]  = 1'b0;
     end
     return w;
   endfunction
@@ -202,12 +208,14 @@ module tb_aligner;
     write_fields = '0;
     expect_valid = 0;
     expect_overflow = 0;
+    for (int i = 0; i < 8; i++) target_by_seq[i] = '0;
   endfunction
 
   task automatic compare();
     logic [31:0] data;
-    logic [ 3:0] erase;
+    logic [ 3:0] dec;
     logic [21:0] sb;
+    logic [35:0] desc;
     if (al_valid !== expect_valid) begin
       mismatches++;
       if (mismatches < 20)
@@ -223,23 +231,26 @@ module tb_aligner;
     sb = '0;
     for (int i = 0; i < 4; i++) begin
       data[8*i+:8] = expect_word[i].data;
-      erase[i]     = expect_word[i].erase;
+      dec[i]       = expect_word[i].dec;
       if (expect_word[i].first) sb[SOS] = 1'b1;
       if (expect_word[i].last) sb[EOS] = 1'b1;
     end
     sb[SEQ_LSB+:13] = expect_word[0].fields;
-    if (al_data !== data || al_erase !== erase || al_sb !== sb) begin
+    desc = {20'd0, target_by_seq[sb[SEQ_LSB+:3]]};
+    if (al_data !== data || al_dec !== dec || al_sb !== sb || al_desc !== desc) begin
       mismatches++;
       if (mismatches < 20)
         $display(
-            "MISMATCH word %0d: expected %h/%h/%h, seen %h/%h/%h",
+            "MISMATCH word %0d: expected %h/%h/%h/%h, seen %h/%h/%h/%h",
             words,
             data,
-            erase,
+            dec,
             sb,
+            desc,
             al_data,
-            al_erase,
-            al_sb
+            al_dec,
+            al_sb,
+            al_desc
         );
     end
     words++;
@@ -258,9 +269,9 @@ module tb_aligner;
       $display(
           "%0t in %b c%0d sb%h | ring %0d state %0d pos %0d | dut v%b sb%h occ %0d wr %0d",
           $time,
-          tr_valid,
-          tr_count,
-          tr_sb[1:0],
+          eq_valid,
+          eq_count,
+          eq_sb[1:0],
           ring.size(),
           state,
           position,
@@ -287,9 +298,10 @@ module tb_aligner;
       if (read) begin
         for (int i = 0; i < 4; i++) void'(ring.pop_front());
       end
-      if (tr_valid) begin
+      if (eq_valid) begin
         if (cfg_al_skip < 5) small_skips++;
-        pending.push_back(select_group(tr_count, tr_data, tr_erase, tr_sb, int'(cfg_al_skip)));
+        pending.push_back(select_group(eq_count, eq_data, eq_dec, eq_sb, eq_desc,
+                                       int'(cfg_al_skip)));
       end else begin
         pending.push_back(idle_write());
       end
@@ -330,7 +342,7 @@ module tb_aligner;
       // occasional reset in mid-traffic
       if ($urandom_range(30000) == 0) begin
         rst_n    <= 1'b0;
-        tr_valid <= 1'b0;
+        eq_valid <= 1'b0;
         resets++;
         repeat (1 + $urandom_range(3)) @(posedge clk);
         rst_n <= 1'b1;
@@ -340,8 +352,8 @@ module tb_aligner;
         continue;
       end
       if ($urandom_range(15) == 0) begin
-        tr_valid <= 1'b0;
-        tr_data  <= $urandom();
+        eq_valid <= 1'b0;
+        eq_data  <= $urandom();
         continue;
       end
 
@@ -374,24 +386,35 @@ module tb_aligner;
         end else gap_left--;
       end
 
-      tr_valid <= 1'b1;
+      eq_valid <= 1'b1;
       case (bias)
-        3: tr_count <= 3'd5;
-        2: tr_count <= 3'(pick(3, 5));
-        1: tr_count <= ($urandom_range(3) == 0) ? 3'd5 : 3'd4;
-        default: tr_count <= ($urandom_range(3) == 0) ? 3'd3 : 3'd4;
+        3: eq_count <= 3'd5;
+        2: eq_count <= 3'(pick(3, 5));
+        1: eq_count <= ($urandom_range(3) == 0) ? 3'd5 : 3'd4;
+        default: eq_count <= ($urandom_range(3) == 0) ? 3'd3 : 3'd4;
       endcase
-      tr_data  <= {$urandom(), 8'($urandom())};
-      tr_erase <= ($urandom_range(20) == 0) ? 5'($urandom()) : 5'd0;
+      begin
+        logic [39:0] data;
+        logic [ 4:0] dec;
+        data = {$urandom(), 8'($urandom())};
+        dec  = 5'($urandom());
+        for (int lane = 0; lane < 5; lane++) begin
+          if ($urandom_range(20) == 0) data[8*lane+:8] = 8'h80;
+          if (data[8*lane+:8] == 8'h80) dec[lane] = 1'b0;
+        end
+        eq_data <= data;
+        eq_dec  <= dec;
+      end
+      eq_desc <= {$urandom(), 4'($urandom())};
       if (gate && !gate_prev) fields = {8'($urandom()), 2'($urandom()), seq};
       if (gate && !gate_prev) seq = seq + 3'd1;
-      tr_sb <= {fields, 7'd0, !gate && gate_prev, gate && !gate_prev};
+      eq_sb <= {fields, 7'd0, !gate && gate_prev, gate && !gate_prev};
       gate_prev = gate;
     end
 
     // drain
     @(posedge clk);
-    tr_valid <= 1'b0;
+    eq_valid <= 1'b0;
     repeat (400) @(posedge clk);
 
     $display("aligner: %0d words, %0d sectors, %0d without samples, %0d flushes cut by SOS", words,

@@ -3,11 +3,13 @@ module wrc_aligner_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   tr_valid,
-    input logic [            2:0] tr_count,
-    input logic [           21:0] tr_sb,
+    input logic                   eq_valid,
+    input logic [            2:0] eq_count,
+    input logic [           21:0] eq_sb,
     input logic                   al_valid,
     input logic [           21:0] al_sb,
+    input logic [           31:0] al_data,
+    input logic [            3:0] al_dec,
     input logic [  $clog2(CAP):0] occupancy,
     input logic [  $clog2(CAP):0] write_ptr,
     input logic [$clog2(CAP)-2:0] read_ptr,
@@ -29,7 +31,7 @@ module wrc_aligner_checker #(
   // below can trail by at most SLACK entries
   localparam int unsigned DROP_LEVEL = CAP - 13 - SLACK;
 
-  logic tr_open;
+  logic eq_open;
   logic al_open;
   int unsigned actual_backlog;
   int unsigned offered_backlog;
@@ -41,13 +43,13 @@ module wrc_aligner_checker #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tr_open         <= 1'b0;
+      eq_open         <= 1'b0;
       al_open         <= 1'b0;
       actual_backlog  <= 0;
       offered_backlog <= 0;
     end else begin
-      if (tr_valid && tr_sb[WRC_SB_SOS]) tr_open <= 1'b1;
-      else if (tr_valid && tr_sb[WRC_SB_EOS]) tr_open <= 1'b0;
+      if (eq_valid && eq_sb[WRC_SB_SOS]) eq_open <= 1'b1;
+      else if (eq_valid && eq_sb[WRC_SB_EOS]) eq_open <= 1'b0;
       if (al_valid && al_sb[WRC_SB_EOS]) al_open <= 1'b0;
       else if (al_valid && al_sb[WRC_SB_SOS]) al_open <= 1'b1;
       actual_backlog <= (actual_backlog + 32'(write_count) > 4) ?
@@ -60,16 +62,16 @@ module wrc_aligner_checker #(
   // input stream contract
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_valid |-> (tr_count >= 3'd3 && tr_count <= 3'd5))
-  else $error("wrc_aligner: tr_count %0d", tr_count);
+      eq_valid |-> (eq_count >= 3'd3 && eq_count <= 3'd5))
+  else $error("wrc_aligner: eq_count %0d", eq_count);
 
-  a_tr_sos_after_eos :
+  a_eq_sos_after_eos :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tr_valid && tr_sb[WRC_SB_SOS]) |-> !tr_open && !tr_sb[WRC_SB_EOS])
+      (eq_valid && eq_sb[WRC_SB_SOS]) |-> !eq_open && !eq_sb[WRC_SB_EOS])
   else $error("wrc_aligner: input SOS while a sector is open");
 
-  a_tr_eos_after_sos :
-  assert property (@(posedge clk) disable iff (!rst_n) (tr_valid && tr_sb[WRC_SB_EOS]) |-> tr_open)
+  a_eq_eos_after_sos :
+  assert property (@(posedge clk) disable iff (!rst_n) (eq_valid && eq_sb[WRC_SB_EOS]) |-> eq_open)
   else $error("wrc_aligner: input EOS without an open sector");
 
   // output markers: every SOS is closed by exactly one EOS
@@ -113,6 +115,14 @@ module wrc_aligner_checker #(
   )))
   else $error("wrc_aligner: evt_overflow does not follow a drop");
 
+  // an erased sample or a padding lane never carries a decision
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    a_erased_no_decision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        al_valid && al_data[8*lane+:8] == 8'h80 |-> !al_dec[lane])
+    else $error("wrc_aligner: erased lane %0d with a decision", lane);
+  end
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({al_valid, evt_overflow}))
   else $error("wrc_aligner: unknown control output");
@@ -124,11 +134,13 @@ bind wrc_aligner wrc_aligner_checker #(
 ) u_aligner_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .tr_valid     (tr_valid),
-    .tr_count     (tr_count),
-    .tr_sb        (tr_sb),
+    .eq_valid     (eq_valid),
+    .eq_count     (eq_count),
+    .eq_sb        (eq_sb),
     .al_valid     (al_valid),
     .al_sb        (al_sb),
+    .al_data      (al_data),
+    .al_dec       (al_dec),
     .occupancy    (occupancy),
     .write_ptr    (write_ptr_reg),
     .read_ptr     (read_ptr_reg),
