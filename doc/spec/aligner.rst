@@ -130,7 +130,8 @@ ring, and at least one word leaves for every sector.
 The word that holds the first entry of a sector carries SOS, and the word
 that holds its last entry carries EOS. All words carry the SEQ, ZONE and TAG of
 their sector. The other sideband bits are zero. ``al_desc`` carries, on every
-word of a sector, the ``eq_desc`` of the sector's SOS group, and it is zero on
+word of a sector, bits 15:0 of the ``eq_desc`` of the sector's SOS group (the
+other bits are zero), and it is zero on
 words of a sector whose SOS group was not seen after reset.
 
 When a sector is closed at a flush end, the sector has received

@@ -299,8 +299,9 @@ cycle, after the EOS word's own update, and ``wb_valid`` is high in cycle
 ``t + 10`` with ``wb_seq`` (the EOS word's SEQ), ``wb_taps[j] = W[j] >>> 12``
 and ``wb_g1``, ``wb_g2`` likewise. The usable positions in the two words after
 the EOS word still update the working set, but not the record, and the next
-commit replaces the set. When the next sector's SOS arrives first, the earlier
-sector writes back nothing. The register block applies the record only after a
+commit replaces the set. When the next sector's SOS word is on the ``tr_*``
+inputs before or in the EOS word's update cycle, the earlier sector writes back
+nothing. The register block applies the record only after a
 sector that found sync without abort, and only when CTRL.WB_EQ is set.
 
 With adaptation off or frozen the working set holds the committed codes, so
