@@ -2,14 +2,14 @@ module wrc_framer (
     input wire clk,
     input wire rst_n,
 
-    // equalized samples and tentative decisions
-    input wire        eq_valid,
-    input wire [31:0] eq_data,
-    input wire [ 3:0] eq_dec,
-    input wire [21:0] eq_sb,
+    // aligned equalized samples and tentative decisions
+    input wire        al_valid,
+    input wire [31:0] al_data,
+    input wire [ 3:0] al_dec,
+    input wire [21:0] al_sb,
     // only the target bits of the descriptor are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [35:0] eq_desc,
+    input wire [35:0] al_desc,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // realigned sector stream
@@ -64,11 +64,11 @@ module wrc_framer (
   wrc_framer_search u_search (
       .clk                (clk),
       .rst_n              (rst_n),
-      .s_valid            (eq_valid),
-      .s_data             (eq_data),
-      .s_dec              (eq_dec),
-      .s_sb               (eq_sb),
-      .s_target           (eq_desc[TARGET_PAIR_W-1:0]),
+      .s_valid            (al_valid),
+      .s_data             (al_data),
+      .s_dec              (al_dec),
+      .s_sb               (al_sb),
+      .s_target           (al_desc[TARGET_PAIR_W-1:0]),
       .primary_mark       (cfg_primary_mark),
       .alternate_mark     (cfg_alternate_mark),
       .primary_threshold  (cfg_primary_threshold),

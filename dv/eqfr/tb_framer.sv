@@ -5,11 +5,11 @@ module tb_framer;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  logic        eq_valid = 1'b0;
-  logic [31:0] eq_data = '0;
-  logic [ 3:0] eq_dec = '0;
-  logic [21:0] eq_sb = '0;
-  logic [35:0] eq_desc = '0;
+  logic        al_valid = 1'b0;
+  logic [31:0] al_data = '0;
+  logic [ 3:0] al_dec = '0;
+  logic [21:0] al_sb = '0;
+  logic [35:0] al_desc = '0;
   logic        fr_valid;
   logic [31:0] fr_data;
   logic [21:0] fr_sb;
@@ -31,11 +31,11 @@ module tb_framer;
   wrc_framer dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .eq_valid               (eq_valid),
-      .eq_data                (eq_data),
-      .eq_dec                 (eq_dec),
-      .eq_sb                  (eq_sb),
-      .eq_desc                (eq_desc),
+      .al_valid               (al_valid),
+      .al_data                (al_data),
+      .al_dec                 (al_dec),
+      .al_sb                  (al_sb),
+      .al_desc                (al_desc),
       .fr_valid               (fr_valid),
       .fr_data                (fr_data),
       .fr_sb                  (fr_sb),
@@ -256,11 +256,11 @@ module tb_framer;
   task automatic idle(int cycles);
     repeat (cycles) begin
       @(negedge clk);
-      eq_valid = between_sectors && $urandom_range(9) == 0;
-      eq_data  = 32'($urandom);
-      eq_dec   = 4'($urandom);
-      eq_sb    = 22'($urandom) & ~22'h1;
-      if (eq_valid) arrival.push_back(rising_edges);
+      al_valid = between_sectors && $urandom_range(9) == 0;
+      al_data  = 32'($urandom);
+      al_dec   = 4'($urandom);
+      al_sb    = 22'($urandom) & ~22'h1;
+      if (al_valid) arrival.push_back(rising_edges);
     end
   endtask
 
@@ -322,19 +322,19 @@ module tb_framer;
     for (int w = 0; w < words; w++) begin
       while ($urandom_range(99) < bubble_rate) idle(1);
       @(negedge clk);
-      eq_valid = 1'b1;
+      al_valid = 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
-        eq_data[8*lane+:8] = 8'(data[4*w+lane]);
-        eq_dec[lane] = dec[4*w+lane];
+        al_data[8*lane+:8] = 8'(data[4*w+lane]);
+        al_dec[lane] = dec[4*w+lane];
       end
-      eq_sb = sector_sb;
-      eq_sb[0] = (w == 0);
-      eq_sb[1] = (w == words - 1);
-      eq_desc = {20'h0, (w == 0) ? target : 16'($urandom)};
+      al_sb = sector_sb;
+      al_sb[0] = (w == 0);
+      al_sb[1] = (w == words - 1);
+      al_desc = {20'h0, (w == 0) ? target : 16'($urandom)};
       arrival.push_back(rising_edges);
     end
     @(negedge clk);
-    eq_valid = 1'b0;
+    al_valid = 1'b0;
   endtask
 
   initial begin
@@ -467,12 +467,12 @@ module tb_framer;
     cut_active = 1'b1;
     for (int w = 0; w < 60; w++) begin
       @(negedge clk);
-      eq_valid = 1'b1;
-      eq_dec   = 4'($urandom);
-      eq_sb    = (w == 0) ? 22'h1 : 22'h0;
+      al_valid = 1'b1;
+      al_dec   = 4'($urandom);
+      al_sb    = (w == 0) ? 22'h1 : 22'h0;
     end
     @(negedge clk);
-    eq_valid = 1'b0;
+    al_valid = 1'b0;
     rst_n    = 1'b0;
     @(negedge clk);
     expected_words.delete();

@@ -1,8 +1,8 @@
 module wrc_framer_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic        eq_sos,
-    input logic [ 2:0] eq_seq,
+    input logic        al_sos,
+    input logic [ 2:0] al_seq,
     input logic        fr_valid,
     input logic [21:0] fr_sb,
     input logic [35:0] fr_desc,
@@ -57,7 +57,7 @@ module wrc_framer_checker (
         sector_reg   <= fr_sb & 22'h3ffe00;
       end
       for (int unsigned seq = 0; seq < 8; seq++) begin
-        if (eq_sos && eq_seq == seq[2:0]) pending_reg[seq] <= 1'b1;
+        if (al_sos && al_seq == seq[2:0]) pending_reg[seq] <= 1'b1;
         else if (res_valid && res_seq == seq[2:0]) pending_reg[seq] <= 1'b0;
       end
     end
@@ -116,8 +116,8 @@ module wrc_framer_checker (
   else $error("wrc_framer: result for SEQ %0d that has no open sector", res_seq);
 
   a_result_before_reuse :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_sos |-> !pending_reg[eq_seq])
-  else $error("wrc_framer: SEQ %0d starts again before its result", eq_seq);
+  assert property (@(posedge clk) disable iff (!rst_n) al_sos |-> !pending_reg[al_seq])
+  else $error("wrc_framer: SEQ %0d starts again before its result", al_seq);
 
   // output buffer and sector records
   a_depth_bound :
@@ -138,8 +138,8 @@ endmodule
 bind wrc_framer wrc_framer_checker u_framer_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .eq_sos         (eq_valid && eq_sb[0]),
-    .eq_seq         (eq_sb[11:9]),
+    .al_sos         (al_valid && al_sb[0]),
+    .al_seq         (al_sb[11:9]),
     .fr_valid       (fr_valid),
     .fr_sb          (fr_sb),
     .fr_desc        (fr_desc),
