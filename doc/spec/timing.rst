@@ -394,10 +394,12 @@ from block 10.5 to the load cycle:
 ``f`` is the distance from lane 0 to the first bit instant in ``2^-14`` bit,
 and the multiply by the step turns it into samples, so ``phi_load`` is below
 the step. The load sets ``phi[r] = phi_load``, ``q[r] = q_load`` and
-``p[r] = 0`` in place of the values the NCO and the loop filter would give,
-and on a first read ``I[r] = Ifit`` in place of the integrator update. It is
-applied in the NCO step of cycle ``r - 1``, so that the count and phase update
-carries no load multiplexer. No load takes place when the EOS cycle comes
+``p[r] = 0`` in place of the values the NCO and the loop filter would give. It
+is applied in the NCO step of cycle ``r - 1``, so that the count and phase
+update carries no load multiplexer. On a first read the integrator update of
+the NCO step of cycle ``r - 2``, which forms ``I[r]``, is replaced by
+``I[r] = Ifit``, and the update of the next step forms
+``I[r+1] = sat24(Ifit + LE_i)`` from it as usual. No load takes place when the EOS cycle comes
 before ``r``. In the cycle after a first-read load ``st_fit_valid`` is high
 with ``st_fit_freq = Ifit >>> 8``.
 
@@ -419,7 +421,18 @@ at the BER 1e-3 point therefore sits at the 0.04 T target with no margin. A
 learned frequency is limited by its residual error ``de``, which moves the
 phase by ``4 de`` T per word from the window centre, about 0.004 T per 0.01 %
 at the scored bits. The learned word is the integrator at the end of a sector,
-whose error is far below 0.01 %.
+whose error is far below 0.01 %. At exactly -0.3 % the ratio of samples per bit is 0.3009 %
+away from one, so the learned word stops at the clamp, 9 LSB short, and the
+tracking integrator makes up the rest in every sector.
+
+Without noise the estimate is still not exact. Baud-rate sampling folds the
+third harmonic of the 2T pattern onto its fundamental with a phase that
+depends on the sampling phase, and the 6-bit ADC adds its own error, so the
+load is off by a few hundredths of T depending on the initial phase. From every
+initial phase at -0.3 %, 0 and +0.3 %, with a learned frequency or a first read,
+the timing error at preamble bit 80 without noise is below 0.04 T (the unit
+testbench measures at most 0.028 T rms over bits 80 to 95). A phase that wraps
+in the fit or a load that is not advanced gives 0.10 T and more there.
 
 Acquisition detector
 --------------------
