@@ -6,7 +6,7 @@ module wrc_nco (
     input wire cycle_valid,
     input wire sector_start,
     input wire load,
-    input wire [23:0] load_psi,
+    input wire [24:0] load_phi,
     input wire [1:0] load_q,
 
     // loop filter; the integrator's four low bits are below the step resolution
@@ -121,7 +121,7 @@ module wrc_nco (
       q_reg      <= 2'd0;
       number_reg <= NUMBER_MAX;
     end else if (step && cycle_valid) begin
-      phase_reg  <= load ? {{(PHASE_W - FRAC_W) {1'b0}}, load_psi} : phase_next;
+      phase_reg  <= load ? {{(PHASE_W - FRAC_W - 1) {1'b0}}, load_phi} : phase_next;
       q_reg      <= load ? load_q : cycle_q + count[1:0];
       number_reg <= number_sum[NUMBER_W] ? NUMBER_MAX : number_sum[NUMBER_W-1:0];
     end

@@ -3,13 +3,12 @@ module wrc_timing_loop (
     input wire rst_n,
     input wire step,
 
-    // take of the tracking error, cycle k in the step of cycle k + 3
-    input wire               take_track,
-    input wire        [ 3:0] take_mant_p,
-    input wire        [ 4:0] take_shift_p,
-    input wire        [ 3:0] take_mant_i,
-    input wire        [ 4:0] take_shift_i,
-    input wire signed [23:0] track_sum,
+    // normalized tracking error taken in the nco step of cycle j, in the step of cycle j + 1
+    input wire signed [23:0] track_norm,
+    input wire        [ 3:0] track_mant_p,
+    input wire        [ 4:0] track_shift_p,
+    input wire        [ 3:0] track_mant_i,
+    input wire        [ 4:0] track_shift_i,
 
     // output word of cycle k in the step of cycle k + 4
     input wire        cycle_valid,
@@ -25,7 +24,6 @@ module wrc_timing_loop (
 
     // loop filter, cycle k in the step of cycle k + 5
     input wire        [ 2:0] cfg_acq_comp,
-    input wire               freeze,
     input wire               clear,
     input wire               commit,
     input wire signed [23:0] commit_value,
@@ -55,39 +53,12 @@ module wrc_timing_loop (
 
   localparam signed [DIFF_W-1:0] P_MAX = (1 <<< (P_W - 1)) - 1;
   localparam signed [DIFF_W-1:0] P_MIN = -(1 <<< (P_W - 1));
-  localparam signed [HELD_W:0] I_MAX = (1 <<< (I_W - 1)) - 1;
-  localparam signed [HELD_W:0] I_MIN = -(1 <<< (I_W - 1));
+  localparam signed [HELD_W+1:0] I_MAX = (1 <<< (I_W - 1)) - 1;
+  localparam signed [HELD_W+1:0] I_MIN = -(1 <<< (I_W - 1));
   localparam signed [LE_W-1:0] HELD_MAX = (1 <<< (HELD_W - 1)) - 1;
   localparam signed [LE_W-1:0] HELD_MIN = -(1 <<< (HELD_W - 1));
 
   integer               lane;
-
-  // take: error sum times the mantissa
-  reg signed [HM_W-1:0] take_p_reg;
-  reg signed [HM_W-1:0] take_i_reg;
-  reg        [     4:0] take_shift_p_reg;
-  reg        [     4:0] take_shift_i_reg;
-
-  localparam signed [HM_W-1:0] HM_ZERO = 0;
-  wire signed [HM_W-1:0] track_wide = $signed({{(HM_W - SUM_W) {track_sum[SUM_W-1]}}, track_sum});
-  wire signed [HM_W-1:0] mant_p_wide = $signed({{(HM_W - 4) {1'b0}}, take_mant_p});
-  wire signed [HM_W-1:0] mant_i_wide = $signed({{(HM_W - 4) {1'b0}}, take_mant_i});
-  wire signed [HM_W-1:0] take_product_p = track_wide * mant_p_wide;
-  wire signed [HM_W-1:0] take_product_i = track_wide * mant_i_wide;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      take_p_reg       <= {HM_W{1'b0}};
-      take_i_reg       <= {HM_W{1'b0}};
-      take_shift_p_reg <= 5'd0;
-      take_shift_i_reg <= 5'd0;
-    end else if (step) begin
-      take_p_reg       <= take_track ? take_product_p : HM_ZERO;
-      take_i_reg       <= take_track ? take_product_i : HM_ZERO;
-      take_shift_p_reg <= take_shift_p;
-      take_shift_i_reg <= take_shift_i;
-    end
-  end
 
   // acquisition detector against the known pattern; every term is formed in parallel and
   // summed in one tree, with the two's complement carries of the inverted operands counted apart
@@ -178,12 +149,18 @@ module wrc_timing_loop (
   wire signed [LE_W-1:0] acq_p = (acq_shift_p == 5'd0) ? LE_ZERO : acq_p_shifted;
   wire signed [LE_W-1:0] acq_i = (acq_shift_i == 5'd0) ? LE_ZERO : acq_i_shifted;
 
+  // tracking error times the mantissa, then the shift
+  wire signed [HM_W-1:0] track_wide = $signed({{(HM_W - SUM_W) {track_norm[SUM_W-1]}}, track_norm});
+  wire signed [HM_W-1:0] mant_p_wide = $signed({{(HM_W - 4) {1'b0}}, track_mant_p});
+  wire signed [HM_W-1:0] mant_i_wide = $signed({{(HM_W - 4) {1'b0}}, track_mant_i});
+  wire signed [HM_W-1:0] track_product_p = track_wide * mant_p_wide;
+  wire signed [HM_W-1:0] track_product_i = track_wide * mant_i_wide;
   wire signed [WIDE_W-1:0] track_p_wide = $signed(
-      {take_p_reg, {TRACK_SCALE{1'b0}}}
-  ) >>> take_shift_p_reg;
+      {track_product_p, {TRACK_SCALE{1'b0}}}
+  ) >>> track_shift_p;
   wire signed [WIDE_W-1:0] track_i_wide = $signed(
-      {take_i_reg, {TRACK_SCALE{1'b0}}}
-  ) >>> take_shift_i_reg;
+      {track_product_i, {TRACK_SCALE{1'b0}}}
+  ) >>> track_shift_i;
 
   // clamping to the held width equals the chapter's sat32 followed by the held clamp
   localparam signed [WIDE_W-1:0] HELD_MAX_WIDE = (1 <<< (HELD_W - 1)) - 1;
@@ -211,24 +188,27 @@ module wrc_timing_loop (
 
   reg signed [HELD_W-1:0] le_p_reg;
   reg signed [HELD_W-1:0] le_i_reg;
+  reg signed [HELD_W-1:0] track_p_reg;
+  reg signed [HELD_W-1:0] track_i_reg;
   reg                     le_valid_reg;
   reg                     le_acq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      le_p_reg     <= {HELD_W{1'b0}};
-      le_i_reg     <= {HELD_W{1'b0}};
       le_valid_reg <= 1'b0;
-      le_acq_reg   <= 1'b0;
+      le_p_reg    <= {HELD_W{1'b0}};
+      le_i_reg    <= {HELD_W{1'b0}};
+      track_p_reg <= {HELD_W{1'b0}};
+      track_i_reg <= {HELD_W{1'b0}};
+      le_acq_reg  <= 1'b0;
     end else if (step) begin
       le_valid_reg <= cycle_valid;
-      le_acq_reg   <= cycle_valid && cycle_acq;
+      le_acq_reg  <= cycle_valid && cycle_acq;
+      track_p_reg <= held_wide(track_p_wide);
+      track_i_reg <= held_wide(track_i_wide);
       if (cycle_valid && cycle_acq) begin
         le_p_reg <= held(acq_p);
         le_i_reg <= held(acq_i);
-      end else if (cycle_valid) begin
-        le_p_reg <= held_wide(track_p_wide);
-        le_i_reg <= held_wide(track_i_wide);
       end else begin
         le_p_reg <= {HELD_W{1'b0}};
         le_i_reg <= {HELD_W{1'b0}};
@@ -260,8 +240,11 @@ module wrc_timing_loop (
   wire signed [DIFF_W-1:0] comp_history = $signed(
       {{(DIFF_W - HIST_W) {history_shift_reg[HIST_W-1]}}, history_shift_reg}
   );
+  // at most one of the two errors is nonzero in a step
   wire signed [DIFF_W-1:0] le_p_wide = $signed(
       {{(DIFF_W - HELD_W) {le_p_reg[HELD_W-1]}}, le_p_reg}
+  ) + $signed(
+      {{(DIFF_W - HELD_W) {track_p_reg[HELD_W-1]}}, track_p_reg}
   );
   wire signed [DIFF_W-1:0] comp_p = p_wide >>> cfg_acq_comp;
   wire signed [DIFF_W-1:0] comp_sum = comp_p + comp_history;
@@ -270,12 +253,16 @@ module wrc_timing_loop (
   wire signed [DIFF_W-1:0] p_raw = le_p_wide - comp;
   wire                     p_high = p_raw > P_MAX;
   wire                     p_low = p_raw < P_MIN;
-  wire signed [  HELD_W:0] i_wide = $signed({{(HELD_W + 1 - I_W) {i_reg[I_W-1]}}, i_reg});
-  wire signed [  HELD_W:0] le_i_wide = $signed({le_i_reg[HELD_W-1], le_i_reg});
-  wire signed [  HELD_W:0] i_raw = i_wide + le_i_wide;
+  wire signed [HELD_W+1:0] i_wide = $signed({{(HELD_W + 2 - I_W) {i_reg[I_W-1]}}, i_reg});
+  wire signed [HELD_W+1:0] le_i_wide = $signed(
+      {{2{le_i_reg[HELD_W-1]}}, le_i_reg}
+  ) + $signed(
+      {{2{track_i_reg[HELD_W-1]}}, track_i_reg}
+  );
+  wire signed [HELD_W+1:0] i_raw = i_wide + le_i_wide;
   wire                     i_high = i_raw > I_MAX;
   wire                     i_low = i_raw < I_MIN;
-  wire                     hold = freeze || !le_valid_reg;
+  wire                     hold = !le_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -5,42 +5,54 @@ module wrc_timing_zps (
     // front-end words as they arrive
     input wire        fe_valid,
     input wire [31:0] fe_data,
+    input wire [ 3:0] fe_erase,
     input wire        fe_sos,
+    input wire        fe_eos,
     input wire [ 1:0] cfg_zps_skip,
 
-    // load point and load values
-    output wire        zps_ref,
-    output wire [23:0] load_psi,
-    output wire [ 1:0] load_q,
-    output wire [23:0] load_freq,
+    // sector values latched at the commit
+    input wire               sector_fit,
+    input wire signed [23:0] sector_freq,
+    input wire signed [15:0] sector_prog,
+    input wire        [15:0] sector_clamp,
 
-    // frequency refinement from the third window
-    output wire        refine_ref,
-    output wire [23:0] refine_freq
+    // load point and load values
+    output wire               zps_ref,
+    output wire               fit_ready,
+    output wire signed [23:0] fit_freq,
+    output wire               fit_clamped,
+    output wire               load_ready,
+    output wire        [24:0] load_phi,
+    output wire        [ 1:0] load_q
 );
 
   `include "wrc_defs.vh"
 
-  localparam INDEX_W = 5;
-  localparam [INDEX_W-1:0] INDEX_MAX = 31;
-  localparam [INDEX_W-1:0] WINDOW_WORDS = 5'd4;
-  localparam [INDEX_W-1:0] REFINE_GAP = 5'd16;
-  localparam [INDEX_W-1:0] ONE_WORD = 5'd1;
-  localparam TAG_W = 2;
-  localparam [TAG_W-1:0] TAG_A = 2'd0;
-  localparam [TAG_W-1:0] TAG_B = 2'd1;
-  localparam [TAG_W-1:0] TAG_C = 2'd2;
-  localparam ACC_W = 13;
+  localparam INDEX_W = 6;
+  localparam [INDEX_W-1:0] INDEX_MAX = 63;
+  localparam BLOCKS = 22;
+  localparam [INDEX_W-1:0] LAST_BLOCK = BLOCKS - 1;
+  localparam [INDEX_W-1:0] LOAD_WORD = 14;
+  localparam BLOCK_W = 5;
+  localparam LANE_W = 10;
+  localparam SUM_W = 15;
   localparam XY_W = 18;
   localparam ANGLE_W = 16;
   localparam STAGES = 5;
   localparam ITERATIONS = 2 * STAGES;
-  localparam FREQ_W = 24;
-  localparam FREQ_SHIFT = 10;
-  localparam REFINE_SHIFT = 8;
+  localparam WEIGHT_W = 7;
+  localparam PRODUCT_W = ANGLE_W + WEIGHT_W;
+  localparam S_W = 28;
+  localparam FIT_W = 30;
+  localparam WIDE_FIT_W = S_W + 14;
+  localparam I_W = 24;
+  localparam WINDOW_W = 26;
+  localparam FRAC_W = 14;
+  localparam STEP_FRAC_W = 20;
+  localparam FW_W = FRAC_W + STEP_FRAC_W + 1;
+  localparam PHI_W = 25;
 
   localparam [ANGLE_W-1:0] QUARTER_TURN = 16'd16384;
-  localparam [ANGLE_W-1:0] HALF_SAMPLE = 16'd8192;
 
   // arctangent of 2^-i in 2^-16 turn
   function [ANGLE_W-1:0] atan_turns;
@@ -61,123 +73,134 @@ module wrc_timing_zps (
     end
   endfunction
 
+  // least-squares weight i * (22 - i) of the difference ending at block i, below 128
+  function [WEIGHT_W-1:0] fit_weight;
+    input [BLOCK_W-1:0] block;
+    begin
+      fit_weight = {2'b00, block} * (7'd22 - {2'b00, block});
+    end
+  endfunction
+
   integer               stage;
   integer               step;
 
   // word index since the sos word
   reg     [INDEX_W-1:0] index_reg;
   reg     [        1:0] skip_reg;
-  wire    [INDEX_W-1:0] word_index;
-  wire    [        1:0] skip;
-  wire    [INDEX_W-1:0] first_a;
-  wire    [INDEX_W-1:0] first_b;
-  wire    [INDEX_W-1:0] first_c;
-  wire                  in_ab;
-  wire                  in_c;
-  wire                  in_window;
-  wire                  window_start;
-  wire                  window_end;
-  wire    [  TAG_W-1:0] window_tag;
+  reg                   window_ok_reg;
+  wire    [INDEX_W-1:0] word_index = fe_sos ? {INDEX_W{1'b0}} : index_reg;
+  wire    [        1:0] skip = fe_sos ? cfg_zps_skip : skip_reg;
+  wire    [INDEX_W-1:0] relative = word_index - {4'd0, skip};
+  wire                  in_window = (word_index >= {4'd0, skip}) && (relative <= LAST_BLOCK);
+  wire                  window_last = in_window && (relative == LAST_BLOCK);
 
-  assign word_index = fe_sos ? {INDEX_W{1'b0}} : index_reg;
-  assign skip = fe_sos ? cfg_zps_skip : skip_reg;
-  assign first_a = {3'b000, skip};
-  assign first_b = first_a + WINDOW_WORDS;
-  assign first_c = first_a + REFINE_GAP;
-  assign in_ab = (word_index >= first_a) && (word_index < first_b + WINDOW_WORDS);
-  assign in_c = (word_index >= first_c) && (word_index < first_c + WINDOW_WORDS);
-  assign in_window = in_ab || in_c;
-  assign window_start = (word_index == first_a) || (word_index == first_b) || (word_index == first_c);
-  assign window_end = (word_index == first_b - ONE_WORD) || (word_index == first_b + WINDOW_WORDS - ONE_WORD) ||
-                      (word_index == first_c + WINDOW_WORDS - ONE_WORD);
-  assign window_tag = in_c ? TAG_C : (word_index >= first_b) ? TAG_B : TAG_A;
-  assign zps_ref = fe_valid && (word_index == first_b);
-  assign refine_ref = fe_valid && (word_index == first_c);
+  assign zps_ref = fe_valid && (word_index >= {4'd0, skip}) && (relative == LOAD_WORD);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      index_reg <= INDEX_MAX;
-      skip_reg  <= 2'd0;
+      index_reg     <= INDEX_MAX;
+      skip_reg      <= 2'd0;
+      window_ok_reg <= 1'b0;
     end else if (fe_valid) begin
       skip_reg <= skip;
       if (word_index != INDEX_MAX) index_reg <= word_index + 1'b1;
       else index_reg <= INDEX_MAX;
+      // an eos before the last window word leaves the sector without a load
+      if (fe_sos) window_ok_reg <= 1'b1;
+      else if (fe_eos && index_reg <= {4'd0, skip_reg} + LAST_BLOCK) window_ok_reg <= 1'b0;
     end
   end
 
-  // window correlation
-  wire signed [ACC_W-1:0] lane0 = $signed({{(ACC_W - WRC_FE_W) {fe_data[7]}}, fe_data[7:0]});
-  wire signed [ACC_W-1:0] lane1 = $signed({{(ACC_W - WRC_FE_W) {fe_data[15]}}, fe_data[15:8]});
-  wire signed [ACC_W-1:0] lane2 = $signed({{(ACC_W - WRC_FE_W) {fe_data[23]}}, fe_data[23:16]});
-  wire signed [ACC_W-1:0] lane3 = $signed({{(ACC_W - WRC_FE_W) {fe_data[31]}}, fe_data[31:24]});
-  wire signed [ACC_W-1:0] term_i = lane0 - lane2;
-  wire signed [ACC_W-1:0] term_q = lane3 - lane1;
+  // block values of the 2t bin, erased lanes as zero
+  wire signed [LANE_W-1:0] lane0 = fe_erase[0] ? {LANE_W{1'b0}} : $signed({{2{fe_data[7]}}, fe_data[7:0]});
+  wire signed [LANE_W-1:0] lane1 = fe_erase[1] ? {LANE_W{1'b0}} : $signed({{2{fe_data[15]}}, fe_data[15:8]});
+  wire signed [LANE_W-1:0] lane2 = fe_erase[2] ? {LANE_W{1'b0}} : $signed({{2{fe_data[23]}}, fe_data[23:16]});
+  wire signed [LANE_W-1:0] lane3 = fe_erase[3] ? {LANE_W{1'b0}} : $signed({{2{fe_data[31]}}, fe_data[31:24]});
 
-  reg signed  [ACC_W-1:0] acc_i_reg;
-  reg signed  [ACC_W-1:0] acc_q_reg;
-  reg                     acc_done_reg;
-  reg         [TAG_W-1:0] acc_tag_reg;
+  reg                      block_valid_reg;
+  reg                      block_last_reg;
+  reg        [BLOCK_W-1:0] block_index_reg;
+  reg signed [ LANE_W-1:0] block_i_reg;
+  reg signed [ LANE_W-1:0] block_q_reg;
+  reg signed [  SUM_W-1:0] sum_i_reg;
+  reg signed [  SUM_W-1:0] sum_q_reg;
+  reg                      sum_go_reg;
+
+  wire signed [SUM_W-1:0] term_i = $signed({{(SUM_W - LANE_W) {lane0[LANE_W-1]}}, lane0}) -
+                                   $signed({{(SUM_W - LANE_W) {lane2[LANE_W-1]}}, lane2});
+  wire signed [SUM_W-1:0] term_q = $signed({{(SUM_W - LANE_W) {lane3[LANE_W-1]}}, lane3}) -
+                                   $signed({{(SUM_W - LANE_W) {lane1[LANE_W-1]}}, lane1});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_i_reg    <= {ACC_W{1'b0}};
-      acc_q_reg    <= {ACC_W{1'b0}};
-      acc_done_reg <= 1'b0;
-      acc_tag_reg  <= TAG_A;
+      block_valid_reg <= 1'b0;
+      block_last_reg  <= 1'b0;
+      block_index_reg <= {BLOCK_W{1'b0}};
+      block_i_reg     <= {LANE_W{1'b0}};
+      block_q_reg     <= {LANE_W{1'b0}};
+      sum_i_reg       <= {SUM_W{1'b0}};
+      sum_q_reg       <= {SUM_W{1'b0}};
+      sum_go_reg      <= 1'b0;
     end else if (fe_valid) begin
-      acc_done_reg <= in_window && window_end;
-      acc_tag_reg  <= window_tag;
-      if (in_window) begin
-        if (window_start) begin
-          acc_i_reg <= term_i;
-          acc_q_reg <= term_q;
-        end else begin
-          acc_i_reg <= acc_i_reg + term_i;
-          acc_q_reg <= acc_q_reg + term_q;
-        end
+      block_valid_reg <= in_window;
+      block_last_reg  <= window_last;
+      block_index_reg <= relative[BLOCK_W-1:0];
+      block_i_reg     <= term_i[LANE_W-1:0];
+      block_q_reg     <= term_q[LANE_W-1:0];
+      sum_go_reg      <= block_valid_reg && block_last_reg;
+      if (in_window && relative == {INDEX_W{1'b0}}) begin
+        sum_i_reg <= term_i;
+        sum_q_reg <= term_q;
+      end else if (in_window) begin
+        sum_i_reg <= sum_i_reg + term_i;
+        sum_q_reg <= sum_q_reg + term_q;
       end
     end
   end
 
-  // cordic pre-rotation
-  reg pre_valid_reg;
-  reg [TAG_W-1:0] pre_tag_reg;
-  reg signed [XY_W-1:0] pre_x_reg;
-  reg signed [XY_W-1:0] pre_y_reg;
-  reg [ANGLE_W-1:0] pre_z_reg;
+  // cordic pre-rotation: blocks scaled by 32, the sums by 2 one step after the last block
+  reg                      pre_valid_reg;
+  reg                      pre_sum_reg;
+  reg        [BLOCK_W-1:0] pre_index_reg;
+  reg signed [   XY_W-1:0] pre_x_reg;
+  reg signed [   XY_W-1:0] pre_y_reg;
+  reg        [ANGLE_W-1:0] pre_z_reg;
 
-  wire signed [XY_W-1:0] scaled_i = $signed(
-      {{(XY_W - ACC_W - 3) {acc_i_reg[ACC_W-1]}}, acc_i_reg, 3'b000}
-  );
-  wire signed [XY_W-1:0] scaled_q = $signed(
-      {{(XY_W - ACC_W - 3) {acc_q_reg[ACC_W-1]}}, acc_q_reg, 3'b000}
-  );
+  wire signed [XY_W-1:0] block_i_scaled = $signed({{(XY_W - LANE_W - 5) {block_i_reg[LANE_W-1]}}, block_i_reg, 5'd0});
+  wire signed [XY_W-1:0] block_q_scaled = $signed({{(XY_W - LANE_W - 5) {block_q_reg[LANE_W-1]}}, block_q_reg, 5'd0});
+  wire signed [XY_W-1:0] sum_i_scaled = $signed({{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0});
+  wire signed [XY_W-1:0] sum_q_scaled = $signed({{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0});
+  wire signed [XY_W-1:0] entry_i = block_valid_reg ? block_i_scaled : sum_i_scaled;
+  wire signed [XY_W-1:0] entry_q = block_valid_reg ? block_q_scaled : sum_q_scaled;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pre_valid_reg <= 1'b0;
-      pre_tag_reg   <= TAG_A;
+      pre_sum_reg   <= 1'b0;
+      pre_index_reg <= {BLOCK_W{1'b0}};
       pre_x_reg     <= {XY_W{1'b0}};
       pre_y_reg     <= {XY_W{1'b0}};
       pre_z_reg     <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
-      pre_valid_reg <= acc_done_reg;
-      pre_tag_reg   <= acc_tag_reg;
-      if (!acc_q_reg[ACC_W-1]) begin
-        pre_x_reg <= scaled_q;
-        pre_y_reg <= -scaled_i;
+      pre_valid_reg <= block_valid_reg || sum_go_reg;
+      pre_sum_reg   <= !block_valid_reg && sum_go_reg;
+      pre_index_reg <= block_index_reg;
+      if (!entry_q[XY_W-1]) begin
+        pre_x_reg <= entry_q;
+        pre_y_reg <= -entry_i;
         pre_z_reg <= QUARTER_TURN;
       end else begin
-        pre_x_reg <= -scaled_q;
-        pre_y_reg <= scaled_i;
+        pre_x_reg <= -entry_q;
+        pre_y_reg <= entry_i;
         pre_z_reg <= -QUARTER_TURN;
       end
     end
   end
 
-  // cordic iterations, two per stage; the last stage writes the window angles
+  // cordic iterations, two per stage; the last stage writes the angles
   reg                      cordic_valid_reg[  0:STAGES-2];
-  reg        [  TAG_W-1:0] cordic_tag_reg  [  0:STAGES-2];
+  reg                      cordic_sum_reg  [  0:STAGES-2];
+  reg        [BLOCK_W-1:0] cordic_index_reg[  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_x_reg    [  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_y_reg    [  0:STAGES-2];
   reg        [ANGLE_W-1:0] cordic_z_reg    [  0:STAGES-2];
@@ -225,7 +248,8 @@ module wrc_timing_zps (
     if (!rst_n) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= 1'b0;
-        cordic_tag_reg[stage]   <= TAG_A;
+        cordic_sum_reg[stage]   <= 1'b0;
+        cordic_index_reg[stage] <= {BLOCK_W{1'b0}};
         cordic_x_reg[stage]     <= {XY_W{1'b0}};
         cordic_y_reg[stage]     <= {XY_W{1'b0}};
         cordic_z_reg[stage]     <= {ANGLE_W{1'b0}};
@@ -233,7 +257,8 @@ module wrc_timing_zps (
     end else if (fe_valid) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= (stage == 0) ? pre_valid_reg : cordic_valid_reg[stage-1];
-        cordic_tag_reg[stage]   <= (stage == 0) ? pre_tag_reg : cordic_tag_reg[stage-1];
+        cordic_sum_reg[stage]   <= (stage == 0) ? pre_sum_reg : cordic_sum_reg[stage-1];
+        cordic_index_reg[stage] <= (stage == 0) ? pre_index_reg : cordic_index_reg[stage-1];
         cordic_x_reg[stage]     <= iter_x[2*stage+2];
         cordic_y_reg[stage]     <= iter_y[2*stage+2];
         cordic_z_reg[stage]     <= iter_z[2*stage+2];
@@ -241,68 +266,252 @@ module wrc_timing_zps (
     end
   end
 
-  // window angles
-  reg  [ANGLE_W-1:0] angle_a_reg;
-  reg  [ANGLE_W-1:0] angle_b_reg;
-  reg  [ANGLE_W-1:0] angle_c_reg;
-  reg                angle_b_new_reg;
+  // block angles and the angle of the sums
   wire               last_valid = cordic_valid_reg[STAGES-2];
-  wire [  TAG_W-1:0] last_tag = cordic_tag_reg[STAGES-2];
+  wire               last_sum = cordic_sum_reg[STAGES-2];
+  wire [BLOCK_W-1:0] last_index = cordic_index_reg[STAGES-2];
+
+  reg                angle_valid_reg;
+  reg  [BLOCK_W-1:0] angle_index_reg;
+  reg  [ANGLE_W-1:0] angle_reg;
+  reg  [ANGLE_W-1:0] angle_centre_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      angle_a_reg     <= {ANGLE_W{1'b0}};
-      angle_b_reg     <= {ANGLE_W{1'b0}};
-      angle_c_reg     <= {ANGLE_W{1'b0}};
-      angle_b_new_reg <= 1'b0;
+      angle_valid_reg  <= 1'b0;
+      angle_index_reg  <= {BLOCK_W{1'b0}};
+      angle_reg        <= {ANGLE_W{1'b0}};
+      angle_centre_reg <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
-      angle_b_new_reg <= last_valid && last_tag == TAG_B;
-      if (last_valid && last_tag == TAG_A) angle_a_reg <= iter_z[ITERATIONS];
-      if (last_valid && last_tag == TAG_B) angle_b_reg <= iter_z[ITERATIONS];
-      if (last_valid && last_tag == TAG_C) angle_c_reg <= iter_z[ITERATIONS];
+      angle_valid_reg <= last_valid && !last_sum;
+      if (last_valid && !last_sum) begin
+        angle_index_reg <= last_index;
+        angle_reg       <= iter_z[ITERATIONS];
+      end
+      if (last_valid && last_sum) angle_centre_reg <= iter_z[ITERATIONS];
     end
   end
 
-  // frequency estimate from the phase advance between the windows
-  wire signed [ANGLE_W-1:0] advance_neg = $signed(angle_a_reg - angle_b_reg);
-  wire signed [ANGLE_W+FREQ_SHIFT-1:0] freq_wide = $signed({advance_neg, {FREQ_SHIFT{1'b0}}});
-  localparam signed [ANGLE_W+FREQ_SHIFT-1:0] FREQ_MAX = (1 <<< (FREQ_W - 1)) - 1;
-  localparam signed [ANGLE_W+FREQ_SHIFT-1:0] FREQ_MIN = -(1 <<< (FREQ_W - 1));
-
-  assign load_freq = (freq_wide > FREQ_MAX) ? FREQ_MAX[FREQ_W-1:0] :
-                     (freq_wide < FREQ_MIN) ? FREQ_MIN[FREQ_W-1:0] : freq_wide[FREQ_W-1:0];
-
-  // the refinement spans 16 words instead of 4
-  wire [ANGLE_W-1:0] refine_neg = angle_a_reg - angle_c_reg;
-  assign refine_freq = {refine_neg, {REFINE_SHIFT{1'b0}}};
-
-  // first positive preamble bit after the window boundary, -ZA - D/2 - 1/2 sample; the
-  // constant part comes with angle A so that only two adds follow angle B
-  reg [ANGLE_W-1:0] start_a_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) start_a_reg <= {ANGLE_W{1'b0}};
-    else if (fe_valid && last_valid && last_tag == TAG_A)
-      start_a_reg <= -iter_z[ITERATIONS] - HALF_SAMPLE;
-  end
-
-  wire signed [ANGLE_W-1:0] advance = $signed(angle_b_reg - angle_a_reg);
-  wire signed [ANGLE_W-1:0] half_advance = advance >>> 1;
-  wire        [ANGLE_W-1:0] first_bit = start_a_reg - $unsigned(half_advance);
-  reg         [       23:0] load_psi_reg;
-  reg         [        1:0] load_q_reg;
+  // differences of successive blocks, modulo one turn
+  reg                       delta_valid_reg;
+  reg        [BLOCK_W-1:0] delta_index_reg;
+  reg signed [ANGLE_W-1:0] delta_reg;
+  reg        [ANGLE_W-1:0] angle_before_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      load_psi_reg <= 24'd0;
-      load_q_reg   <= 2'd0;
-    end else if (fe_valid && angle_b_new_reg) begin
-      load_psi_reg <= {first_bit[13:0], 10'd0};
-      load_q_reg   <= -first_bit[15:14];
+      delta_valid_reg  <= 1'b0;
+      delta_index_reg  <= {BLOCK_W{1'b0}};
+      delta_reg        <= {ANGLE_W{1'b0}};
+      angle_before_reg <= {ANGLE_W{1'b0}};
+    end else if (fe_valid) begin
+      delta_valid_reg <= angle_valid_reg && angle_index_reg != {BLOCK_W{1'b0}};
+      if (angle_valid_reg) begin
+        angle_before_reg <= angle_reg;
+        delta_index_reg  <= angle_index_reg;
+        delta_reg        <= $signed(angle_reg - angle_before_reg);
+      end
     end
   end
 
-  assign load_psi = load_psi_reg;
-  assign load_q   = load_q_reg;
+  // weighted sum of the differences
+  reg                          product_valid_reg;
+  reg                          product_first_reg;
+  reg                          product_last_reg;
+  reg signed [  PRODUCT_W-1:0] product_reg;
+  reg signed [        S_W-1:0] slope_sum_reg;
+  reg                          slope_done_reg;
+
+  wire signed [PRODUCT_W-1:0] delta_wide = $signed({{WEIGHT_W{delta_reg[ANGLE_W-1]}}, delta_reg});
+  wire signed [PRODUCT_W-1:0] weight_wide = $signed({{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid_reg <= 1'b0;
+      product_first_reg <= 1'b0;
+      product_last_reg  <= 1'b0;
+      product_reg       <= {PRODUCT_W{1'b0}};
+      slope_sum_reg     <= {S_W{1'b0}};
+      slope_done_reg    <= 1'b0;
+    end else if (fe_valid) begin
+      product_valid_reg <= delta_valid_reg;
+      product_first_reg <= delta_index_reg == 5'd1;
+      product_last_reg  <= delta_index_reg == LAST_BLOCK[BLOCK_W-1:0];
+      product_reg       <= delta_wide * weight_wide;
+      slope_done_reg    <= product_valid_reg && product_last_reg;
+      if (product_valid_reg) begin
+        if (product_first_reg)
+          slope_sum_reg <= $signed({{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg});
+        else
+          slope_sum_reg <= slope_sum_reg + $signed({{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg});
+      end
+    end
+  end
+
+  // frequency fit, -S * 9473 / 2^12 with 9473 = 2^13 + 2^10 + 2^8 + 1
+  reg                         fit_raw_valid_reg;
+  reg signed [     FIT_W-1:0] fit_raw_reg;
+
+  wire signed [WIDE_FIT_W-1:0] slope_neg = -$signed({{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg});
+  wire signed [WIDE_FIT_W-1:0] fit_product = (slope_neg <<< 13) + (slope_neg <<< 10) + (slope_neg <<< 8) + slope_neg;
+  // the fit of a 28-bit sum fits 30 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WIDE_FIT_W-1:0] fit_shifted = fit_product >>> 12;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fit_raw_valid_reg <= 1'b0;
+      fit_raw_reg       <= {FIT_W{1'b0}};
+    end else if (fe_valid) begin
+      fit_raw_valid_reg <= slope_done_reg;
+      if (slope_done_reg) fit_raw_reg <= fit_shifted[FIT_W-1:0];
+    end
+  end
+
+  // clamp to the window around the programmed word
+  localparam signed [FIT_W-1:0] I_MAX = (1 <<< (I_W - 1)) - 1;
+  localparam signed [FIT_W-1:0] I_MIN = -(1 <<< (I_W - 1));
+
+  wire signed [17:0] prog_wide = $signed({{2{sector_prog[15]}}, sector_prog});
+  wire signed [17:0] clamp_wide = $signed({2'b00, sector_clamp});
+  wire signed [17:0] window_low = prog_wide - clamp_wide;
+  wire signed [17:0] window_high = prog_wide + clamp_wide;
+  wire signed [FIT_W-1:0] fit_low = $signed({{(FIT_W - WINDOW_W) {window_low[17]}}, window_low, 8'd0});
+  wire signed [FIT_W-1:0] fit_high = $signed({{(FIT_W - WINDOW_W) {window_high[17]}}, window_high, 8'd0});
+  wire fit_below = fit_raw_reg < fit_low;
+  wire fit_above = fit_raw_reg > fit_high;
+  wire signed [FIT_W-1:0] fit_windowed = fit_below ? fit_low : fit_above ? fit_high : fit_raw_reg;
+  wire signed [I_W-1:0] fit_saturated = (fit_windowed > I_MAX) ? I_MAX[I_W-1:0] :
+                                        (fit_windowed < I_MIN) ? I_MIN[I_W-1:0] : fit_windowed[I_W-1:0];
+
+  reg                fit_ready_reg;
+  reg                fit_clamped_reg;
+  reg signed [I_W-1:0] fit_freq_reg;
+  reg signed [I_W-1:0] load_freq_reg;
+  reg                freq_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fit_ready_reg   <= 1'b0;
+      fit_clamped_reg <= 1'b0;
+      fit_freq_reg    <= {I_W{1'b0}};
+      load_freq_reg   <= {I_W{1'b0}};
+      freq_ready_reg  <= 1'b0;
+    end else if (fe_valid) begin
+      freq_ready_reg <= fit_raw_valid_reg;
+      if (fe_sos) fit_ready_reg <= 1'b0;
+      else if (fit_raw_valid_reg) fit_ready_reg <= window_ok_reg && sector_fit;
+      if (fit_raw_valid_reg) begin
+        fit_clamped_reg <= fit_below || fit_above;
+        fit_freq_reg    <= fit_saturated;
+        load_freq_reg   <= sector_fit ? fit_saturated : sector_freq;
+      end
+    end
+  end
+
+  // phase advance by 3.5 words to the load cycle
+  reg                adv_ready_reg;
+  reg  [ANGLE_W-1:0] adv_reg;
+
+  wire signed [I_W+3:0] freq_neg = -$signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
+  wire signed [I_W+3:0] advance_wide = (freq_neg <<< 3) - freq_neg;
+  // the advance is taken modulo one turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [I_W+3:0] advance_shifted = advance_wide >>> 13;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adv_ready_reg <= 1'b0;
+      adv_reg       <= {ANGLE_W{1'b0}};
+    end else if (fe_valid) begin
+      adv_ready_reg <= freq_ready_reg;
+      if (freq_ready_reg) adv_reg <= advance_shifted[ANGLE_W-1:0];
+    end
+  end
+
+  // first bit instant after lane 0 of the load word: f = (-Zr - 8192) mod 2^14
+  wire [ANGLE_W-1:0] angle_load = angle_centre_reg + adv_reg;
+  wire [ANGLE_W-1:0] peak = -angle_load;
+  wire [FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
+  wire [1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);
+
+  reg                  frac_ready_reg;
+  reg     [FRAC_W-1:0] frac_reg;
+  reg     [       1:0] q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frac_ready_reg <= 1'b0;
+      frac_reg       <= {FRAC_W{1'b0}};
+      q_reg          <= 2'd0;
+    end else if (fe_valid) begin
+      frac_ready_reg <= adv_ready_reg;
+      if (adv_ready_reg) begin
+        frac_reg <= first_fraction;
+        q_reg    <= first_q;
+      end
+    end
+  end
+
+  // distance in bits times the step in samples, in two steps
+  reg                    fw_ready_reg;
+  reg signed [   FW_W-1:0] fw_reg;
+  reg     [FRAC_W-1:0] fw_frac_reg;
+  reg     [       1:0] fw_q_reg;
+
+  wire signed [FW_W-1:0] frac_signed = $signed({{(FW_W - FRAC_W) {1'b0}}, frac_reg});
+  wire signed [FW_W-1:0] step_fraction = $signed(
+      {{(FW_W - STEP_FRAC_W) {load_freq_reg[I_W-1]}}, load_freq_reg[I_W-1:4]}
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fw_ready_reg <= 1'b0;
+      fw_reg       <= {FW_W{1'b0}};
+      fw_frac_reg  <= {FRAC_W{1'b0}};
+      fw_q_reg     <= 2'd0;
+    end else if (fe_valid) begin
+      fw_ready_reg <= frac_ready_reg;
+      if (frac_ready_reg) begin
+        fw_reg      <= frac_signed * step_fraction;
+        fw_frac_reg <= frac_reg;
+        fw_q_reg    <= q_reg;
+      end
+    end
+  end
+
+  // the phase is positive and below the step, so 25 bits hold it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FW_W-1:0] fw_shifted = fw_reg >>> FRAC_W;
+  wire signed [PHI_W:0] phi_sum = $signed({2'b00, fw_frac_reg, 10'd0}) + $signed(fw_shifted[PHI_W:0]);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg              load_ready_reg;
+  reg  [PHI_W-1:0] load_phi_reg;
+  reg  [      1:0] load_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_ready_reg <= 1'b0;
+      load_phi_reg   <= {PHI_W{1'b0}};
+      load_q_reg     <= 2'd0;
+    end else if (fe_valid) begin
+      if (fe_sos) load_ready_reg <= 1'b0;
+      else if (fw_ready_reg) load_ready_reg <= window_ok_reg;
+      if (fw_ready_reg) begin
+        load_phi_reg <= phi_sum[PHI_W-1:0];
+        load_q_reg   <= fw_q_reg;
+      end
+    end
+  end
+
+  assign fit_ready   = fit_ready_reg;
+  assign fit_freq    = fit_freq_reg;
+  assign fit_clamped = fit_clamped_reg;
+  assign load_ready  = load_ready_reg;
+  assign load_phi    = load_phi_reg;
+  assign load_q      = load_q_reg;
 
 endmodule

@@ -4,7 +4,8 @@ TIMING_BUILD := $(BUILD)/timing
 TIMING_C_SRC := dv/timing/tb_timing_dpi.c dv/model/channel.c dv/model/afe.c
 TIMING_LIB := $(TIMING_BUILD)/libtb_timing.a
 TIMING_SIM := $(TIMING_BUILD)/tb/tb_timing
-TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f 2>/dev/null)) $(RTL_DIR)/checkers/wrc_timing_checker.sv
+TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f $(RTL_DIR)/equalizer.f 2>/dev/null)) \
+	$(RTL_DIR)/checkers/wrc_timing_checker.sv
 
 TESTS += timing_acq timing_slip
 
@@ -19,20 +20,22 @@ $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
 	@rm -f $@
 	ar rcs $@ $(TIMING_BUILD)/obj/*.o
 
-$(TIMING_SIM): $(TIMING_LIB) $(RTL_DIR)/timing.f $(RTL_DIR)/timing_sim.f $(TIMING_RTL) dv/timing/tb_timing.sv
+# the equalizer closes the tracking loop with the design's own decisions
+$(TIMING_SIM): $(TIMING_LIB) $(RTL_DIR)/timing.f $(RTL_DIR)/timing_sim.f $(RTL_DIR)/equalizer.f $(TIMING_RTL) dv/timing/tb_timing.sv
 	@mkdir -p $(TIMING_BUILD)/tb
 	@rm -f $@
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME --top-module tb_timing \
-		-F $(RTL_DIR)/timing.f -F $(RTL_DIR)/timing_sim.f dv/timing/tb_timing.sv $(abspath $(TIMING_LIB)) \
+		-F $(RTL_DIR)/timing.f -F $(RTL_DIR)/timing_sim.f -F $(RTL_DIR)/equalizer.f -F $(RTL_DIR)/equalizer_sim.f \
+		dv/timing/tb_timing.sv $(abspath $(TIMING_LIB)) \
 		-LDFLAGS -lm --Mdir $(TIMING_BUILD)/tb -o tb_timing >$(TIMING_BUILD)/tb.build.log 2>&1 \
 		|| { tail -n 30 $(TIMING_BUILD)/tb.build.log; echo "FAIL timing: build"; exit 1; }
 
 test-timing_acq: $(TIMING_SIM)
-	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=35 +phases=16 \
+	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=30 +phases=16 \
 		| tee $(TIMING_BUILD)/acq.log
 	@grep -q '^PASS tb_timing acq' $(TIMING_BUILD)/acq.log
 
 test-timing_slip: $(TIMING_SIM)
-	$(TIMING_SIM) +verilator+seed+6 +verilator+rand+reset+2 +test=slip +snr=20 +sectors=10 +gaps=1 +freeze=5 +eq_delay=40 +memory=1 +reset_at=32000 +drop=-120 \
+	$(TIMING_SIM) +verilator+seed+6 +verilator+rand+reset+2 +test=slip +snr=18.17 +sectors=10 +gaps=1 +memory=1 +reset_at=32000 +drop=-120 \
 		| tee $(TIMING_BUILD)/slip.log
 	@grep -q '^PASS tb_timing slip' $(TIMING_BUILD)/slip.log

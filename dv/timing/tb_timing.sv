@@ -8,8 +8,7 @@ module tb_timing;
     int  cw_len,
     int  sectors,
     real lsb_per_unit,
-    int  feed,
-    int  eq_delay,
+    int  track,
     int  drop_bit
   );
   import "DPI-C" function void tbt_close();
@@ -20,23 +19,14 @@ module tb_timing;
   import "DPI-C" function void tbt_lane(
     int word,
     int sos,
-    int seq,
     int index,
-    int mu,
-    int value,
-    int cycle
+    int mu
   );
   import "DPI-C" function void tbt_word_end(int eos);
   import "DPI-C" function void tbt_reset();
   import "DPI-C" function int tbt_cycle();
   import "DPI-C" function int tbt_sector_interrupted(int sector);
   import "DPI-C" function int tbt_sector_dropped(int sector);
-  import "DPI-C" function int tbt_eq(
-    int cycle,
-    output int data,
-    output int dec,
-    output int sb
-  );
   import "DPI-C" function int tbt_sector_count();
   import "DPI-C" function void tbt_sector_result(
     int sector,
@@ -46,10 +36,27 @@ module tb_timing;
     output real track_rms
   );
 
-  // reference preamble amplitude of the front end: 64 quarter LSB
-  localparam real LSB_PER_UNIT = 26.0;
+  // the equalizer taps of the results document are scaled for 24 LSB per saturation unit
+  localparam real LSB_PER_UNIT = 24.0;
   localparam real TARGET_RMS = 0.04;
-  int          eq_delay = 30;
+  localparam logic [191:0] TAPS = {
+    -12'sd1,
+    12'sd1,
+    -12'sd2,
+    12'sd9,
+    -12'sd32,
+    12'sd24,
+    12'sd305,
+    12'sd540,
+    -12'sd222,
+    12'sd35,
+    12'sd6,
+    -12'sd7,
+    12'sd5,
+    -12'sd1,
+    12'sd1,
+    12'sd0
+  };
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -57,95 +64,132 @@ module tb_timing;
   logic [31:0] fe_data = '0;
   logic [ 3:0] fe_erase = '0;
   logic [21:0] fe_sb = '0;
-  logic        eq_valid = 1'b0;
-  logic [31:0] eq_data = '0;
-  logic [ 3:0] eq_dec = '0;
-  logic [21:0] eq_sb = '0;
-  logic [35:0] eq_desc = '0;
 
   logic        tr_valid;
   logic [ 2:0] tr_count;
   logic [39:0] tr_data;
   logic [ 4:0] tr_erase;
+  logic [ 4:0] tr_track;
   logic [21:0] tr_sb;
   logic [14:0] tr_index;
   logic [39:0] tr_mu;
+  logic        te_valid;
+  logic [ 2:0] te_seq;
+  logic [23:0] te_error;
   logic        wb_valid;
   logic [ 2:0] wb_seq;
   logic [15:0] wb_freq;
+  logic        st_fit_valid;
+  logic [15:0] st_fit_freq;
   logic        evt_freq_sat;
   logic        evt_phase_sat;
+  logic        evt_fit_clamp;
+  logic        evt_wb_clamp;
 
-  // settings, reset values of the chapter unless overridden
-  logic [ 1:0] zps_skip = 2'd1;
-  logic        freq_preset = 1'b1;
-  logic        freq_refine = 1'b1;
-  logic [ 2:0] acq_comp = 3'd2;
-  logic [ 4:0] acq_gear = 5'd10;
-  logic [ 4:0] acq_kp1 = 5'd3;
-  logic [ 4:0] acq_kp2 = 5'd4;
-  logic [ 4:0] acq_ki1 = 5'd0;
-  logic [ 4:0] acq_ki2 = 5'd0;
-  logic        trk_en = 1'b1;
-  logic [ 8:0] trk_kp1 = {4'd8, 5'd10};
-  logic [ 8:0] trk_kp2 = {4'd8, 5'd12};
-  logic [ 8:0] trk_ki1 = {4'd8, 5'd16};
-  logic [ 8:0] trk_ki2 = {4'd8, 5'd19};
-  int          freeze_percent = 0;
-  bit          use_memory = 0;
+  // reset values of the timing chapter; only the zone's frequency memory changes
   logic [15:0] freq_memory = 16'd0;
-  logic        freeze = 1'b0;
-  int          freeze_left = 0;
-  int          freeze_steps = 0;
+  logic        freq_learned = 1'b0;
+  int          written_back = 0;
+  int          fits = 0;
 
   always #1 clk = ~clk;
 
   wrc_timing dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fe_valid       (fe_valid),
-      .fe_data        (fe_data),
-      .fe_erase       (fe_erase),
-      .fe_sb          (fe_sb),
-      .eq_valid       (eq_valid),
-      .eq_data        (eq_data),
-      .eq_dec         (eq_dec),
-      .eq_sb          (eq_sb),
-      .eq_desc        (eq_desc),
-      .freeze         (freeze),
-      .tr_valid       (tr_valid),
-      .tr_count       (tr_count),
-      .tr_data        (tr_data),
-      .tr_erase       (tr_erase),
-      .tr_sb          (tr_sb),
-      .tr_index       (tr_index),
-      .tr_mu          (tr_mu),
-      .cfg_zps_skip   (zps_skip),
-      .cfg_freq_preset(freq_preset),
-      .cfg_freq_refine(freq_refine),
-      .cfg_acq_bits   (8'd94),
-      .cfg_acq_gear   (acq_gear),
-      .cfg_acq_comp   (acq_comp),
-      .cfg_trk_en     (trk_en),
-      .cfg_trk_gear   (12'd512),
-      .zone_freq_init ({4{freq_memory}}),
-      .zone_acq_kp1   ({4{acq_kp1}}),
-      .zone_acq_kp2   ({4{acq_kp2}}),
-      .zone_acq_ki1   ({4{acq_ki1}}),
-      .zone_acq_ki2   ({4{acq_ki2}}),
-      .zone_trk_kp1   ({4{trk_kp1}}),
-      .zone_trk_kp2   ({4{trk_kp2}}),
-      .zone_trk_ki1   ({4{trk_ki1}}),
-      .zone_trk_ki2   ({4{trk_ki2}}),
-      .wb_valid       (wb_valid),
-      .wb_seq         (wb_seq),
-      .wb_freq        (wb_freq),
-      .evt_freq_sat   (evt_freq_sat),
-      .evt_phase_sat  (evt_phase_sat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fe_valid         (fe_valid),
+      .fe_data          (fe_data),
+      .fe_erase         (fe_erase),
+      .fe_sb            (fe_sb),
+      .te_valid         (te_valid),
+      .te_error         (te_error),
+      .te_seq           (te_seq),
+      .tr_valid         (tr_valid),
+      .tr_count         (tr_count),
+      .tr_data          (tr_data),
+      .tr_erase         (tr_erase),
+      .tr_track         (tr_track),
+      .tr_sb            (tr_sb),
+      .tr_index         (tr_index),
+      .tr_mu            (tr_mu),
+      .cfg_zps_skip     (2'd1),
+      .cfg_fit_en       (1'b1),
+      .cfg_freq_clamp   (16'd3146),
+      .cfg_acq_bits     (8'd94),
+      .cfg_acq_gear     (5'd4),
+      .cfg_acq_comp     (3'd0),
+      .cfg_trk_en       (1'b1),
+      .cfg_trk_gear     (12'd512),
+      .zone_freq_init   ({4{freq_memory}}),
+      .zone_freq_learned({4{freq_learned}}),
+      .zone_freq_prog   ({4{16'd0}}),
+      .zone_g1          ({4{8'sd54}}),
+      .zone_g2          ({4{8'sd18}}),
+      .zone_acq_kp1     ({4{5'd6}}),
+      .zone_acq_kp2     ({4{5'd7}}),
+      .zone_acq_ki1     ({4{5'd0}}),
+      .zone_acq_ki2     ({4{5'd0}}),
+      .zone_trk_kp1     ({4{4'd15, 5'd13}}),
+      .zone_trk_kp2     ({4{4'd10, 5'd13}}),
+      .zone_trk_ki1     ({4{4'd10, 5'd18}}),
+      .zone_trk_ki2     ({4{4'd10, 5'd20}}),
+      .wb_valid         (wb_valid),
+      .wb_seq           (wb_seq),
+      .wb_freq          (wb_freq),
+      .st_fit_valid     (st_fit_valid),
+      .st_fit_freq      (st_fit_freq),
+      .evt_freq_sat     (evt_freq_sat),
+      .evt_phase_sat    (evt_phase_sat),
+      .evt_fit_clamp    (evt_fit_clamp),
+      .evt_wb_clamp     (evt_wb_clamp)
   );
+
+  // the design's own equalizer and tentative detector close the tracking loop, adaptation off
+  /* verilator lint_off PINCONNECTEMPTY */
+  wrc_equalizer u_equalizer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tr_valid            (tr_valid),
+      .tr_count            (tr_count),
+      .tr_data             (tr_data),
+      .tr_erase            (tr_erase),
+      .tr_track            (tr_track),
+      .tr_sb               (tr_sb),
+      .eq_valid            (),
+      .eq_count            (),
+      .eq_data             (),
+      .eq_dec              (),
+      .eq_sb               (),
+      .eq_desc             (),
+      .te_valid            (te_valid),
+      .te_seq              (te_seq),
+      .te_error            (te_error),
+      .te_count            (),
+      .dd_valid            (),
+      .dd_seq              (),
+      .dd_dc_error         (),
+      .dd_agc_error        (),
+      .zone_taps           ({4{TAPS}}),
+      .zone_g1             ({4{8'sd54}}),
+      .zone_g2             ({4{8'sd18}}),
+      .zone_eq_tap_shift   ('0),
+      .zone_eq_target_shift('0),
+      .cfg_eq_adapt_taps   (1'b0),
+      .cfg_eq_adapt_target (1'b0),
+      .cfg_eq_freeze       (1'b0),
+      .wb_valid            (),
+      .wb_seq              (),
+      .wb_taps             (),
+      .wb_g1               (),
+      .wb_g2               (),
+      .evt_saturation      (),
+      .evt_adapt_limit     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // stimulus and capture, both on the clock edge
   bit running = 0;
+  bit use_memory = 0;
   int gap_percent = 0;
   int trace_fd = 0;
   int cycle = 0;
@@ -157,44 +201,18 @@ module tb_timing;
   always @(posedge clk) begin
     int sb;
     int data;
-    int dec;
-    int eq_word_sb;
     cycle <= cycle + 1;
-    // freeze in bursts of 8 to 40 cycles, as an asperity would
-    if (freeze_left > 0) begin
-      freeze_left = freeze_left - 1;
-      if (freeze_left == 0) freeze <= 1'b0;
-    end else if (running && freeze_percent > 0 && $urandom_range(9999) < freeze_percent) begin
-      freeze_left = $urandom_range(40, 8);
-      freeze <= 1'b1;
-    end
-    if (freeze) freeze_steps <= freeze_steps + 1;
-    // stand in for the register block: keep the written-back frequency, and preset only a zone
-    // without frequency memory
+    // stand in for the register block: an applied record sets the learned frequency
     if (use_memory && rst_n && wb_valid) begin
-      freq_memory <= wb_freq;
-      freq_preset <= 1'b0;
-      freq_refine <= 1'b0;
+      freq_memory  <= wb_freq;
+      freq_learned <= 1'b1;
+      written_back++;
     end
+    if (rst_n && st_fit_valid) fits++;
     if (trace_fd != 0 && rst_n)
-      $fdisplay(
-          trace_fd,
-          "%0d %h %h %h %0d %0d %h %h %h %h %0d %h %h %h",
-          cycle,
-          fe_valid,
-          fe_data,
-          fe_sb,
-          tr_valid,
-          tr_count,
-          tr_data,
-          tr_index,
-          tr_mu,
-          tr_sb,
-          eq_valid,
-          eq_data,
-          eq_dec,
-          eq_sb
-      );
+      $fdisplay(trace_fd, "%0d %h %h %h %0d %0d %h %h %h %h %h %0d %h", cycle, fe_valid, fe_data,
+                fe_sb, tr_valid, tr_count, tr_data, tr_index, tr_mu, tr_sb, tr_track, te_valid,
+                te_error);
     if (!rst_n) out_words <= 0;
     if (running && (!rst_n || $urandom_range(99) >= gap_percent)) begin
       data = tbt_step(int'(!rst_n), sb);
@@ -206,20 +224,11 @@ module tb_timing;
     end else begin
       fe_valid <= 1'b0;
     end
-    if (running && tbt_eq(cycle, data, dec, eq_word_sb) != 0) begin
-      eq_valid <= 1'b1;
-      eq_data <= data;
-      eq_dec <= dec[3:0];
-      eq_sb <= eq_word_sb[21:0];
-    end else begin
-      eq_valid <= 1'b0;
-    end
     if (running && rst_n && tr_valid) begin
       for (int lane = 0; lane < 5; lane++) begin
         if (lane < tr_count)
-          tbt_lane(word_base + out_words, (lane == 0) ? int'(tr_sb[0]) : 0, int'(tr_sb[11:9]),
-                   int'($signed(tr_index[3*lane+:3])), int'(tr_mu[8*lane+:8]), int'($signed(
-                   tr_data[8*lane+:8])), cycle);
+          tbt_lane(word_base + out_words, (lane == 0) ? int'(tr_sb[0]) : 0,
+                   int'($signed(tr_index[3*lane+:3])), int'(tr_mu[8*lane+:8]));
       end
       tbt_word_end(int'(tr_sb[1]));
       out_words <= out_words + 1;
@@ -227,12 +236,12 @@ module tb_timing;
   end
 
   task automatic run_channel(input real offset, input real phase, input real snr, input int seed,
-                             input int cw_len, input int sectors, input int feed, input int cycles);
+                             input int cw_len, input int sectors, input int track, input int cycles);
     rst_n   = 1'b0;
     running = 0;
     repeat (3) @(posedge clk);
     if (tbt_open(
-            offset, phase, snr, seed, cw_len, sectors, LSB_PER_UNIT, feed, eq_delay, drop_bit
+            offset, phase, snr, seed, cw_len, sectors, LSB_PER_UNIT, track, drop_bit
         ) != 0) begin
       $display("FAIL tb_timing: channel model did not open");
       $finish;
@@ -263,9 +272,9 @@ module tb_timing;
     real snr;
     int phases;
     int failures = 0;
-    real worst = 0.0;
-    real sum_sq = 0.0;
-    int runs = 0;
+    real worst;
+    real sum_sq;
+    int runs;
     real rms;
     real track_rms;
     int scored;
@@ -283,66 +292,60 @@ module tb_timing;
     void'($urandom(1));
     begin
       int value;
-      if ($value$plusargs("preset=%d", value)) freq_preset = value[0];
-      if ($value$plusargs("refine=%d", value)) freq_refine = value[0];
-      if ($value$plusargs("comp=%d", value)) acq_comp = value[2:0];
-      if ($value$plusargs("gear=%d", value)) acq_gear = value[4:0];
-      if ($value$plusargs("eq_delay=%d", value)) eq_delay = value;
-      if ($value$plusargs("freeze=%d", value)) freeze_percent = value;
       if ($value$plusargs("memory=%d", value)) use_memory = value[0];
       if ($value$plusargs("reset_at=%d", value)) reset_at = value;
       if ($value$plusargs("drop=%d", value)) drop_bit = value;
-      if ($value$plusargs("skip=%d", value)) zps_skip = value[1:0];
-      if ($value$plusargs("kp1=%d", value)) acq_kp1 = value[4:0];
-      if ($value$plusargs("kp2=%d", value)) acq_kp2 = value[4:0];
-      if ($value$plusargs("ki1=%d", value)) acq_ki1 = value[4:0];
-      if ($value$plusargs("ki2=%d", value)) acq_ki2 = value[4:0];
-      if ($value$plusargs("trk_kp1=%d", value)) trk_kp1 = value[8:0];
-      if ($value$plusargs("trk_kp2=%d", value)) trk_kp2 = value[8:0];
-      if ($value$plusargs("trk_ki1=%d", value)) trk_ki1 = value[8:0];
-      if ($value$plusargs("trk_ki2=%d", value)) trk_ki2 = value[8:0];
     end
 
     if (test == "acq") begin
-      $display(
-          "acquisition: %0d phases at offsets -0.3%%, 0 and +0.3%%, snr %0.1f dB, rms limit %0.3f T",
-          phases, snr, TARGET_RMS);
-      foreach (offsets[o]) begin
-        for (int p = 0; p < phases; p++) begin
-          run_channel(offsets[o], 0.1 + real'(p) / real'(phases), snr, 100 * o + p + 1, 512, 1, 0,
-                      320);
-          if (tbt_sector_count() != 1) begin
-            $display("  offset %0.4f phase %0.3f: no sector on the output", offsets[o],
-                     real'(p) / phases);
-            failures++;
-            continue;
-          end
-          tbt_sector_result(0, rms, scored, slips, track_rms);
-          runs++;
-          sum_sq += rms * rms;
-          if (rms > worst) worst = rms;
-          if (scored < 15 || rms >= TARGET_RMS || slips != 0) begin
-            failures++;
-            $display("  offset %0.4f phase %0.3f: rms %0.4f T over %0d samples, %0d slips",
-                     offsets[o], 0.1 + real'(p) / phases, rms, scored, slips);
+      // a learned frequency (the exact word) and a first read, from every phase
+      for (int learned = 1; learned >= 0; learned--) begin
+        worst  = 0.0;
+        sum_sq = 0.0;
+        runs   = 0;
+        $display("acquisition, %s: %0d phases at -0.3%%, 0 and +0.3%%, snr %0.1f dB, limit %0.3f T",
+                 learned ? "learned frequency" : "first read", phases, snr, TARGET_RMS);
+        foreach (offsets[o]) begin
+          for (int p = 0; p < phases; p++) begin
+            freq_learned = learned[0];
+            freq_memory  = learned ? 16'($rtoi($floor((1.0 / (1.0 + offsets[o]) - 1.0) * 1048576.0 + 0.5))) : 16'd0;
+            run_channel(offsets[o], 0.1 + real'(p) / real'(phases), snr, 100 * o + p + 1, 512, 1, 0,
+                        360);
+            if (tbt_sector_count() != 1) begin
+              $display("  offset %0.4f phase %0.3f: no sector on the output", offsets[o],
+                       real'(p) / phases);
+              failures++;
+              continue;
+            end
+            tbt_sector_result(0, rms, scored, slips, track_rms);
+            runs++;
+            sum_sq += rms * rms;
+            if (rms > worst) worst = rms;
+            if (scored < 15 || slips != 0) begin
+              failures++;
+              $display("  offset %0.4f phase %0.3f: rms %0.4f T over %0d samples, %0d slips",
+                       offsets[o], 0.1 + real'(p) / phases, rms, scored, slips);
+            end
           end
         end
+        rms = (runs > 0) ? $sqrt(sum_sq / runs) : 1.0;
+        $display("  %0d runs, rms over runs %0.4f T, worst run %0.4f T", runs, rms, worst);
+        if (runs != 3 * phases || rms >= TARGET_RMS) failures++;
       end
-      $display("acquisition: %0d runs, worst rms %0.4f T, rms over runs %0.4f T", runs, worst,
-               (runs > 0) ? $sqrt(sum_sq / runs) : 1.0);
-      if (runs != 3 * phases) failures++;
+      if (fits != 3 * phases) begin
+        $display("  %0d first-read fits reported, expected %0d", fits, 3 * phases);
+        failures++;
+      end
     end else if (test == "slip") begin
       int sectors;
       if (!$value$plusargs("sectors=%d", sectors)) sectors = 3;
-      $display(
-          "tracking: %0d sectors of 36864 bits at -0.3%% and +0.3%%, snr %0.1f dB, ideal decisions%s",
-          sectors, snr, use_memory ? ", frequency written back" : "");
+      $display("tracking: %0d sectors of 36864 bits at -0.3%% and +0.3%%, snr %0.2f dB, reset gains, equalizer decisions%s",
+               sectors, snr, use_memory ? ", frequency written back" : "");
       for (int o = 0; o < 3; o += 2) begin
-        freeze_steps = 0;
         freq_memory  = 16'd0;
-        freq_preset  = 1'b1;
-        freq_refine  = 1'b1;
-        run_channel(offsets[o], 0.37, snr, 77 + o, 36864, sectors, 1, sectors * 9400 + 200);
+        freq_learned = 1'b0;
+        written_back = 0;
+        run_channel(offsets[o], 0.37, snr, 77 + o, 36864, sectors, 1, sectors * 9400 + 400);
         for (int s = 0; s < tbt_sector_count(); s++) begin
           tbt_sector_result(s, rms, scored, slips, track_rms);
           if (tbt_sector_interrupted(s) != 0) begin
@@ -350,22 +353,22 @@ module tb_timing;
             continue;
           end
           if (tbt_sector_dropped(s) != 0) begin
-            $display("  offset %0.4f sector %0d: read gate dropped in the preamble, not checked",
-                     offsets[o], s);
+            $display("  offset %0.4f sector %0d: read gate dropped, not checked", offsets[o], s);
             continue;
           end
-          runs++;
           $display(
               "  offset %0.4f sector %0d: preamble rms %0.4f T, codeword rms %0.4f T, %0d slips",
               offsets[o], s, rms, track_rms, slips);
           if (slips != 0) failures++;
         end
-        $display("  offset %0.4f: %0d cycles with freeze", offsets[o], freeze_steps);
+        $display("  offset %0.4f: %0d records written back, frequency word %0d", offsets[o],
+                 written_back, $signed(freq_memory));
         if (tbt_sector_count() != sectors) begin
           $display("  offset %0.4f: %0d of %0d sectors on the output", offsets[o],
                    tbt_sector_count(), sectors);
           failures++;
         end
+        if (use_memory && written_back == 0) failures++;
       end
     end else begin
       $display("FAIL tb_timing: unknown test %s", test);

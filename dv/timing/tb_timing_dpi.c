@@ -8,13 +8,10 @@
 #include "channel.h"
 
 #define TIME_RING 4096
-#define SAMPLE_RING 8192
 #define MAX_SECTORS 64
 #define SCORE_FIRST 80
 #define SCORE_LAST 95
 #define LOCK_BIT 88
-#define FEED_BIT 64
-#define ISI_SPAN 4
 
 typedef struct {
   int interrupted;
@@ -27,21 +24,10 @@ typedef struct {
   double track_sum_sq;
 } sector_stats_t;
 
-typedef struct {
-  int8_t value;
-  int8_t first;
-  int8_t seq;
-  int64_t ready_cycle;
-  int64_t bit;              /* -1 for a pad lane */
-} eq_sample_t;
-
 static struct {
   wrc_channel_t *ch;
   wrc_afe_t afe;
   double offset;
-  double pw50;
-  double lsb_per_unit;
-  double level_scale;
   int64_t cycle;
   double time0[TIME_RING];
   int seq;                  /* SEQ of the latest SOS at the input */
@@ -51,34 +37,13 @@ static struct {
   int out_sector;           /* sector whose SOS was last seen on tr_* */
   int out_open;
   sector_stats_t stats[MAX_SECTORS];
-  int feed;
-  int eq_delay;
-  eq_sample_t queue[SAMPLE_RING];
-  int64_t queue_head;
-  int64_t queue_tail;
-  int fed_sector;
-  int64_t fed_count;
+  int track;
   int restart;              /* a reset asked for a new SOS while the gate is high */
   int restart_out;          /* that SOS is still on its way to the output */
 } tb;
 
-static double bit_response(double t) { return wrc_channel_bit_response(tb.pw50, t); }
-
-static void queue_push(int value, int first, int seq, int cycle, int64_t bit) {
-  if (tb.queue_tail - tb.queue_head >= SAMPLE_RING) {
-    return;
-  }
-  eq_sample_t *slot = &tb.queue[tb.queue_tail % SAMPLE_RING];
-  slot->value = (int8_t)value;
-  slot->first = (int8_t)first;
-  slot->seq = (int8_t)seq;
-  slot->ready_cycle = cycle + tb.eq_delay;
-  slot->bit = bit;
-  tb.queue_tail++;
-}
-
 int tbt_open(double offset, double phase, double snr_db, int seed, int cw_len, int sectors,
-             double lsb_per_unit, int feed, int eq_delay, int drop_bit) {
+             double lsb_per_unit, int track, int drop_bit) {
   wrc_channel_cfg_t cfg;
   wrc_afe_cfg_t afe_cfg;
   wrc_channel_free(tb.ch);
@@ -118,15 +83,9 @@ int tbt_open(double offset, double phase, double snr_db, int seed, int cw_len, i
   afe_cfg.lsb_per_unit = lsb_per_unit;
   wrc_afe_init(&tb.afe, &afe_cfg);
   tb.offset = offset;
-  tb.pw50 = cfg.pw50;
-  tb.lsb_per_unit = lsb_per_unit;
-  /* fe units per saturation unit, and the equalized level 32 at the cursor */
-  tb.level_scale = 32.0 / (4.0 * lsb_per_unit * bit_response(0.0));
   tb.sector = -1;
   tb.out_sector = -1;
-  tb.feed = feed;
-  tb.eq_delay = eq_delay;
-  tb.fed_sector = -1;
+  tb.track = track;
   return 0;
 }
 
@@ -176,7 +135,7 @@ int tbt_step(int in_reset, int *sb) {
 }
 
 /* an output word: one call per lane, in order; sos and eos as on tr_sb */
-void tbt_lane(int word, int sos, int seq, int index, int mu, int value, int cycle) {
+void tbt_lane(int word, int sos, int index, int mu) {
   if (sos && tb.restart_out) {
     /* the sector the reset cut, restarted without a preamble */
     tb.restart_out = 0;
@@ -201,8 +160,8 @@ void tbt_lane(int word, int sos, int seq, int index, int mu, int value, int cycl
     st->sum_sq += error * error;
     st->scored++;
   }
-  /* without feedback the loop coasts after the preamble, so slips count up to the marks */
-  int64_t check_end = tb.feed ? sec->end_bit : sec->primary_bit;
+  /* an acquisition run counts slips up to the marks, a tracking run to the sector end */
+  int64_t check_end = tb.track ? sec->end_bit : sec->primary_bit;
   if (preamble_bit >= LOCK_BIT && bit < check_end) {
     if (!st->locked) {
       st->locked = 1;
@@ -216,45 +175,6 @@ void tbt_lane(int word, int sos, int seq, int index, int mu, int value, int cycl
       st->tracked++;
     }
   }
-
-  /* stand-in for the aligner and the equalizer: the intersymbol interference is removed with
-     the true bits and the true bits are the decisions, so the tracking loop sees ideal
-     decision feedback */
-  if (tb.feed && st->locked && preamble_bit >= FEED_BIT && bit < sec->end_bit) {
-    int64_t own_bit = sample + st->offset;
-    double isi = 0.0;
-    for (int j = -ISI_SPAN; j <= ISI_SPAN; j++) {
-      if (j == 0) {
-        continue;
-      }
-      int neighbour = wrc_channel_bit(tb.ch, own_bit - j);
-      if (neighbour < 0) {
-        continue;
-      }
-      isi += (neighbour ? 1.0 : -1.0) * bit_response((double)j);
-    }
-    double cleaned = (value - 4.0 * tb.lsb_per_unit * isi) * tb.level_scale;
-    long rounded = lround(cleaned);
-    if (rounded > 127) {
-      rounded = 127;
-    }
-    if (rounded < -127) {
-      rounded = -127;
-    }
-    int first = 0;
-    if (tb.fed_sector != tb.out_sector) {
-      /* close the previous sector's last word with erased lanes */
-      while (tb.fed_count % 4 != 0) {
-        queue_push(-128, 0, seq, cycle, -1);
-        tb.fed_count++;
-      }
-      tb.fed_sector = tb.out_sector;
-      tb.fed_count = 0;
-      first = 1;
-    }
-    queue_push((int)rounded, first, seq, cycle, own_bit);
-    tb.fed_count++;
-  }
 }
 
 /* reset of the unit in mid-traffic: the open sector is left out of the checks */
@@ -263,8 +183,6 @@ void tbt_reset(void) {
     tb.stats[tb.out_sector].interrupted = 1;
   }
   tb.out_open = 0;
-  tb.queue_head = tb.queue_tail;
-  tb.fed_count = 0;
   tb.restart = 1;
 }
 
@@ -274,36 +192,6 @@ void tbt_word_end(int eos) {
   if (eos) {
     tb.out_open = 0;
   }
-}
-
-/* an eq_* word when four fed samples are due; returns eq_valid */
-int tbt_eq(int cycle, int *data, int *dec, int *sb) {
-  if (tb.queue_tail - tb.queue_head < 4) {
-    return 0;
-  }
-  if (tb.queue[(tb.queue_head + 3) % SAMPLE_RING].ready_cycle > cycle) {
-    return 0;
-  }
-  uint32_t word = 0;
-  int bits = 0;
-  int word_sb = 0;
-  for (int lane = 0; lane < 4; lane++) {
-    eq_sample_t *slot = &tb.queue[tb.queue_head % SAMPLE_RING];
-    word |= (uint32_t)(uint8_t)slot->value << (8 * lane);
-    int truth = slot->bit >= 0 ? wrc_channel_bit(tb.ch, slot->bit) : 0;
-    bits |= (truth > 0 ? 1 : 0) << lane;
-    if (lane == 0) {
-      word_sb = (slot->seq & 7) << 9;
-      if (slot->first) {
-        word_sb |= 1;
-      }
-    }
-    tb.queue_head++;
-  }
-  *data = (int)word;
-  *dec = bits;
-  *sb = word_sb;
-  return 1;
 }
 
 int tbt_sector_count(void) { return tb.out_sector + 1; }

@@ -3,23 +3,24 @@ module wrc_timing_checker (
     input logic        rst_n,
     input logic        fe_valid,
     input logic [21:0] fe_sb,
-    input logic        freeze,
     input logic        tr_valid,
     input logic [ 2:0] tr_count,
     input logic [39:0] tr_data,
     input logic [ 4:0] tr_erase,
+    input logic [ 4:0] tr_track,
     input logic [21:0] tr_sb,
     input logic [14:0] tr_index,
     input logic [39:0] tr_mu,
     input logic [25:0] nco_phase,
     input logic [23:0] correction,
-    input logic        wb_valid
+    input logic        wb_valid,
+    input logic        st_fit_valid
 );
 
   localparam int SB_SOS = 0;
   localparam int SB_EOS = 1;
   localparam int LANES = 5;
-  localparam int DEPTH = 32;
+  localparam int DEPTH = 64;
   // phase stays below the longest step, 1 + 2^-5 sample
   localparam logic [25:0] PHASE_LIMIT = 26'd1 << 24 | 26'd1 << 19;
 
@@ -66,8 +67,8 @@ module wrc_timing_checker (
           order_ok = 1'b0;
         if (lane > 0 && position <= position_prev) order_ok = 1'b0;
         position_prev = position;
-      end else if (tr_data[8*lane+:8] != 8'd0 || tr_erase[lane] || tr_index[3*lane+:3] != 3'd0 ||
-                   tr_mu[8*lane+:8] != 8'd0) begin
+      end else if (tr_data[8*lane+:8] != 8'd0 || tr_erase[lane] || tr_track[lane] ||
+                   tr_index[3*lane+:3] != 3'd0 || tr_mu[8*lane+:8] != 8'd0) begin
         order_ok = 1'b0;
       end
     end
@@ -79,9 +80,9 @@ module wrc_timing_checker (
 
   // every fe word leaves as one tr word with its sideband, in order
   logic [21:0] sb_fifo  [DEPTH];
-  logic [ 5:0] wr_count;
-  logic [ 5:0] rd_count;
-  logic [ 5:0] level;
+  logic [ 6:0] wr_count;
+  logic [ 6:0] rd_count;
+  logic [ 6:0] level;
 
   assign level = wr_count - rd_count;
 
@@ -91,7 +92,7 @@ module wrc_timing_checker (
       rd_count <= '0;
     end else begin
       if (fe_valid) begin
-        sb_fifo[wr_count[4:0]] <= fe_sb;
+        sb_fifo[wr_count[5:0]] <= fe_sb;
         wr_count <= wr_count + 1'b1;
       end
       if (tr_valid) rd_count <= rd_count + 1'b1;
@@ -99,11 +100,11 @@ module wrc_timing_checker (
   end
 
   a_word_order :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> (level != 6'd0 && tr_sb == sb_fifo[rd_count[4:0]]))
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> (level != 7'd0 && tr_sb == sb_fifo[rd_count[5:0]]))
   else $error("wrc_timing: tr word without its fe word or with another sideband");
 
   a_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= 6'd20)
+  assert property (@(posedge clk) disable iff (!rst_n) level <= 7'd28)
   else $error("wrc_timing: %0d words in flight", level);
 
   // sos and eos alternate on the output
@@ -120,10 +121,14 @@ module wrc_timing_checker (
                    tr_valid |-> !(tr_sb[SB_SOS] && open) && !(tr_sb[SB_EOS] && !open))
   else $error("wrc_timing: markers out of order");
 
-  // a frozen step applies no correction
-  a_freeze_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (fe_valid && freeze) |=> correction == 24'd0)
-  else $error("wrc_timing: correction while frozen");
+  // tracking lanes only between the markers of a sector
+  a_track_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (tr_valid && tr_track != 5'd0) |-> (open || tr_sb[SB_SOS]) && !tr_sb[SB_EOS])
+  else $error("wrc_timing: tracking lanes outside a sector");
+
+  a_fit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) st_fit_valid |=> !st_fit_valid)
+  else $error("wrc_timing: fit status longer than one cycle");
 
   a_wb_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid |=> !wb_valid)
@@ -136,15 +141,16 @@ bind wrc_timing wrc_timing_checker u_timing_checker (
     .rst_n     (rst_n),
     .fe_valid  (fe_valid),
     .fe_sb     (fe_sb),
-    .freeze    (freeze),
     .tr_valid  (tr_valid),
     .tr_count  (tr_count),
     .tr_data   (tr_data),
     .tr_erase  (tr_erase),
+    .tr_track  (tr_track),
     .tr_sb     (tr_sb),
     .tr_index  (tr_index),
     .tr_mu     (tr_mu),
     .nco_phase (nco_phase),
     .correction($unsigned(correction)),
-    .wb_valid  (wb_valid)
+    .wb_valid  (wb_valid),
+    .st_fit_valid(st_fit_valid)
 );
