@@ -73,21 +73,25 @@ static struct {
   unit_rng_t rng;
   wrc_eq_model_t *model;
   wrc_eq_set_t zone[WRC_ZONES];
+  wrc_eq_cfg_t cfg;
   wrc_word_t in;
-  int freeze;
   int reset;
   int words_left;
   int idle_left;
   int seq;
   int zone_now;
   int tag;
+  int track_from;
   int reset_left;
   int wb_taps_seen[WRC_EQ_TAPS];
   int64_t saturations;
   int64_t writebacks;
   int64_t resets;
-  int64_t single_word;
+  int64_t short_sectors;
   int64_t erased_inputs;
+  int64_t limits;
+  int64_t te_terms;
+  int64_t counts[6];
 } eq;
 
 static void eq_random_set(wrc_eq_set_t *set) {
@@ -100,6 +104,9 @@ static void eq_random_set(wrc_eq_set_t *set) {
   }
   set->g1 = between(&eq.rng, -128, 127);
   set->g2 = between(&eq.rng, -128, 127);
+  /* small shifts run the working values into their limits */
+  set->tap_shift = chance(&eq.rng, 0.2) ? between(&eq.rng, 0, 4) : between(&eq.rng, 5, 31);
+  set->target_shift = chance(&eq.rng, 0.2) ? between(&eq.rng, 0, 4) : between(&eq.rng, 5, 31);
 }
 
 int sp_eq_begin(int seed) {
@@ -110,6 +117,8 @@ int sp_eq_begin(int seed) {
   for (int z = 0; z < WRC_ZONES; z++) {
     eq_random_set(&eq.zone[z]);
   }
+  eq.cfg.adapt_taps = 1;
+  eq.cfg.adapt_target = 1;
   eq.reset = 1;
   eq.reset_left = 4;
   return eq.model ? 0 : -1;
@@ -118,6 +127,8 @@ int sp_eq_begin(int seed) {
 int sp_eq_zone_tap(int zone, int tap) { return eq.zone[zone & 3].taps[tap & 15]; }
 int sp_eq_zone_g1(int zone) { return eq.zone[zone & 3].g1; }
 int sp_eq_zone_g2(int zone) { return eq.zone[zone & 3].g2; }
+int sp_eq_zone_tap_shift(int zone) { return eq.zone[zone & 3].tap_shift; }
+int sp_eq_zone_target_shift(int zone) { return eq.zone[zone & 3].target_shift; }
 void sp_eq_wb_tap(int tap, int value) { eq.wb_taps_seen[tap & 15] = value; }
 
 static void eq_next_inputs(int *zone_changed) {
@@ -141,8 +152,14 @@ static void eq_next_inputs(int *zone_changed) {
     eq_random_set(&eq.zone[below(&eq.rng, WRC_ZONES)]);
     *zone_changed = 1;
   }
-  if (chance(&eq.rng, 0.01)) {
-    eq.freeze = !eq.freeze;
+  if (chance(&eq.rng, 0.005)) {
+    eq.cfg.freeze = !eq.cfg.freeze;
+  }
+  if (chance(&eq.rng, 0.001)) {
+    eq.cfg.adapt_taps = !eq.cfg.adapt_taps;
+  }
+  if (chance(&eq.rng, 0.001)) {
+    eq.cfg.adapt_target = !eq.cfg.adapt_target;
   }
 
   if (eq.words_left == 0) {
@@ -150,13 +167,15 @@ static void eq_next_inputs(int *zone_changed) {
       eq.idle_left--;
       return;
     }
-    eq.words_left = chance(&eq.rng, 0.05) ? 1 : between(&eq.rng, 2, 700);
-    eq.single_word += eq.words_left == 1;
+    /* sos and eos never share a tr_ word, so the shortest sector has two */
+    eq.words_left = chance(&eq.rng, 0.05) ? 2 : between(&eq.rng, 3, 700);
+    eq.track_from = between(&eq.rng, 0, 40);
+    eq.short_sectors += eq.words_left == 2;
     eq.zone_now = below(&eq.rng, WRC_ZONES);
     eq.tag = below(&eq.rng, 256);
     eq.seq = (eq.seq + 1) & 7;
     in->sb = 1u << WRC_SB_SOS;
-  } else if (chance(&eq.rng, 0.2)) {
+  } else if (chance(&eq.rng, 0.1)) {
     return;
   }
 
@@ -164,11 +183,20 @@ static void eq_next_inputs(int *zone_changed) {
   int sos = (in->sb >> WRC_SB_SOS) & 1;
   int eos = eq.words_left == 1;
   in->sb = sector_sb(eq.seq, eq.zone_now, eq.tag, sos, eos, &eq.rng);
+  in->count = chance(&eq.rng, 0.8) ? 4 : chance(&eq.rng, 0.5) ? 3 : 5;
+  eq.counts[in->count]++;
   int loud = chance(&eq.rng, 0.3);
-  for (int i = 0; i < WRC_LANES; i++) {
+  for (int i = 0; i < WRC_TR_LANES; i++) {
+    /* lanes past the count carry noise that the unit must ignore */
     in->data[i] = loud ? between(&eq.rng, -128, 127) : between(&eq.rng, -60, 60);
-    in->erase[i] = chance(&eq.rng, 0.03);
-    eq.erased_inputs += in->erase[i];
+    in->erase[i] = chance(&eq.rng, 0.01);
+    in->track[i] = eq.track_from == 0 && !eos;
+    if (i < in->count) {
+      eq.erased_inputs += in->erase[i];
+    }
+  }
+  if (eq.track_from > 0) {
+    eq.track_from--;
   }
   eq.words_left--;
   if (eos) {
@@ -180,26 +208,42 @@ static void eq_next_inputs(int *zone_changed) {
  * Called at each clock edge with the outputs of the cycle that ends there.
  * Returns the inputs of the next cycle.
  */
-void sp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int eq_sb, long long eq_desc,
-                  int wb_valid, int wb_seq, int wb_g1, int wb_g2, int evt_saturation, int *rst_n,
-                  int *al_valid, int *al_data, int *al_erase, int *al_sb, int *freeze, int *zone_changed) {
+void sp_eq_cycle(int eq_valid, int eq_count, long long eq_data, int eq_dec, int eq_sb, long long eq_desc,
+                 int te_valid, int te_seq, int te_error, int te_count, int dd_valid, int dd_seq, int dd_dc_error,
+                 int dd_agc_error, int wb_valid, int wb_seq, int wb_g1, int wb_g2, int evt_saturation,
+                 int evt_adapt_limit, int *rst_n, int *tr_valid, int *tr_count, long long *tr_data, int *tr_erase,
+                 int *tr_track, int *tr_sb, int *adapt_taps, int *adapt_target, int *freeze, int *zone_changed) {
   run_t *run = &eq.run;
   if (run->cycle > 0) {
     wrc_eq_out_t out;
     wrc_word_t idle;
     memset(&idle, 0, sizeof(idle));
-    wrc_eq_step(eq.model, eq.reset ? &idle : &eq.in, eq.zone, eq.freeze, &out);
+    wrc_eq_step(eq.model, eq.reset ? &idle : &eq.in, eq.zone, &eq.cfg, &out);
     if (run->known) {
       compare(run, "eq_valid", -1, out.word.valid, eq_valid);
       if (out.word.valid && eq_valid) {
-        for (int i = 0; i < WRC_LANES; i++) {
-          compare(run, "eq_data", i, out.word.data[i], wrc_signed((uint32_t)eq_data >> (8 * i), 8));
-          compare(run, "eq_dec", i, out.word.dec[i], (eq_dec >> i) & 1);
-          compare(run, "eq_error", i, out.word.error[i],
-                  wrc_signed((uint32_t)((unsigned long long)eq_error >> (11 * i)), 11));
+        compare(run, "eq_count", -1, out.word.count, eq_count);
+        for (int i = 0; i < WRC_TR_LANES; i++) {
+          int used = i < out.word.count;
+          compare(run, "eq_data", i, used ? out.word.data[i] : 0,
+                  wrc_signed((uint32_t)((unsigned long long)eq_data >> (8 * i)), 8));
+          compare(run, "eq_dec", i, used ? out.word.dec[i] : 0, (eq_dec >> i) & 1);
         }
         compare(run, "eq_sb", -1, out.word.sb, eq_sb);
         compare(run, "eq_desc", -1, (long long)out.word.desc, eq_desc);
+      }
+      compare(run, "te_valid", -1, out.te.valid, te_valid);
+      if (out.te.valid && te_valid) {
+        eq.te_terms += out.te.count;
+        compare(run, "te_seq", -1, out.te.seq, te_seq);
+        compare(run, "te_error", -1, out.te.error, wrc_signed((uint32_t)te_error, 24));
+        compare(run, "te_count", -1, out.te.count, te_count);
+      }
+      compare(run, "dd_valid", -1, out.dd.valid, dd_valid);
+      if (out.dd.valid && dd_valid) {
+        compare(run, "dd_seq", -1, out.dd.seq, dd_seq);
+        compare(run, "dd_dc_error", -1, out.dd.dc_error, wrc_signed((uint32_t)dd_dc_error, 13));
+        compare(run, "dd_agc_error", -1, out.dd.agc_error, wrc_signed((uint32_t)dd_agc_error, 13));
       }
       compare(run, "wb_valid", -1, out.wb.valid, wb_valid);
       if (out.wb.valid && wb_valid) {
@@ -212,7 +256,9 @@ void sp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int 
         }
       }
       compare(run, "evt_saturation", -1, out.saturation, evt_saturation);
+      compare(run, "evt_adapt_limit", -1, out.adapt_limit, evt_adapt_limit);
       eq.saturations += out.saturation;
+      eq.limits += out.adapt_limit;
     }
     if (eq.reset) {
       wrc_eq_reset(eq.model);
@@ -222,19 +268,27 @@ void sp_eq_cycle(int eq_valid, int eq_data, int eq_dec, long long eq_error, int 
   run->cycle++;
   eq_next_inputs(zone_changed);
   *rst_n = !eq.reset;
-  *al_valid = eq.in.valid;
-  *al_data = (int)wrc_pack_lanes(eq.in.data, WRC_LANES, 8);
-  *al_erase = (int)wrc_pack_lanes(eq.in.erase, WRC_LANES, 1);
-  *al_sb = (int)eq.in.sb;
-  *freeze = eq.freeze;
+  *tr_valid = eq.in.valid;
+  *tr_count = eq.in.count;
+  *tr_data = (long long)wrc_pack_lanes(eq.in.data, WRC_TR_LANES, 8);
+  *tr_erase = (int)wrc_pack_lanes(eq.in.erase, WRC_TR_LANES, 1);
+  *tr_track = (int)wrc_pack_lanes(eq.in.track, WRC_TR_LANES, 1);
+  *tr_sb = (int)eq.in.sb;
+  *adapt_taps = eq.cfg.adapt_taps;
+  *adapt_target = eq.cfg.adapt_target;
+  *freeze = eq.cfg.freeze;
 }
 
 int sp_eq_end(void) {
-  int bad = summary(&eq.run, "equalizer: %lld saturation events, %lld write-backs, %lld mid-run resets, "
-                             "%lld single-word sectors, %lld erased inputs\n",
-                    (long long)eq.saturations, (long long)eq.writebacks, (long long)eq.resets,
-                    (long long)eq.single_word, (long long)eq.erased_inputs);
-  if (eq.saturations == 0 || eq.writebacks < 10 || eq.resets == 0 || eq.single_word == 0) {
+  int bad = summary(&eq.run,
+                    "equalizer: %lld saturation events, %lld adaptation limits, %lld write-backs, %lld mid-run "
+                    "resets, %lld two-word sectors, %lld erased inputs, %lld timing-error terms, words of 3, 4, "
+                    "5 samples: %lld, %lld, %lld\n",
+                    (long long)eq.saturations, (long long)eq.limits, (long long)eq.writebacks, (long long)eq.resets,
+                    (long long)eq.short_sectors, (long long)eq.erased_inputs, (long long)eq.te_terms,
+                    (long long)eq.counts[3], (long long)eq.counts[4], (long long)eq.counts[5]);
+  if (eq.saturations == 0 || eq.limits == 0 || eq.writebacks < 10 || eq.resets == 0 || eq.short_sectors == 0 ||
+      eq.te_terms == 0) {
     printf("equalizer: stimulus missed a required case\n");
     bad++;
   }
@@ -251,7 +305,7 @@ static struct {
   wrc_fe_zone_t zone[WRC_ZONES];
   wrc_fe_cfg_t cfg;
   wrc_adc_in_t adc;
-  wrc_word_t eq;
+  wrc_dd_t dd;
   int reset;
   int reset_left;
   int gate_left;
@@ -314,7 +368,7 @@ int sp_fe_zone_field(int zone, int field) {
 
 static void fe_next_inputs(int *zone_changed) {
   *zone_changed = 0;
-  memset(&fe.eq, 0, sizeof(fe.eq));
+  memset(&fe.dd, 0, sizeof(fe.dd));
   if (fe.reset_left > 0) {
     fe.reset = 1;
     fe.reset_left--;
@@ -370,30 +424,25 @@ static void fe_next_inputs(int *zone_changed) {
     fe.adc.adc[i] = loud ? between(&fe.rng, -32, 31) : between(&fe.rng, -12, 12);
   }
 
-  /* equalizer feedback, mostly of the current sector */
+  /* decision-directed records, mostly of the current sector */
   if (chance(&fe.rng, 0.8)) {
-    wrc_word_t *eqw = &fe.eq;
-    eqw->valid = 1;
-    int seq = chance(&fe.rng, 0.9) ? (fe.sectors + 7) & 7 : below(&fe.rng, 8);
-    int sos = chance(&fe.rng, 0.01);
-    eqw->sb = sector_sb(seq, below(&fe.rng, 4), below(&fe.rng, 256), sos, chance(&fe.rng, 0.01), &fe.rng);
-    eqw->desc = draw(&fe.rng) & ((1ULL << WRC_DESC_W) - 1);
-    for (int i = 0; i < WRC_LANES; i++) {
-      eqw->data[i] = chance(&fe.rng, 0.05) ? WRC_ERASED : between(&fe.rng, -127, 127);
-      eqw->dec[i] = below(&fe.rng, 2);
-    }
+    fe.dd.valid = 1;
+    fe.dd.seq = chance(&fe.rng, 0.9) ? (fe.sectors + 7) & 7 : below(&fe.rng, 8);
+    int loud_error = chance(&fe.rng, 0.05);
+    fe.dd.dc_error = loud_error ? between(&fe.rng, -4096, 4095) : between(&fe.rng, -300, 300);
+    fe.dd.agc_error = loud_error ? between(&fe.rng, -4096, 4095) : between(&fe.rng, -300, 300);
   }
 }
 
 void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
                   int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga, int wb_offset,
                   int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data, int *read_gate,
-                  int *sector_tag, int *sector_zone, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
-                  long long *eq_desc, int *dc_freeze, int *agc_freeze, int *pre_words, int *zone_changed) {
+                  int *sector_tag, int *sector_zone, int *dd_valid, int *dd_seq, int *dd_dc_error,
+                  int *dd_agc_error, int *dc_freeze, int *agc_freeze, int *pre_words, int *zone_changed) {
   run_t *run = &fe.run;
   if (run->cycle > 0) {
     wrc_fe_out_t out;
-    wrc_fe_step(fe.model, &fe.adc, &fe.eq, fe.zone, &fe.cfg, fe.reset, &out);
+    wrc_fe_step(fe.model, &fe.adc, &fe.dd, fe.zone, &fe.cfg, fe.reset, &out);
     if (run->known) {
       compare(run, "afe_vga_code", -1, out.vga_code, vga_code);
       compare(run, "afe_offset_code", -1, out.offset_code, wrc_signed((uint32_t)offset_code, 7));
@@ -436,11 +485,10 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
   *read_gate = fe.adc.read_gate;
   *sector_tag = fe.adc.tag;
   *sector_zone = fe.adc.zone;
-  *eq_valid = fe.eq.valid;
-  *eq_data = (int)wrc_pack_lanes(fe.eq.data, WRC_LANES, 8);
-  *eq_dec = (int)wrc_pack_lanes(fe.eq.dec, WRC_LANES, 1);
-  *eq_sb = (int)fe.eq.sb;
-  *eq_desc = (long long)fe.eq.desc;
+  *dd_valid = fe.dd.valid;
+  *dd_seq = fe.dd.seq;
+  *dd_dc_error = fe.dd.dc_error;
+  *dd_agc_error = fe.dd.agc_error;
   *dc_freeze = fe.cfg.dc_freeze;
   *agc_freeze = fe.cfg.agc_freeze;
   *pre_words = fe.cfg.pre_words;
@@ -550,14 +598,21 @@ static void al_next_inputs(void) {
   in->count = chance(&al.rng, al.five) ? 5 : chance(&al.rng, al.three) ? 3 : 4;
   in->sb = al.fields | (uint32_t)(draw(&al.rng) & 0x1fc) | ((uint32_t)sos << WRC_SB_SOS) |
            ((uint32_t)eos << WRC_SB_EOS);
-  for (int i = 0; i < WRC_TR_LANES; i++) {
+  /*
+   * the descriptor changes on every group, so only the sos group's one may
+   * reach al_desc; the equalizer drives only its target bits and decides 0
+   * for an erased sample
+   */
+  in->desc = draw(&al.rng) & 0xffff;
+  for (int i = 0; i < in->count; i++) {
     in->data[i] = between(&al.rng, -128, 127);
-    in->erase[i] = chance(&al.rng, 0.03);
+    in->dec[i] = in->data[i] == WRC_ERASED ? 0 : below(&al.rng, 2);
   }
 }
 
-void sp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_overflow, int *rst_n,
-                  int *tr_valid, int *tr_count, long long *tr_data, int *tr_erase, int *tr_sb, int *skip) {
+void sp_al_cycle(int al_valid, int al_data, int al_dec, int al_sb, long long al_desc, int evt_overflow, int *rst_n,
+                 int *eq_valid, int *eq_count, long long *eq_data, int *eq_dec, int *eq_sb, long long *eq_desc,
+                 int *skip) {
   run_t *run = &al.run;
   if (run->cycle > 0) {
     wrc_al_out_t out;
@@ -568,12 +623,11 @@ void sp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_ove
       compare(run, "al_valid", -1, out.word.valid, al_valid);
       if (out.word.valid && al_valid) {
         for (int i = 0; i < WRC_LANES; i++) {
-          compare(run, "al_erase", i, out.word.erase[i], (al_erase >> i) & 1);
-          if (!out.word.erase[i]) {
-            compare(run, "al_data", i, out.word.data[i], wrc_signed((uint32_t)al_data >> (8 * i), 8));
-          }
+          compare(run, "al_data", i, out.word.data[i], wrc_signed((uint32_t)al_data >> (8 * i), 8));
+          compare(run, "al_dec", i, out.word.dec[i], (al_dec >> i) & 1);
         }
         compare(run, "al_sb", -1, out.word.sb, al_sb);
+        compare(run, "al_desc", -1, (long long)out.word.desc, al_desc);
       }
       compare(run, "evt_overflow", -1, out.evt_overflow, evt_overflow);
       al.overflows += out.evt_overflow;
@@ -590,11 +644,12 @@ void sp_al_cycle(int al_valid, int al_data, int al_erase, int al_sb, int evt_ove
   run->cycle++;
   al_next_inputs();
   *rst_n = !al.reset;
-  *tr_valid = al.in.valid;
-  *tr_count = al.in.count;
-  *tr_data = (long long)wrc_pack_lanes(al.in.data, WRC_TR_LANES, 8);
-  *tr_erase = (int)wrc_pack_lanes(al.in.erase, WRC_TR_LANES, 1);
-  *tr_sb = (int)al.in.sb;
+  *eq_valid = al.in.valid;
+  *eq_count = al.in.count;
+  *eq_data = (long long)wrc_pack_lanes(al.in.data, WRC_TR_LANES, 8);
+  *eq_dec = (int)wrc_pack_lanes(al.in.dec, WRC_TR_LANES, 1);
+  *eq_sb = (int)al.in.sb;
+  *eq_desc = (long long)al.in.desc;
   *skip = al.skip;
 }
 
@@ -863,8 +918,8 @@ static struct {
   wrc_tr_zone_t zone[WRC_ZONES];
   wrc_tr_cfg_t cfg;
   wrc_word_t fe;
-  wrc_word_t eq;
-  int freeze;
+  wrc_te_t te;
+  int erasing;
   int reset;
   int reset_left;
   int gate_previous;
@@ -879,24 +934,32 @@ static struct {
   int64_t threes;
   int64_t freq_sat;
   int64_t phase_sat;
+  int64_t fits;
+  int64_t fit_clamps;
+  int64_t wb_clamps;
+  int64_t tracking_lanes;
   int tr_index_seen[WRC_TR_LANES];
   int tr_mu_seen[WRC_TR_LANES];
 } tr;
 
 static void tr_random_zone(wrc_tr_zone_t *z) {
   wrc_tr_zone_reset_values(z);
-  if (chance(&tr.rng, 0.5)) {
+  z->freq_learned = below(&tr.rng, 2);
+  if (chance(&tr.rng, 0.3)) {
     return;
   }
-  z->freq_init = between(&tr.rng, -2000, 2000);
-  z->acq_kp1 = below(&tr.rng, 8);
-  z->acq_kp2 = below(&tr.rng, 8);
+  z->freq_init = between(&tr.rng, -4000, 4000);
+  z->freq_prog = chance(&tr.rng, 0.5) ? z->freq_init : between(&tr.rng, -4000, 4000);
+  z->g1 = between(&tr.rng, -128, 127);
+  z->g2 = between(&tr.rng, -128, 127);
+  z->acq_kp1 = below(&tr.rng, 10);
+  z->acq_kp2 = below(&tr.rng, 10);
   z->acq_ki1 = chance(&tr.rng, 0.5) ? 0 : between(&tr.rng, 6, 20);
   z->acq_ki2 = chance(&tr.rng, 0.5) ? 0 : between(&tr.rng, 6, 20);
-  z->trk_kp1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 8, 20);
-  z->trk_kp2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 8, 20);
-  z->trk_ki1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 14, 28);
-  z->trk_ki2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 14, 28);
+  z->trk_kp1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 10, 20);
+  z->trk_kp2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 10, 20);
+  z->trk_ki1 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 15, 28);
+  z->trk_ki2 = (below(&tr.rng, 16) << 5) | between(&tr.rng, 15, 28);
 }
 
 static void tr_add_sectors(int count) {
@@ -937,19 +1000,23 @@ int sp_tr_begin(int seed) {
   return tr.model && tr.channel ? 0 : -1;
 }
 
-/* field order: freq_init, acq_kp1, acq_kp2, acq_ki1, acq_ki2, trk_kp1, trk_kp2, trk_ki1, trk_ki2 */
+/*
+ * field order: freq_init, acq_kp1, acq_kp2, acq_ki1, acq_ki2, trk_kp1, trk_kp2, trk_ki1, trk_ki2,
+ * freq_learned, freq_prog, g1, g2
+ */
 int sp_tr_zone_field(int zone, int field) {
   const wrc_tr_zone_t *z = &tr.zone[zone & 3];
-  const int values[9] = {z->freq_init, z->acq_kp1, z->acq_kp2, z->acq_ki1, z->acq_ki2,
-                         z->trk_kp1,   z->trk_kp2, z->trk_ki1, z->trk_ki2};
-  return values[field < 0 || field > 8 ? 0 : field];
+  const int values[13] = {z->freq_init, z->acq_kp1,      z->acq_kp2,   z->acq_ki1, z->acq_ki2,
+                          z->trk_kp1,   z->trk_kp2,      z->trk_ki1,   z->trk_ki2, z->freq_learned,
+                          z->freq_prog, z->g1,           z->g2};
+  return values[field < 0 || field > 12 ? 0 : field];
 }
 
-void sp_tr_cfg(int *zps_skip, int *freq_preset, int *acq_bits, int *acq_gear, int *acq_comp, int *trk_en,
-                int *trk_gear, int *freq_refine) {
-  *freq_refine = tr.cfg.freq_refine;
+void sp_tr_cfg(int *zps_skip, int *fit_en, int *acq_bits, int *acq_gear, int *acq_comp, int *trk_en,
+               int *trk_gear, int *freq_clamp) {
+  *freq_clamp = tr.cfg.freq_clamp;
   *zps_skip = tr.cfg.zps_skip;
-  *freq_preset = tr.cfg.freq_preset;
+  *fit_en = tr.cfg.fit_en;
   *acq_bits = tr.cfg.acq_bits;
   *acq_gear = tr.cfg.acq_gear;
   *acq_comp = tr.cfg.acq_comp;
@@ -965,7 +1032,7 @@ void sp_tr_lane(int lane, int index, int mu) {
 static void tr_next_inputs(int *zone_changed) {
   *zone_changed = 0;
   memset(&tr.fe, 0, sizeof(tr.fe));
-  memset(&tr.eq, 0, sizeof(tr.eq));
+  memset(&tr.te, 0, sizeof(tr.te));
 
   wrc_channel_cycle_t cy;
   wrc_channel_step(tr.channel, &cy);
@@ -999,17 +1066,14 @@ static void tr_next_inputs(int *zone_changed) {
     wrc_tr_cfg_reset_values(&tr.cfg);
     if (chance(&tr.rng, 0.6)) {
       tr.cfg.zps_skip = below(&tr.rng, 4);
-      tr.cfg.freq_preset = below(&tr.rng, 2);
+      tr.cfg.fit_en = below(&tr.rng, 2);
       tr.cfg.acq_bits = between(&tr.rng, 16, 255);
       tr.cfg.acq_gear = below(&tr.rng, 32);
       tr.cfg.acq_comp = below(&tr.rng, 8);
       tr.cfg.trk_en = !chance(&tr.rng, 0.2);
       tr.cfg.trk_gear = below(&tr.rng, 4096);
-      tr.cfg.freq_refine = below(&tr.rng, 2);
+      tr.cfg.freq_clamp = chance(&tr.rng, 0.5) ? below(&tr.rng, 4000) : below(&tr.rng, 65536);
     }
-  }
-  if (chance(&tr.rng, 0.003)) {
-    tr.freeze = !tr.freeze;
   }
   if (chance(&tr.rng, 0.0005)) {
     wrc_channel_set_offset(tr.channel, (double)between(&tr.rng, -40, 40) / 10000.0);
@@ -1023,11 +1087,12 @@ static void tr_next_inputs(int *zone_changed) {
     tr.fields = wrc_sb_sector(tr.seq, cy.zone, cy.tag);
     tr.seq = (tr.seq + 1) & 7;
     tr.random_eq = chance(&tr.rng, 0.5);
+    tr.erasing = chance(&tr.rng, 0.3);
   }
   if (chance(&tr.rng, 0.97) || sos || eos) {
     tr.fe.valid = 1;
     tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
-    int erased = chance(&tr.rng, 0.005);
+    int erased = tr.erasing && chance(&tr.rng, 0.005);
     for (int i = 0; i < WRC_LANES; i++) {
       double v = 104.0 * cy.analog[i];
       int code = (int)(v < 0 ? v - 0.5 : v + 0.5);
@@ -1036,29 +1101,28 @@ static void tr_next_inputs(int *zone_changed) {
     }
   }
 
-  /* equalizer feedback: random words of the sector, or none */
+  /* tracking error records: random ones of the sector, or none */
   if (tr.random_eq && chance(&tr.rng, 0.9)) {
-    tr.eq.valid = 1;
+    tr.te.valid = 1;
     int seq = (tr.seq + 7) & 7;
-    tr.eq.sb = sector_sb(chance(&tr.rng, 0.95) ? seq : below(&tr.rng, 8), 0, 0, chance(&tr.rng, 0.01), 0, &tr.rng);
-    tr.eq.desc = draw(&tr.rng) & 0xffff;
-    for (int i = 0; i < WRC_LANES; i++) {
-      tr.eq.data[i] = chance(&tr.rng, 0.03) ? WRC_ERASED : between(&tr.rng, -127, 127);
-      tr.eq.dec[i] = below(&tr.rng, 2);
-    }
+    tr.te.seq = chance(&tr.rng, 0.95) ? seq : below(&tr.rng, 8);
+    tr.te.count = below(&tr.rng, 6);
+    tr.te.error = between(&tr.rng, -20000, 20000) * tr.te.count;
   }
 }
 
-void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int wb_valid, int wb_seq,
-                  int wb_freq, int evt_freq_sat, int evt_phase_sat, int *rst_n, int *fe_valid, int *fe_data,
-                  int *fe_erase, int *fe_sb, int *eq_valid, int *eq_data, int *eq_dec, int *eq_sb,
-                  long long *eq_desc, int *freeze, int *zone_changed) {
+void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int wb_valid,
+                 int wb_seq, int wb_freq, int fit_valid, int fit_freq, int evt_freq_sat, int evt_phase_sat,
+                 int evt_fit_clamp, int evt_wb_clamp, int *rst_n, int *fe_valid, int *fe_data, int *fe_erase,
+                 int *fe_sb, int *te_valid, int *te_seq, int *te_error, int *zone_changed) {
   run_t *run = &tr.run;
   if (run->cycle > 0) {
     wrc_tr_out_t out;
     wrc_word_t idle;
     memset(&idle, 0, sizeof(idle));
-    wrc_tr_step(tr.model, tr.reset ? &idle : &tr.fe, tr.reset ? &idle : &tr.eq, tr.freeze, tr.zone, &tr.cfg, &out);
+    wrc_te_t no_te;
+    memset(&no_te, 0, sizeof(no_te));
+    wrc_tr_step(tr.model, tr.reset ? &idle : &tr.fe, tr.reset ? &no_te : &tr.te, tr.zone, &tr.cfg, &out);
     if (run->known) {
       compare(run, "tr_valid", -1, out.word.valid, tr_valid);
       if (out.word.valid && tr_valid) {
@@ -1068,6 +1132,8 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
         for (int j = 0; j < WRC_TR_LANES; j++) {
           compare(run, "tr_data", j, out.word.data[j], wrc_signed((uint32_t)((unsigned long long)tr_data >> (8 * j)), 8));
           compare(run, "tr_erase", j, out.word.erase[j], (tr_erase >> j) & 1);
+          compare(run, "tr_track", j, out.word.track[j], (tr_track >> j) & 1);
+          tr.tracking_lanes += out.word.track[j];
           compare(run, "tr_index", j, j < out.word.count ? out.index[j] : 0, wrc_signed((uint32_t)tr.tr_index_seen[j], 3));
           compare(run, "tr_mu", j, j < out.word.count ? out.mu[j] : 0, tr.tr_mu_seen[j]);
         }
@@ -1079,8 +1145,17 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
         compare(run, "wb_seq", -1, out.wb.seq, wb_seq);
         compare(run, "wb_freq", -1, out.wb.freq, wrc_signed((uint32_t)wb_freq, 16));
       }
+      compare(run, "st_fit_valid", -1, out.fit_valid, fit_valid);
+      if (out.fit_valid && fit_valid) {
+        tr.fits++;
+        compare(run, "st_fit_freq", -1, out.fit_freq, wrc_signed((uint32_t)fit_freq, 16));
+      }
       compare(run, "evt_freq_sat", -1, out.evt_freq_sat, evt_freq_sat);
       compare(run, "evt_phase_sat", -1, out.evt_phase_sat, evt_phase_sat);
+      compare(run, "evt_fit_clamp", -1, out.evt_fit_clamp, evt_fit_clamp);
+      compare(run, "evt_wb_clamp", -1, out.evt_wb_clamp, evt_wb_clamp);
+      tr.fit_clamps += out.evt_fit_clamp;
+      tr.wb_clamps += out.evt_wb_clamp;
       tr.freq_sat += out.evt_freq_sat;
       tr.phase_sat += out.evt_phase_sat;
     }
@@ -1096,20 +1171,21 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
   *fe_data = (int)wrc_pack_lanes(tr.fe.data, WRC_LANES, 8);
   *fe_erase = (int)wrc_pack_lanes(tr.fe.erase, WRC_LANES, 1);
   *fe_sb = (int)tr.fe.sb;
-  *eq_valid = tr.eq.valid;
-  *eq_data = (int)wrc_pack_lanes(tr.eq.data, WRC_LANES, 8);
-  *eq_dec = (int)wrc_pack_lanes(tr.eq.dec, WRC_LANES, 1);
-  *eq_sb = (int)tr.eq.sb;
-  *eq_desc = (long long)tr.eq.desc;
-  *freeze = tr.freeze;
+  *te_valid = tr.te.valid;
+  *te_seq = tr.te.seq;
+  *te_error = tr.te.error;
 }
 
 int sp_tr_end(void) {
-  int bad = summary(&tr.run, "timing: %lld write-backs, %lld five-sample and %lld three-sample words, "
-                             "%lld integrator and %lld phase saturations, %lld mid-run resets\n",
-                    (long long)tr.writebacks, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,
+  int bad = summary(&tr.run,
+                    "timing: %lld write-backs (%lld clamped), %lld first-read fits (%lld clamped), %lld tracking "
+                    "lanes, %lld five-sample and %lld three-sample words, %lld integrator and %lld phase "
+                    "saturations, %lld mid-run resets\n",
+                    (long long)tr.writebacks, (long long)tr.wb_clamps, (long long)tr.fits, (long long)tr.fit_clamps,
+                    (long long)tr.tracking_lanes, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,
                     (long long)tr.phase_sat, (long long)tr.resets);
-  if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0) {
+  if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
+      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0) {
     printf("timing: stimulus missed a required case\n");
     bad++;
   }

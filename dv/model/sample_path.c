@@ -67,18 +67,20 @@ void wrc_sp_step(wrc_sp_t *sp, const double analog[WRC_LANES], const wrc_adc_in_
   wrc_afe_convert(&sp->afe, sp->cycle, analog, adc.adc);
   memcpy(out->adc, adc.adc, sizeof(out->adc));
 
-  /* the equalizer output of this cycle feeds the loops of this cycle */
+  /* the equalizer's loop error records of this cycle feed the loops of this cycle */
   wrc_word_t idle;
   memset(&idle, 0, sizeof(idle));
+  wrc_te_t no_te;
+  memset(&no_te, 0, sizeof(no_te));
   wrc_eq_out_t eq_now;
   wrc_eq_peek(sp->eq, &eq_now);
 
-  wrc_fe_step(sp->fe, &adc, &eq_now.word, settings->fe_zone, &settings->fe, reset, &out->fe);
-  wrc_tr_step(sp->tr, reset ? &idle : &out->fe.word, reset ? &idle : &eq_now.word, settings->tr_freeze,
-              settings->tr_zone, &settings->tr, &out->tr);
-  wrc_al_step(sp->al, reset ? &idle : &out->tr.word, settings->al_skip, &out->al);
-  wrc_eq_step(sp->eq, reset ? &idle : &out->al.word, settings->eq_zone, settings->eq_freeze, &out->eq);
-  wrc_fr_step(sp->fr, reset ? &idle : &out->eq.word, &settings->fr, &out->fr);
+  wrc_fe_step(sp->fe, &adc, &eq_now.dd, settings->fe_zone, &settings->fe, reset, &out->fe);
+  wrc_tr_step(sp->tr, reset ? &idle : &out->fe.word, reset ? &no_te : &eq_now.te, settings->tr_zone, &settings->tr,
+              &out->tr);
+  wrc_eq_step(sp->eq, reset ? &idle : &out->tr.word, settings->eq_zone, &settings->eq, &out->eq);
+  wrc_al_step(sp->al, reset ? &idle : &out->eq.word, settings->al_skip, &out->al);
+  wrc_fr_step(sp->fr, reset ? &idle : &out->al.word, &settings->fr, &out->fr);
 
   wrc_afe_drive(&sp->afe, sp->cycle, out->fe.vga_code, out->fe.offset_code);
   if (reset) {

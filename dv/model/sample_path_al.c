@@ -11,23 +11,26 @@ typedef struct {
   int closing;
   int sector;
   uint32_t fields;
+  uint64_t desc;
   int count;
   int data[WRC_TR_LANES];
-  int erase[WRC_TR_LANES];
+  int dec[WRC_TR_LANES];
 } al_request_t;
 
 typedef struct {
   int data;
-  int erase;
+  int dec;
   int first;
   int last;
   uint32_t fields;
+  uint64_t desc;
 } al_entry_t;
 
 struct wrc_al_model {
   int state;
   int sector;
   uint32_t fields;
+  uint64_t desc;
   int seen;                 /* sector samples before the current group */
   int flush_due;
 
@@ -69,13 +72,14 @@ void wrc_al_reset(wrc_al_model_t *m) {
 
 int wrc_al_backlog(const wrc_al_model_t *m) { return (int)(m->written - 4 * m->words_read); }
 
-static void put_entry(wrc_al_model_t *m, int data, int erase, uint32_t fields) {
+static void put_entry(wrc_al_model_t *m, int data, int dec, const al_request_t *req) {
   al_entry_t *entry = &m->ring[m->written % WRC_AL_CAP];
   entry->data = data;
-  entry->erase = erase;
+  entry->dec = dec;
   entry->first = m->write_entries == 0;
   entry->last = 0;
-  entry->fields = fields;
+  entry->fields = req->fields;
+  entry->desc = req->desc;
   m->written++;
   m->write_entries++;
 }
@@ -94,31 +98,31 @@ static void do_write(wrc_al_model_t *m, const al_request_t *req, int occupancy) 
       return;
     }
     for (int i = 0; i < req->count; i++) {
-      put_entry(m, req->data[i], req->erase[i], req->fields);
+      put_entry(m, req->data[i], req->dec[i], req);
     }
     return;
   }
 
   for (int i = 0; i < req->count; i++) {
-    put_entry(m, req->data[i], req->erase[i], req->fields);
+    put_entry(m, req->data[i], req->dec[i], req);
   }
   int padding = (4 - m->write_entries % 4) % 4;
   if (padding == 0 && req->count == 0) {
     padding = 4;
   }
   for (int i = 0; i < padding; i++) {
-    put_entry(m, 0, 1, req->fields);
+    put_entry(m, WRC_ERASED, 0, req);
   }
   m->ring[(m->written - 1) % WRC_AL_CAP].last = 1;
   m->write_sector = -1;
 }
 
-static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_request_t *req) {
+static void take_group(wrc_al_model_t *m, const wrc_word_t *eq, int skip, al_request_t *req) {
   memset(req, 0, sizeof(*req));
-  if (!tr->valid) {
+  if (!eq->valid) {
     return;
   }
-  int count = tr->count;
+  int count = eq->count;
   if (count < 0) {
     count = 0;
   }
@@ -126,8 +130,8 @@ static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_req
     count = WRC_TR_LANES;
   }
   int keep = skip < WRC_AL_MIN_SKIP ? WRC_AL_MIN_SKIP : skip;
-  int sos = wrc_sb_flag(tr->sb, WRC_SB_SOS);
-  int eos = wrc_sb_flag(tr->sb, WRC_SB_EOS);
+  int sos = wrc_sb_flag(eq->sb, WRC_SB_SOS);
+  int eos = wrc_sb_flag(eq->sb, WRC_SB_EOS);
 
   if (sos) {
     if (m->state != AL_IDLE) {
@@ -135,16 +139,19 @@ static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_req
       req->closing = 1;
       req->sector = m->sector;
       req->fields = m->fields;
+      req->desc = m->desc;
     }
     m->state = AL_ACTIVE;
     m->sector++;
-    m->fields = tr->sb & FIELD_MASK;
+    m->fields = eq->sb & FIELD_MASK;
+    m->desc = eq->desc & 0xffff;
     m->seen = count;
     return;
   }
 
   req->sector = m->sector;
   req->fields = m->fields;
+  req->desc = m->desc;
   if (eos && m->state == AL_ACTIVE) {
     if (m->seen <= keep) {
       req->present = 1;
@@ -160,8 +167,8 @@ static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_req
     int take = count < m->flush_due ? count : m->flush_due;
     req->present = 1;
     for (int i = 0; i < take; i++) {
-      req->data[i] = tr->data[i];
-      req->erase[i] = tr->erase[i] != 0;
+      req->data[i] = eq->data[i];
+      req->dec[i] = eq->dec[i] & 1;
     }
     req->count = take;
     m->flush_due -= take;
@@ -176,8 +183,8 @@ static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_req
     req->present = 1;
     for (int i = 0; i < count; i++) {
       if (m->seen + i >= keep) {
-        req->data[req->count] = tr->data[i];
-        req->erase[req->count] = tr->erase[i] != 0;
+        req->data[req->count] = eq->data[i];
+        req->dec[req->count] = eq->dec[i] & 1;
         req->count++;
       }
     }
@@ -185,7 +192,7 @@ static void take_group(wrc_al_model_t *m, const wrc_word_t *tr, int skip, al_req
   }
 }
 
-void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *tr, int skip, wrc_al_out_t *out) {
+void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *eq, int skip, wrc_al_out_t *out) {
   memset(out, 0, sizeof(*out));
   out->word = m->read_word;
   out->evt_overflow = m->overflow_pulse;
@@ -208,7 +215,9 @@ void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *tr, int skip, wrc_al_out_t
     for (int i = 0; i < WRC_LANES; i++) {
       const al_entry_t *entry = &m->ring[(base + i) % WRC_AL_CAP];
       word->data[i] = entry->data;
-      word->erase[i] = entry->erase;
+      word->dec[i] = entry->dec;
+      word->erase[i] = entry->data == WRC_ERASED;
+      word->desc = entry->desc;
       sb = entry->fields;
       if (entry->first) {
         word->sb |= 1u << WRC_SB_SOS;
@@ -224,6 +233,6 @@ void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *tr, int skip, wrc_al_out_t
   /* the group of the previous cycle meets the skip of this one */
   memset(&m->request[0], 0, sizeof(al_request_t));
   take_group(m, &m->group, skip, &m->request[0]);
-  m->group = *tr;
+  m->group = *eq;
   m->cycle++;
 }

@@ -57,9 +57,6 @@ struct wrc_fe_model {
   int word_index;
   fe_error_t pre[FE_RING];
   fe_error_t dd[FE_RING];
-  int eq_a[2];              /* levels of lanes 2 and 3 of the previous eq word */
-  int eq_g1;
-  int eq_g2;
 
   wrc_fe_wb_t wb_next;
   wrc_word_t out_next;      /* S13 register */
@@ -112,44 +109,13 @@ void wrc_fe_reset(wrc_fe_model_t *m) {
   m->cycle = cycle;
   m->g = FE_G_RESET;
   m->vga_code = 64;
-  m->eq_a[0] = -1;
-  m->eq_a[1] = -1;
 }
 
 int wrc_fe_state_f(const wrc_fe_model_t *m) { return (int)m->f; }
 int wrc_fe_state_g(const wrc_fe_model_t *m) { return (int)m->g; }
 
-static int sign_of(int64_t v) { return v > 0 ? 1 : v < 0 ? -1 : 0; }
 
-static void eq_errors(wrc_fe_model_t *m, const wrc_word_t *eq, fe_error_t *err) {
-  if (wrc_sb_flag(eq->sb, WRC_SB_SOS)) {
-    m->eq_g1 = wrc_desc_g1(eq->desc);
-    m->eq_g2 = wrc_desc_g2(eq->desc);
-  }
-  int a[WRC_LANES + 2];
-  a[0] = m->eq_a[0];
-  a[1] = m->eq_a[1];
-  for (int i = 0; i < WRC_LANES; i++) {
-    a[i + 2] = eq->dec[i] ? 1 : -1;
-  }
-  err->valid = 1;
-  err->seq = wrc_sb_seq(eq->sb);
-  err->e_dc = 0;
-  err->e_agc = 0;
-  for (int i = 0; i < WRC_LANES; i++) {
-    if (eq->data[i] == WRC_ERASED) {
-      continue;
-    }
-    int64_t level = 64 * a[i + 2] + m->eq_g1 * a[i + 1] + m->eq_g2 * a[i];
-    int64_t d = 2 * (int64_t)eq->data[i] - level;
-    err->e_dc += d;
-    err->e_agc -= sign_of(level) * d;
-  }
-  m->eq_a[0] = a[4];
-  m->eq_a[1] = a[5];
-}
-
-void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *eq,
+void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_in,
                  const wrc_fe_zone_t zone[WRC_ZONES], const wrc_fe_cfg_t *cfg, int reset,
                  wrc_fe_out_t *out) {
   int64_t u = m->cycle;
@@ -186,10 +152,13 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *e
       pre->e_agc = (int64_t)m->agc_ref - power;
     }
   }
-  fe_error_t *dd = &m->dd[(u + 3) & FE_MASK];
+  fe_error_t *dd = &m->dd[(u + 2) & FE_MASK];
   memset(dd, 0, sizeof(*dd));
-  if (eq->valid) {
-    eq_errors(m, eq, dd);
+  if (dd_in->valid) {
+    dd->valid = 1;
+    dd->seq = dd_in->seq & 7;
+    dd->e_dc = dd_in->dc_error;
+    dd->e_agc = dd_in->agc_error;
   }
 
   if (reset) {

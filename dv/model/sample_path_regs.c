@@ -5,6 +5,7 @@
 
 #define GLOBAL_WORDS 64
 #define SEQS 8
+#define IRQ_BITS 0x0381ffffu
 
 enum { UNIT_FE, UNIT_TR, UNIT_EQ, UNITS };
 
@@ -24,17 +25,19 @@ static const reg_entry_t global_table[] = {
     {0x010, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ZONE_GEN */
     {0x020, WRC_ACCESS_RW, 0x00000014u, 0x000003ffu},  /* FE_CTRL */
     {0x024, WRC_ACCESS_RW, 0x00000040u, 0x000000ffu},  /* AL_SKIP */
-    {0x030, WRC_ACCESS_RW, 0x00000071u, 0x00000073u},  /* TR_CTRL */
-    {0x034, WRC_ACCESS_RW, 0x00020a5eu, 0x00071fffu},  /* TR_ACQ */
+    {0x030, WRC_ACCESS_RW, 0x00000051u, 0x00000053u},  /* TR_CTRL */
+    {0x034, WRC_ACCESS_RW, 0x0000045eu, 0x00071fffu},  /* TR_ACQ */
     {0x038, WRC_ACCESS_RW, 0x00000200u, 0x00000fffu},  /* TR_TRK_GEAR */
     {0x040, WRC_ACCESS_RW, 0xa3c59e0fu, 0xffffffffu},  /* FR_PRIMARY_MARK */
     {0x044, WRC_ACCESS_RW, 0x4d2bf1c6u, 0xffffffffu},  /* FR_ALTERNATE_MARK */
     {0x048, WRC_ACCESS_RW, 0x00000303u, 0x00003f3fu},  /* FR_THRESHOLD */
     {0x04c, WRC_ACCESS_RW, 0x000000a0u, 0x00000fffu},  /* FR_SEARCH_WINDOW */
     {0x050, WRC_ACCESS_RW, 0x00009000u, 0x0000ffffu},  /* FR_CODEWORD_LENGTH */
-    {0x100, WRC_ACCESS_W1C, 0x00000000u, 0x0001ffffu}, /* IRQ_RAW */
-    {0x104, WRC_ACCESS_RW, 0x00000000u, 0x0001ffffu},  /* IRQ_MASK */
-    {0x108, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* IRQ_STATUS */
+    {0x060, WRC_ACCESS_RW, 0x00000c4au, 0x0000ffffu},  /* TR_FREQ_CLAMP */
+    {0x070, WRC_ACCESS_RW, 0x00000000u, 0x00000007u},  /* EQ_CTRL */
+    {0x100, WRC_ACCESS_W1C, 0x00000000u, IRQ_BITS},    /* IRQ_RAW */
+    {0x104, WRC_ACCESS_RW, 0x00000000u, IRQ_BITS},     /* IRQ_MASK */
+    {0x108, WRC_ACCESS_RO, 0x00000000u, IRQ_BITS},     /* IRQ_STATUS */
     {0x10c, WRC_ACCESS_RO, 0x00000000u, 0x00000137u},  /* LAST_RESULT */
     {0x110, WRC_ACCESS_RO, 0x00000000u, 0x0000ffffu},  /* DROP_TAGS */
     {0x114, WRC_ACCESS_WO, 0x00000000u, 0x0000001fu},  /* COUNT_CLEAR */
@@ -43,6 +46,7 @@ static const reg_entry_t global_table[] = {
     {0x128, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ABORT_COUNT */
     {0x12c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* LLR_OVERFLOW_COUNT */
     {0x130, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* AL_OVERFLOW_COUNT */
+    {0x1c0, WRC_ACCESS_RO, 0x00000000u, 0x8000ffffu},  /* TR_LAST_FIT */
 };
 
 /* zone bank layout, offsets from a bank base */
@@ -53,10 +57,11 @@ static const reg_entry_t bank_table[] = {
     {0x0c, WRC_ACCESS_RW, 0x00000000u, 0x000000ffu}, /* ASYM */
     {0x10, WRC_ACCESS_RW, 0x00004000u, 0x0000ffffu}, /* AGC_REF */
     {0x14, WRC_ACCESS_RW, 0x0a0e0906u, 0x1f1f1f1fu}, /* LOOP_SHIFT */
-    {0x20, WRC_ACCESS_RW, 0x00000000u, 0x0000ffffu}, /* FREQ_INIT */
-    {0x24, WRC_ACCESS_RW, 0x00000403u, 0x1f1f1f1fu}, /* ACQ_SHIFT */
-    {0x28, WRC_ACCESS_RW, 0x010b0109u, 0x01ff01ffu}, /* TRK_KP */
-    {0x2c, WRC_ACCESS_RW, 0x0113010fu, 0x01ff01ffu}, /* TRK_KI */
+    {0x20, WRC_ACCESS_RW, 0x00000000u, 0x0001ffffu}, /* FREQ_INIT */
+    {0x24, WRC_ACCESS_RW, 0x00000706u, 0x1f1f1f1fu}, /* ACQ_SHIFT */
+    {0x28, WRC_ACCESS_RW, 0x014d01edu, 0x01ff01ffu}, /* TRK_KP */
+    {0x2c, WRC_ACCESS_RW, 0x01540152u, 0x01ff01ffu}, /* TRK_KI */
+    {0x30, WRC_ACCESS_RW, 0x00000000u, 0x0000ffffu}, /* FREQ_PROG */
     {0x40, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu}, /* TAP0 to TAP15 follow */
     {0x44, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x48, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
@@ -74,6 +79,7 @@ static const reg_entry_t bank_table[] = {
     {0x78, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x7c, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x80, WRC_ACCESS_RW, 0x00000040u, 0x0000ffffu}, /* TARGET */
+    {0x84, WRC_ACCESS_RW, 0x00000a0cu, 0x00001f1fu}, /* EQ_STEP */
     {0xa0, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu}, /* NP_PRED0 to NP_PRED7 follow */
     {0xa4, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},
     {0xa8, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},
@@ -116,6 +122,7 @@ struct wrc_regs_model {
   uint32_t irq_raw;
   uint32_t irq_mask;
   uint32_t last_result;
+  uint32_t last_fit;
   uint32_t counter[5];
   sector_entry_t sectors[SEQS];
   holder_t holder[UNITS];
@@ -223,6 +230,8 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
       return m->irq_raw & m->irq_mask;
     case 0x10c:
       return m->last_result;
+    case 0x1c0:
+      return m->last_fit;
     case 0x110:
       *unknown = 0xffff;
       return 0;
@@ -267,8 +276,8 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
   uint32_t tr_ctrl = g[0x030 >> 2];
   uint32_t tr_acq = g[0x034 >> 2];
   s->tr.zps_skip = (int)(tr_ctrl & 3);
-  s->tr.freq_preset = (int)((tr_ctrl >> 4) & 1);
-  s->tr.freq_refine = (int)((tr_ctrl >> 5) & 1);
+  s->tr.fit_en = (int)((tr_ctrl >> 4) & 1);
+  s->tr.freq_clamp = (int)(g[0x060 >> 2] & 0xffff);
   s->tr.trk_en = (int)((tr_ctrl >> 6) & 1);
   s->tr.acq_bits = (int)(tr_acq & 0xff);
   s->tr.acq_gear = (int)((tr_acq >> 8) & 0x1f);
@@ -280,6 +289,9 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
   s->fr.alternate_threshold = (int)((g[0x048 >> 2] >> 8) & 0x3f);
   s->fr.search_window = (int)(g[0x04c >> 2] & 0xfff);
   s->fr.codeword_length = (int)(g[0x050 >> 2] & 0xffff);
+  s->eq.adapt_taps = (int)(g[0x070 >> 2] & 1);
+  s->eq.adapt_target = (int)((g[0x070 >> 2] >> 1) & 1);
+  s->eq.freeze = (int)((g[0x070 >> 2] >> 2) & 1);
 
   for (int z = 0; z < WRC_ZONES; z++) {
     const uint32_t *b = m->live[z];
@@ -295,6 +307,10 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
     fe->agc_dd_shift = (int)((b[0x14 >> 2] >> 24) & 0x1f);
     wrc_tr_zone_t *tr = &s->tr_zone[z];
     tr->freq_init = wrc_signed(b[0x20 >> 2], 16);
+    tr->freq_learned = (int)((b[0x20 >> 2] >> 16) & 1);
+    tr->freq_prog = wrc_signed(b[0x30 >> 2], 16);
+    tr->g1 = wrc_signed(b[0x80 >> 2], 8);
+    tr->g2 = wrc_signed(b[0x80 >> 2] >> 8, 8);
     tr->acq_kp1 = (int)(b[0x24 >> 2] & 0x1f);
     tr->acq_kp2 = (int)((b[0x24 >> 2] >> 8) & 0x1f);
     tr->acq_ki1 = (int)((b[0x24 >> 2] >> 16) & 0x1f);
@@ -309,6 +325,8 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
     }
     eq->g1 = wrc_signed(b[0x80 >> 2], 8);
     eq->g2 = wrc_signed(b[0x80 >> 2] >> 8, 8);
+    eq->tap_shift = (int)(b[0x84 >> 2] & 0x1f);
+    eq->target_shift = (int)((b[0x84 >> 2] >> 8) & 0x1f);
   }
 }
 
@@ -325,7 +343,7 @@ static void apply_record(wrc_regs_model_t *m, int unit, const wrc_regs_in_t *r, 
     b[0x04 >> 2] = (uint32_t)r->fe.offset & 0x7f;
     b[0x08 >> 2] = (uint32_t)r->fe.dc_fine & 0xffff;
   } else if (unit == UNIT_TR) {
-    b[0x20 >> 2] = (uint32_t)r->tr.freq & 0xffff;
+    b[0x20 >> 2] = ((uint32_t)r->tr.freq & 0xffff) | 1u << 16;
   } else {
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
       b[(0x40 >> 2) + j] = (uint32_t)r->eq.set.taps[j] & 0xfff;
@@ -465,7 +483,10 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     m->counter[1] += in->res_code == WRC_RES_MISS;
     m->counter[2] += in->res_code == WRC_RES_ABORT || in->res_code == WRC_RES_ABORT_EARLY;
   }
+  if (in->fit_valid) {
+    m->last_fit = ((uint32_t)in->fit_freq & 0xffff) | 1u << 31;
+  }
   m->counter[0] += in->sos_pulse != 0;
   m->counter[4] += (events >> WRC_IRQ_AL_OVERFLOW) & 1;
-  m->irq_raw |= events & ((1u << WRC_IRQ_SOURCES) - 1);
+  m->irq_raw |= events & IRQ_BITS;
 }

@@ -3,12 +3,11 @@
 
 #include "wrc_model.h"
 
-#define TR_RING 64
+#define TR_RING 128
 #define TR_MASK (TR_RING - 1)
 #define TR_ONE (1LL << 24)
 #define TR_CYCLE (1LL << 26)
 #define TR_P_LIMIT (1LL << 23)
-#define TR_LOADS 8
 
 enum { MODE_IDLE, MODE_WAIT, MODE_ACQ, MODE_TRK };
 
@@ -23,6 +22,7 @@ typedef struct {
   int y[WRC_TR_LANES];
   int erase[WRC_TR_LANES];
   int label[WRC_TR_LANES];
+  int track[WRC_TR_LANES];
   int index[WRC_TR_LANES];
   int mu[WRC_TR_LANES];
   int count;                /* instant counter N of the cycle */
@@ -31,24 +31,18 @@ typedef struct {
   int gain_i;
   int acq_bits;
   int acq_comp;
-  int trk_en;
+  int norm_rt;              /* normalization of the sector's target */
+  int norm_e;
   uint32_t sb;
 } tr_cycle_t;
 
+/* estimator result of one sector, ready before its load cycle */
 typedef struct {
   int valid;
-  int refine;               /* integrator refinement from window c, not a load */
   int64_t r;
-  int64_t psi;
-  int q;
-  int64_t estimate;
-} tr_load_t;
-
-typedef struct {
-  int valid;
-  int64_t error;
-  int seq;
-} tr_pending_t;
+  int zc;
+  int64_t slope;            /* S of the chapter */
+} tr_estimate_t;
 
 struct wrc_tr_model {
   int64_t cycle;
@@ -58,9 +52,9 @@ struct wrc_tr_model {
   tr_cycle_t cycles[TR_RING];
   int64_t p[TR_RING];
   int64_t integrator[TR_RING];
-  int64_t le_p[TR_RING];
+  int64_t le_p[TR_RING];    /* acquisition errors by cycle */
   int64_t le_i[TR_RING];
-  int64_t taken[TR_RING];
+  int64_t taken[TR_RING];   /* H taken in the nco step of each cycle */
 
   /* nco */
   int64_t phi;
@@ -73,27 +67,25 @@ struct wrc_tr_model {
   wrc_tr_zone_t gains;
   wrc_tr_cfg_t latched;
   int seq;
+  int first_read;
   int tracking_cycles;
-  tr_load_t load;           /* load of the open sector, once it happened */
+  int erased;
+  int norm_rt;
+  int norm_e;
+  int loaded;
+  int64_t load_r;
+  int64_t last_le_i;        /* integral error of this step's loop filter */
 
-  /* zero-phase start on the inputs */
-  int zps_active;
-  int zps_refine;
-  int64_t zps_start;
-  int zps_skip;
-  int zps_i[3];
-  int zps_q[3];
-  int zps_a;
-  tr_load_t loads[TR_LOADS];
+  /* estimator on the inputs */
+  int est_active;
+  int64_t est_start;
+  int est_skip;
+  int est_i[WRC_TR_WINDOW];
+  int est_q[WRC_TR_WINDOW];
+  tr_estimate_t estimate;
 
-  /* tracking detector */
+  /* tracking accumulator */
   int64_t h;
-  tr_pending_t pending[TR_RING];
-  int prev_y3;
-  int prev_a[2];            /* levels of lanes 2 and 3 of the previous eq word */
-  int64_t prev_level3;      /* ideal level that word formed for its lane 3 */
-  int g1;
-  int g2;
 
   /* registered outputs */
   wrc_tr_out_t next;
@@ -101,24 +93,25 @@ struct wrc_tr_model {
 
 void wrc_tr_zone_reset_values(wrc_tr_zone_t *zone) {
   memset(zone, 0, sizeof(*zone));
-  zone->acq_kp1 = 3;
-  zone->acq_kp2 = 4;
-  zone->trk_kp1 = (8 << 5) | 9;
-  zone->trk_kp2 = (8 << 5) | 11;
-  zone->trk_ki1 = (8 << 5) | 15;
-  zone->trk_ki2 = (8 << 5) | 19;
+  zone->g1 = 64;
+  zone->acq_kp1 = 6;
+  zone->acq_kp2 = 7;
+  zone->trk_kp1 = (15 << 5) | 13;
+  zone->trk_kp2 = (10 << 5) | 13;
+  zone->trk_ki1 = (10 << 5) | 18;
+  zone->trk_ki2 = (10 << 5) | 20;
 }
 
 void wrc_tr_cfg_reset_values(wrc_tr_cfg_t *cfg) {
   memset(cfg, 0, sizeof(*cfg));
   cfg->zps_skip = 1;
-  cfg->freq_preset = 1;
+  cfg->fit_en = 1;
+  cfg->freq_clamp = 3146;
   cfg->acq_bits = 94;
-  cfg->acq_gear = 10;
-  cfg->acq_comp = 2;
+  cfg->acq_gear = 4;
+  cfg->acq_comp = 0;
   cfg->trk_en = 1;
   cfg->trk_gear = 512;
-  cfg->freq_refine = 1;
 }
 
 wrc_tr_model_t *wrc_tr_new(void) {
@@ -139,7 +132,9 @@ void wrc_tr_reset(wrc_tr_model_t *m) {
   m->count = 255;
 }
 
-int wrc_tr_integrator(const wrc_tr_model_t *m) { return (int)m->integrator[(m->words - 12) & TR_MASK]; }
+int wrc_tr_integrator(const wrc_tr_model_t *m) {
+  return (int)m->integrator[(m->words - WRC_TR_NCO_DELAY) & TR_MASK];
+}
 
 static int64_t shr(int64_t value, int shift) {
   if (shift <= 0) {
@@ -195,17 +190,17 @@ int wrc_tr_interpolate(const int t[4], int mu) {
 
 static const int cordic_angles[10] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20};
 
-int wrc_tr_cordic(int i_sum, int q_sum) {
+int wrc_tr_cordic(int i_sum, int q_sum, int scale) {
   int64_t x;
   int64_t y;
   int64_t z;
   if (q_sum >= 0) {
-    x = 8LL * q_sum;
-    y = -8LL * i_sum;
+    x = (int64_t)scale * q_sum;
+    y = -(int64_t)scale * i_sum;
     z = 16384;
   } else {
-    x = -8LL * q_sum;
-    y = 8LL * i_sum;
+    x = -(int64_t)scale * q_sum;
+    y = (int64_t)scale * i_sum;
     z = -16384;
   }
   for (int i = 0; i < 10; i++) {
@@ -223,96 +218,51 @@ int wrc_tr_cordic(int i_sum, int q_sum) {
   return (int)mod(z, 65536);
 }
 
-static void add_load(wrc_tr_model_t *m, const tr_load_t *load) {
-  for (int i = 0; i < TR_LOADS; i++) {
-    if (!m->loads[i].valid) {
-      m->loads[i] = *load;
-      return;
-    }
-  }
-  m->loads[0] = *load;
-}
-
-/* windows a and b give the load, window c the refinement */
-static void zps_finish(wrc_tr_model_t *m) {
-  int za = wrc_tr_cordic(m->zps_i[0], m->zps_q[0]);
-  int zb = wrc_tr_cordic(m->zps_i[1], m->zps_q[1]);
-  int d = wrap16((int64_t)zb - za);
-  int64_t zr = mod((int64_t)za + shr(d, 1), 65536);
-  int64_t u = mod(-zr, 65536);
-  int64_t v = u - 8192;
-  int e = wrap16((int64_t)za - zb);
-  int unused = 0;
-  tr_load_t load;
-  memset(&load, 0, sizeof(load));
-  load.valid = 1;
-  load.r = m->zps_start + m->zps_skip + 4;
-  load.psi = 1024 * mod(v, 16384);
-  load.q = (int)mod(-shr(v, 14), 4);
-  load.estimate = sat24(1024LL * e, &unused);
-  add_load(m, &load);
-  m->zps_a = za;
-}
-
-static void zps_refine(wrc_tr_model_t *m) {
-  int zc = wrc_tr_cordic(m->zps_i[2], m->zps_q[2]);
-  tr_load_t load;
-  memset(&load, 0, sizeof(load));
-  load.valid = 1;
-  load.refine = 1;
-  load.r = m->zps_start + m->zps_skip + 16;
-  load.estimate = 256LL * wrap16((int64_t)m->zps_a - zc);
-  add_load(m, &load);
-}
-
-static const tr_load_t *find_load(const wrc_tr_model_t *m, int64_t r, int refine) {
-  for (int i = 0; i < TR_LOADS; i++) {
-    if (m->loads[i].valid && m->loads[i].r == r && m->loads[i].refine == refine) {
-      return &m->loads[i];
-    }
-  }
-  return NULL;
-}
-
-static void zps_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *word, const wrc_tr_cfg_t *cfg) {
+/* the window's 22 block values, ahead of the delay line */
+static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *word, const wrc_tr_cfg_t *cfg) {
   if (wrc_sb_flag(word->sb, WRC_SB_SOS)) {
-    m->zps_active = 1;
-    m->zps_refine = 1;
-    m->zps_start = index;
-    m->zps_skip = cfg->zps_skip & 3;
-    memset(m->zps_i, 0, sizeof(m->zps_i));
-    memset(m->zps_q, 0, sizeof(m->zps_q));
+    m->est_active = 1;
+    m->est_start = index;
+    m->est_skip = cfg->zps_skip & 3;
   }
-  if (!m->zps_active) {
+  if (!m->est_active) {
     return;
   }
-  int64_t offset = index - m->zps_start - m->zps_skip;
+  int64_t block = index - m->est_start - m->est_skip;
+  if (wrc_sb_flag(word->sb, WRC_SB_EOS) && block < WRC_TR_WINDOW - 1) {
+    m->est_active = 0;
+    return;
+  }
+  if (block < 0 || block >= WRC_TR_WINDOW) {
+    return;
+  }
+  int x[WRC_LANES];
+  for (int i = 0; i < WRC_LANES; i++) {
+    x[i] = word->erase[i] ? 0 : word->data[i];
+  }
+  m->est_i[block] = x[0] - x[2];
+  m->est_q[block] = x[3] - x[1];
+  if (block < WRC_TR_WINDOW - 1) {
+    return;
+  }
 
-  /* an eos before the load cycle cancels both, one before r2 the refinement */
-  if (wrc_sb_flag(word->sb, WRC_SB_EOS) && offset < 4) {
-    m->zps_active = 0;
-    return;
+  int si = 0;
+  int sq = 0;
+  int z[WRC_TR_WINDOW];
+  for (int i = 0; i < WRC_TR_WINDOW; i++) {
+    si += m->est_i[i];
+    sq += m->est_q[i];
+    z[i] = wrc_tr_cordic(m->est_i[i], m->est_q[i], 32);
   }
-  if (wrc_sb_flag(word->sb, WRC_SB_EOS) && offset < 16) {
-    m->zps_refine = 0;
-    if (offset >= 8) {
-      m->zps_active = 0;
-      return;
-    }
+  int64_t slope = 0;
+  for (int i = 1; i < WRC_TR_WINDOW; i++) {
+    slope += (int64_t)i * (WRC_TR_WINDOW - i) * wrap16((int64_t)z[i] - z[i - 1]);
   }
-  int window = offset >= 0 && offset < 4 ? 0 : offset >= 4 && offset < 8 ? 1 : offset >= 16 && offset < 20 ? 2 : -1;
-  if (window < 0) {
-    return;
-  }
-  m->zps_i[window] += word->data[0] - word->data[2];
-  m->zps_q[window] += word->data[3] - word->data[1];
-  if (offset == 7) {
-    zps_finish(m);
-    m->zps_active = m->zps_refine;
-  } else if (offset == 19) {
-    zps_refine(m);
-    m->zps_active = 0;
-  }
+  m->estimate.valid = 1;
+  m->estimate.r = m->est_start + m->est_skip + 14;
+  m->estimate.zc = wrc_tr_cordic(si, sq, 2);
+  m->estimate.slope = slope;
+  m->est_active = 0;
 }
 
 static int64_t gain(int64_t error, int field) {
@@ -325,8 +275,8 @@ static int64_t gain(int64_t error, int field) {
   return clamp(shr(error * mantissa * 4096, shift), -(1LL << 31), (1LL << 31) - 1, &unused);
 }
 
-/* stage a: loop error of cycle k */
-static void detector(wrc_tr_model_t *m, int64_t k) {
+/* stage a: acquisition error of cycle k */
+static void acquisition_error(wrc_tr_model_t *m, int64_t k) {
   const tr_cycle_t *c = &m->cycles[k & TR_MASK];
   int64_t le_p = 0;
   int64_t le_i = 0;
@@ -361,48 +311,96 @@ static void detector(wrc_tr_model_t *m, int64_t k) {
     int ki = c->gain_i & 31;
     le_p = kp ? shr(e * (1LL << 17), kp) : 0;
     le_i = ki ? shr(e * (1LL << 17), ki) : 0;
-  } else if (c->mode == MODE_TRK && c->trk_en) {
-    int64_t hk = m->taken[(k + 15) & TR_MASK];
-    le_p = gain(hk, c->gain_p);
-    le_i = gain(hk, c->gain_i);
   }
   m->le_p[k & TR_MASK] = le_p;
   m->le_i[k & TR_MASK] = le_i;
 }
 
-/* stage g: correction of cycle k + 6 and integrator of cycle k + 7 */
-static void loop_filter(wrc_tr_model_t *m, int64_t k, int freeze) {
+/* tracking errors of cycle j, from the h taken in its nco step */
+static void tracking_error(const wrc_tr_model_t *m, int64_t j, int64_t *le_p, int64_t *le_i) {
+  const tr_cycle_t *c = &m->cycles[j & TR_MASK];
+  *le_p = 0;
+  *le_i = 0;
+  if (c->mode != MODE_TRK) {
+    return;
+  }
+  int unused = 0;
+  int64_t n = sat24(shr(m->taken[j & TR_MASK] * c->norm_rt, c->norm_e - 6), &unused);
+  *le_p = gain(n, c->gain_p);
+  *le_i = gain(n, c->gain_i);
+}
+
+/* loop filter in the nco step of cycle k: p[k + 1] and I[k + 2] */
+static void loop_filter(wrc_tr_model_t *m, int64_t k) {
   int64_t *p = m->p;
   int64_t *integrator = m->integrator;
   int phase_sat = 0;
   int freq_sat = 0;
-  if (freeze) {
-    p[(k + 6) & TR_MASK] = 0;
-    integrator[(k + 7) & TR_MASK] = integrator[(k + 6) & TR_MASK];
-  } else {
-    int64_t comp = 0;
-    int c = m->cycles[k & TR_MASK].acq_comp & 7;
-    if (c && m->cycles[k & TR_MASK].mode == MODE_ACQ) {
-      comp = shr(p[(k + 5) & TR_MASK], c) +
-             shr(p[(k + 4) & TR_MASK] + p[(k + 3) & TR_MASK] + p[(k + 2) & TR_MASK] + p[(k + 1) & TR_MASK], c);
-    }
-    p[(k + 6) & TR_MASK] = clamp(m->le_p[k & TR_MASK] - comp, -TR_P_LIMIT, TR_P_LIMIT - 1, &phase_sat);
-    integrator[(k + 7) & TR_MASK] = sat24(integrator[(k + 6) & TR_MASK] + m->le_i[k & TR_MASK], &freq_sat);
+  int64_t trk_p;
+  int64_t trk_i;
+  tracking_error(m, k - 2, &trk_p, &trk_i);
+  int64_t le_p = m->le_p[(k - 5) & TR_MASK] + trk_p;
+  int64_t le_i = m->le_i[(k - 5) & TR_MASK] + trk_i;
+  int64_t comp = 0;
+  int c = m->cycles[(k - 5) & TR_MASK].acq_comp & 7;
+  if (c && m->cycles[(k - 5) & TR_MASK].mode == MODE_ACQ) {
+    comp = shr(p[k & TR_MASK], c) +
+           shr(p[(k - 1) & TR_MASK] + p[(k - 2) & TR_MASK] + p[(k - 3) & TR_MASK] + p[(k - 4) & TR_MASK], c);
   }
-
-  /* the zps presets replace the update that makes their cycle's integrator */
-  const tr_load_t *refine = find_load(m, k + 7, 1);
-  if (refine && m->latched.freq_refine) {
-    integrator[(k + 7) & TR_MASK] = refine->estimate;
-    freq_sat = 0;
-  }
-  const tr_load_t *load = find_load(m, k + 7, 0);
-  if (load && m->latched.freq_preset) {
-    integrator[(k + 7) & TR_MASK] = load->estimate;
-    freq_sat = 0;
-  }
+  p[(k + 1) & TR_MASK] = clamp(le_p - comp, -TR_P_LIMIT, TR_P_LIMIT - 1, &phase_sat);
+  integrator[(k + 2) & TR_MASK] = sat24(integrator[(k + 1) & TR_MASK] + le_i, &freq_sat);
+  m->last_le_i = le_i;
   m->next.evt_phase_sat = phase_sat;
   m->next.evt_freq_sat = freq_sat;
+}
+
+/* normalization of the tracking error to the target: E and RT[m] */
+static void normalization(int g1, int g2, int *rt, int *e) {
+  int64_t sg = 4096 + 2LL * g1 * g1 + (int64_t)(64 - g2) * (64 - g2) + (int64_t)g2 * g2;
+  int lead = 0;
+  while ((sg >> (lead + 1)) != 0) {
+    lead++;
+  }
+  int mantissa = (int)((sg >> (lead - 5)) & 31);
+  *rt = (int)((2LL * 65536 + (2 * mantissa + 65)) / (2LL * (2 * mantissa + 65)));
+  *e = lead;
+}
+
+/* the load of cycle r, applied in the nco step of cycle r - 1 */
+static void load(wrc_tr_model_t *m, int64_t r) {
+  const tr_estimate_t *est = &m->estimate;
+  int64_t fl;
+  int64_t fit = 0;
+  if (m->first_read) {
+    int64_t fit0 = shr(-est->slope * 9473, 12);
+    int64_t low = 256LL * (m->gains.freq_prog - m->latched.freq_clamp);
+    int64_t high = 256LL * (m->gains.freq_prog + m->latched.freq_clamp);
+    int clamped = 0;
+    int unused = 0;
+    fit = sat24(clamp(fit0, low, high, &clamped), &unused);
+    fl = fit;
+    m->next.fit_valid = 1;
+    m->next.fit_freq = (int)shr(fit, 8);
+    m->next.evt_fit_clamp = clamped;
+  } else {
+    fl = 256LL * m->gains.freq_init;
+  }
+  int64_t adv = shr(7 * -fl, 13);
+  int64_t zr = mod(est->zc + adv, 65536);
+  int64_t u = mod(-zr, 65536);
+  int64_t v = u - 8192;
+  int64_t f = mod(v, 16384);
+  m->phi = shr(f * (TR_ONE + shr(fl, 4)), 14);
+  m->q = (int)mod(-shr(v, 14), 4);
+  m->p[r & TR_MASK] = 0;
+  if (m->first_read) {
+    /* the update of this step already formed I[r + 1], which follows the loaded I[r] */
+    int unused2 = 0;
+    m->integrator[r & TR_MASK] = fit;
+    m->integrator[(r + 1) & TR_MASK] = sat24(fit + m->last_le_i, &unused2);
+  }
+  m->loaded = 1;
+  m->load_r = r;
 }
 
 static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES], const wrc_tr_cfg_t *cfg) {
@@ -420,66 +418,65 @@ static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES
     m->gains = zone[wrc_sb_zone(word->sb)];
     m->latched = *cfg;
     m->seq = wrc_sb_seq(word->sb);
+    m->first_read = cfg->fit_en && !m->gains.freq_learned;
     m->tracking_cycles = 0;
-    memset(&m->load, 0, sizeof(m->load));
-    /* commit replaces the integrator update of this step */
-    m->integrator[(k + 2) & TR_MASK] = 256LL * wrc_signed((uint32_t)zone[wrc_sb_zone(word->sb)].freq_init, 16);
+    m->erased = 0;
+    m->loaded = 0;
+    normalization(m->gains.g1, m->gains.g2, &m->norm_rt, &m->norm_e);
+    /* the commit replaces the integrator update of this step */
+    m->integrator[(k + 2) & TR_MASK] = 256LL * m->gains.freq_init;
     m->next.evt_freq_sat = 0;
   }
-
-  /* a load applies in the load cycle even when that cycle carries eos */
-  const tr_load_t *load = NULL;
   if (m->open) {
-    load = find_load(m, k, 0);
-    if (load && load->r >= m->start) {
-      m->load = *load;
-    } else {
-      load = NULL;
-    }
-  }
-  for (int i = 0; i < TR_LOADS; i++) {
-    if (m->loads[i].valid && m->loads[i].r <= k) {
-      m->loads[i].valid = 0;
+    for (int i = 0; i < WRC_LANES; i++) {
+      m->erased |= word->erase[i];
     }
   }
 
   /* mode of the cycle */
+  int64_t r = m->load_r;
   if (!m->open || eos) {
     c->mode = MODE_IDLE;
-  } else if (!m->load.valid) {
+  } else if (!m->loaded) {
     c->mode = MODE_WAIT;
   } else if (m->count < m->latched.acq_bits) {
     c->mode = MODE_ACQ;
-    int first = k < m->load.r + m->latched.acq_gear;
+    int first = k < r + m->latched.acq_gear;
     c->gain_p = first ? m->gains.acq_kp1 : m->gains.acq_kp2;
     c->gain_i = first ? m->gains.acq_ki1 : m->gains.acq_ki2;
-  } else {
+  } else if (m->latched.trk_en) {
     c->mode = MODE_TRK;
     int first = m->tracking_cycles < m->latched.trk_gear;
     c->gain_p = first ? m->gains.trk_kp1 : m->gains.trk_kp2;
     c->gain_i = first ? m->gains.trk_ki1 : m->gains.trk_ki2;
     m->tracking_cycles++;
+  } else {
+    c->mode = MODE_IDLE;
   }
   c->count = m->count;
   c->acq_bits = m->latched.acq_bits;
   c->acq_comp = m->latched.acq_comp;
-  c->trk_en = m->latched.trk_en;
+  c->norm_rt = m->norm_rt;
+  c->norm_e = m->norm_e;
 
   if (eos && m->open) {
-    m->next.wb.valid = 1;
-    m->next.wb.seq = m->seq;
-    m->next.wb.freq = (int)shr(m->integrator[(k + 1) & TR_MASK], 8);
+    int64_t f = shr(m->integrator[(k + 1) & TR_MASK], 8);
+    int64_t low = (int64_t)m->gains.freq_prog - m->latched.freq_clamp;
+    int64_t high = (int64_t)m->gains.freq_prog + m->latched.freq_clamp;
+    int unused = 0;
+    int64_t freq = clamp(clamp(f, low, high, &unused), -32768, 32767, &unused);
+    if (!m->erased) {
+      m->next.wb.valid = 1;
+      m->next.wb.seq = m->seq;
+      m->next.wb.freq = (int)freq;
+      m->next.evt_wb_clamp = freq != f;
+    }
     m->open = 0;
   }
 
   /* instants */
   int64_t psi = m->phi + m->p[k & TR_MASK];
   int q = m->q;
-  if (load) {
-    m->p[k & TR_MASK] = 0;
-    psi = load->psi;
-    q = load->q;
-  }
   int64_t w = TR_ONE + shr(m->integrator[k & TR_MASK], 4);
   int64_t x[6];
   for (int j = 0; j < 6; j++) {
@@ -502,6 +499,7 @@ static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES
     samples[2 + i] = word->data[i];
     erased[2 + i] = word->erase[i];
   }
+  int trk_en = m->latched.trk_en;
   for (int j = 0; j < n; j++) {
     int b = (int)shr(x[j], 24);
     int mu = (int)(mod(shr(x[j], 16), 256));
@@ -516,63 +514,29 @@ static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES
     c->index[j] = b;
     c->mu[j] = mu;
     c->label[j] = ((q + j) & 3) < 2 ? 1 : -1;
+    c->track[j] = (c->mode == MODE_ACQ || c->mode == MODE_TRK) && c->count + j >= c->acq_bits && trk_en;
   }
 
   m->phi = x[n] - TR_CYCLE;
   m->q = (q + n) & 3;
   m->count = m->count + n > 255 ? 255 : m->count + n;
+
+  /* the load of the next cycle, unless the sector closed first */
+  if (m->open && m->estimate.valid && m->estimate.r == k + 1 && m->estimate.r >= m->start) {
+    load(m, k + 1);
+  }
+  if (m->estimate.valid && m->estimate.r <= k + 1) {
+    m->estimate.valid = 0;
+  }
 }
 
-static void eq_error(wrc_tr_model_t *m, const wrc_word_t *eq) {
-  if (wrc_sb_flag(eq->sb, WRC_SB_SOS)) {
-    m->g1 = wrc_desc_g1(eq->desc);
-    m->g2 = wrc_desc_g2(eq->desc);
-  }
-  int a[6];
-  int y[5];
-  a[0] = m->prev_a[0];
-  a[1] = m->prev_a[1];
-  y[0] = m->prev_y3;
-  for (int i = 0; i < WRC_LANES; i++) {
-    a[2 + i] = eq->dec[i] ? 1 : -1;
-    y[1 + i] = eq->data[i];
-  }
-
-  /* level[0] is l[-1], kept from the previous word with the target it had */
-  int64_t level[5];
-  level[0] = m->prev_level3;
-  for (int i = 1; i < 5; i++) {
-    level[i] = 64LL * a[i + 1] + (int64_t)m->g1 * a[i] + (int64_t)m->g2 * a[i - 1];
-  }
-  int64_t d = 0;
-  for (int i = 1; i < 5; i++) {
-    if (y[i] == WRC_ERASED || y[i - 1] == WRC_ERASED) {
-      continue;
-    }
-    d += (int64_t)y[i] * level[i - 1] - (int64_t)y[i - 1] * level[i];
-  }
-  tr_pending_t *slot = &m->pending[(m->cycle + 3) & TR_MASK];
-  slot->valid = 1;
-  slot->error = d;
-  slot->seq = wrc_sb_seq(eq->sb);
-  m->prev_a[0] = a[4];
-  m->prev_a[1] = a[5];
-  m->prev_level3 = level[4];
-  m->prev_y3 = eq->data[3];
-}
-
-void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_word_t *eq, int freeze,
-                 const wrc_tr_zone_t zone[WRC_ZONES], const wrc_tr_cfg_t *cfg, wrc_tr_out_t *out) {
+void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_te_t *te, const wrc_tr_zone_t zone[WRC_ZONES],
+                 const wrc_tr_cfg_t *cfg, wrc_tr_out_t *out) {
   *out = m->next;
   memset(&m->next, 0, sizeof(m->next));
 
-  /* tracking error due at the end of this cycle */
-  tr_pending_t due = m->pending[m->cycle & TR_MASK];
-  memset(&m->pending[m->cycle & TR_MASK], 0, sizeof(tr_pending_t));
-  int64_t add = due.valid && due.seq == m->seq ? due.error : 0;
-  if (eq->valid) {
-    eq_error(m, eq);
-  }
+  /* the record of this cycle, for the sector committed before this edge */
+  int64_t add = te->valid && (te->seq & 7) == m->seq ? wrc_signed((uint32_t)te->error, 24) : 0;
 
   int unused = 0;
   if (fe->valid) {
@@ -584,20 +548,21 @@ void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_word_t *eq, 
     }
     word->sb = fe->sb;
 
-    zps_take(m, index, word, cfg);
-    loop_filter(m, index - 17, freeze);
+    estimator_take(m, index, word, cfg);
     if (index >= WRC_TR_NCO_DELAY) {
-      nco(m, index - WRC_TR_NCO_DELAY, zone, cfg);
+      int64_t k = index - WRC_TR_NCO_DELAY;
+      m->taken[k & TR_MASK] = m->h;
+      loop_filter(m, k);
+      nco(m, k, zone, cfg);
     }
-    if (index >= 16) {
-      detector(m, index - 16);
+    if (index >= WRC_TR_NCO_DELAY + 4) {
+      acquisition_error(m, index - WRC_TR_NCO_DELAY - 4);
     }
-    m->taken[index & TR_MASK] = m->h;
     m->h = sat24(add, &unused);
 
     /* output register of the word that left stage f3 */
-    if (index >= 15) {
-      int64_t k = index - 15;
+    if (index >= WRC_TR_NCO_DELAY + 3) {
+      int64_t k = index - WRC_TR_NCO_DELAY - 3;
       const tr_cycle_t *c = &m->cycles[k & TR_MASK];
       wrc_word_t *o = &m->next.word;
       o->valid = 1;
@@ -605,6 +570,7 @@ void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_word_t *eq, 
       for (int j = 0; j < c->n; j++) {
         o->data[j] = c->y[j];
         o->erase[j] = c->erase[j];
+        o->track[j] = c->track[j];
         m->next.index[j] = c->index[j];
         m->next.mu[j] = c->mu[j];
       }

@@ -60,17 +60,19 @@
 #define WRC_RES_ABORT_EARLY 3
 
 /*
- * One word of an internal stream (fe_, tr_, al_, eq_, fr_). Data are signed
- * lane values, lane 0 the earliest. count is used by tr_ only, dec by eq_
- * only, erase up to the aligner, desc on the SOS word of eq_ and fr_.
+ * One word of an internal stream (fe_, tr_, eq_, al_, fr_). Data are signed
+ * lane values, lane 0 the earliest. count is used by tr_ and eq_, dec by eq_
+ * and al_, erase by fe_ and tr_ (later an erased sample is -128), track by
+ * tr_, desc by eq_, al_ and fr_.
  */
 typedef struct {
   int valid;
   int count;
   int data[WRC_TR_LANES];
   int erase[WRC_TR_LANES];
-  int dec[WRC_LANES];
-  int error[WRC_LANES];
+  int dec[WRC_TR_LANES];
+  int error[WRC_TR_LANES];
+  int track[WRC_TR_LANES];
   uint32_t sb;
   uint64_t desc;
 } wrc_word_t;
@@ -128,25 +130,54 @@ static inline uint64_t wrc_pack_lanes(const int *in, int lanes, int width) {
 #define WRC_EQ_TAPS 16
 #define WRC_EQ_CURSOR 8
 #define WRC_EQ_LATENCY 6
+#define WRC_EQ_RECORD_LATENCY 8
 #define WRC_EQ_TAP_W 12
-#define WRC_EQ_ERROR_W 11
 
+/* zone fields of the equalizer */
 typedef struct {
   int taps[WRC_EQ_TAPS];
   int g1;
   int g2;
+  int tap_shift;
+  int target_shift;
 } wrc_eq_set_t;
+
+/* global fields of the equalizer */
+typedef struct {
+  int adapt_taps;
+  int adapt_target;
+  int freeze;
+} wrc_eq_cfg_t;
 
 typedef struct {
   int valid;
   int seq;
-  wrc_eq_set_t set;
+  wrc_eq_set_t set;         /* taps, g1 and g2 */
 } wrc_eq_wb_t;
+
+/* tracking timing error record, to the timing unit */
+typedef struct {
+  int valid;
+  int seq;
+  int error;
+  int count;
+} wrc_te_t;
+
+/* decision-directed dc and agc error record, to the front end */
+typedef struct {
+  int valid;
+  int seq;
+  int dc_error;
+  int agc_error;
+} wrc_dd_t;
 
 typedef struct {
   wrc_word_t word;
   int saturation;
+  wrc_te_t te;
+  wrc_dd_t dd;
   wrc_eq_wb_t wb;
+  int adapt_limit;
 } wrc_eq_out_t;
 
 typedef struct wrc_eq_model wrc_eq_model_t;
@@ -154,15 +185,17 @@ typedef struct wrc_eq_model wrc_eq_model_t;
 wrc_eq_model_t *wrc_eq_new(void);
 void wrc_eq_free(wrc_eq_model_t *m);
 void wrc_eq_reset(wrc_eq_model_t *m);
-/* one clock: the al_ word of this cycle in, the eq_ outputs of this cycle out */
-void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *al, const wrc_eq_set_t zone[WRC_ZONES],
-                 int freeze, wrc_eq_out_t *out);
+/* one clock: the tr_ word of this cycle in, the eq_, te_, dd_ and wb_ outputs of this cycle out */
+void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *tr, const wrc_eq_set_t zone[WRC_ZONES],
+                 const wrc_eq_cfg_t *cfg, wrc_eq_out_t *out);
 void wrc_eq_set_reset_values(wrc_eq_set_t *set);
 /* the outputs of the coming cycle, which depend on no input of that cycle */
 void wrc_eq_peek(const wrc_eq_model_t *m, wrc_eq_out_t *out);
-/* equalized sample and slicer of one position, as the chapter states them */
+/* working codes of the cycle to come */
+void wrc_eq_codes(const wrc_eq_model_t *m, wrc_eq_set_t *set);
+/* equalized sample and decision of one position, as the chapter states them */
 int wrc_eq_filter(const int taps[WRC_EQ_TAPS], const int x[WRC_EQ_TAPS], int *saturated);
-int wrc_eq_decide(int y, int d1, int d2, int g1, int g2, int *error);
+int wrc_eq_decide(int y, int d1, int d2, int g1, int g2);
 
 /* framer */
 #define WRC_FR_LATENCY 4
@@ -194,8 +227,8 @@ void wrc_fr_cfg_reset_values(wrc_fr_cfg_t *cfg);
 wrc_fr_model_t *wrc_fr_new(void);
 void wrc_fr_free(wrc_fr_model_t *m);
 void wrc_fr_reset(wrc_fr_model_t *m);
-/* one clock: the eq_ word of this cycle in, the fr_ outputs of this cycle out */
-void wrc_fr_step(wrc_fr_model_t *m, const wrc_word_t *eq, const wrc_fr_cfg_t *cfg, wrc_fr_out_t *out);
+/* one clock: the al_ word of this cycle in, the fr_ outputs of this cycle out */
+void wrc_fr_step(wrc_fr_model_t *m, const wrc_word_t *al, const wrc_fr_cfg_t *cfg, wrc_fr_out_t *out);
 int wrc_fr_codeword_length(int programmed);
 /* codeword start c0 of the latest sector with a sync hit, and its seq; -1 before any */
 int wrc_fr_last_start(const wrc_fr_model_t *m, int *seq);
@@ -215,8 +248,8 @@ typedef struct wrc_al_model wrc_al_model_t;
 wrc_al_model_t *wrc_al_new(void);
 void wrc_al_free(wrc_al_model_t *m);
 void wrc_al_reset(wrc_al_model_t *m);
-/* one clock: the tr_ group of this cycle in, the al_ outputs of this cycle out */
-void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *tr, int skip, wrc_al_out_t *out);
+/* one clock: the eq_ group of this cycle in, the al_ outputs of this cycle out */
+void wrc_al_step(wrc_al_model_t *m, const wrc_word_t *eq, int skip, wrc_al_out_t *out);
 int wrc_al_backlog(const wrc_al_model_t *m);
 
 /* front end */
@@ -274,20 +307,25 @@ wrc_fe_model_t *wrc_fe_new(void);
 void wrc_fe_free(wrc_fe_model_t *m);
 void wrc_fe_reset(wrc_fe_model_t *m);
 /*
- * one clock: the adc inputs and eq_ word of this cycle in, the outputs of
+ * one clock: the adc inputs and dd_ record of this cycle in, the outputs of
  * this cycle out; reset high runs the cycle as one with rst_n low
  */
-void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_word_t *eq,
+void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd,
                  const wrc_fe_zone_t zone[WRC_ZONES], const wrc_fe_cfg_t *cfg, int reset,
                  wrc_fe_out_t *out);
 int wrc_fe_state_f(const wrc_fe_model_t *m);
 int wrc_fe_state_g(const wrc_fe_model_t *m);
 
 /* timing recovery */
-#define WRC_TR_NCO_DELAY 12
+#define WRC_TR_NCO_DELAY 24
+#define WRC_TR_WINDOW 22
 
 typedef struct {
   int freq_init;
+  int freq_learned;
+  int freq_prog;
+  int g1;                   /* the zone's target, for the normalization */
+  int g2;
   int acq_kp1;
   int acq_kp2;
   int acq_ki1;
@@ -300,13 +338,13 @@ typedef struct {
 
 typedef struct {
   int zps_skip;
-  int freq_preset;
+  int fit_en;
+  int freq_clamp;
   int acq_bits;
   int acq_gear;
   int acq_comp;
   int trk_en;
   int trk_gear;
-  int freq_refine;
 } wrc_tr_cfg_t;
 
 typedef struct {
@@ -320,8 +358,12 @@ typedef struct {
   int index[WRC_TR_LANES];
   int mu[WRC_TR_LANES];
   wrc_tr_wb_t wb;
+  int fit_valid;
+  int fit_freq;
   int evt_freq_sat;
   int evt_phase_sat;
+  int evt_fit_clamp;
+  int evt_wb_clamp;
 } wrc_tr_out_t;
 
 typedef struct wrc_tr_model wrc_tr_model_t;
@@ -331,11 +373,12 @@ void wrc_tr_cfg_reset_values(wrc_tr_cfg_t *cfg);
 wrc_tr_model_t *wrc_tr_new(void);
 void wrc_tr_free(wrc_tr_model_t *m);
 void wrc_tr_reset(wrc_tr_model_t *m);
-/* one clock: the fe_ and eq_ words of this cycle in, the tr_ outputs of this cycle out */
-void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_word_t *eq, int freeze,
-                 const wrc_tr_zone_t zone[WRC_ZONES], const wrc_tr_cfg_t *cfg, wrc_tr_out_t *out);
+/* one clock: the fe_ word and te_ record of this cycle in, the tr_ outputs of this cycle out */
+void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_te_t *te, const wrc_tr_zone_t zone[WRC_ZONES],
+                 const wrc_tr_cfg_t *cfg, wrc_tr_out_t *out);
 int wrc_tr_interpolate(const int t[4], int mu);
-int wrc_tr_cordic(int i_sum, int q_sum);
+/* angle of (i, q) in 2^-16 turn, with the pre-rotation scale of the chapter */
+int wrc_tr_cordic(int i_sum, int q_sum, int scale);
 /* loop state of the cycle the nco handled last, for the timing targets */
 int wrc_tr_integrator(const wrc_tr_model_t *m);
 
@@ -345,10 +388,9 @@ typedef struct {
   wrc_fe_cfg_t fe;
   wrc_tr_zone_t tr_zone[WRC_ZONES];
   wrc_tr_cfg_t tr;
-  int tr_freeze;
   int al_skip;
   wrc_eq_set_t eq_zone[WRC_ZONES];
-  int eq_freeze;
+  wrc_eq_cfg_t eq;
   wrc_fr_cfg_t fr;
 } wrc_settings_t;
 
@@ -358,8 +400,8 @@ void wrc_settings_reset(wrc_settings_t *settings);
 typedef struct {
   wrc_fe_out_t fe;
   wrc_tr_out_t tr;
-  wrc_al_out_t al;
   wrc_eq_out_t eq;
+  wrc_al_out_t al;
   wrc_fr_out_t fr;
   int adc[WRC_LANES];
 } wrc_sp_cycle_t;
@@ -402,7 +444,9 @@ enum {
   WRC_IRQ_SEQ_OVERRUN,
   WRC_IRQ_FREQ_SAT,
   WRC_IRQ_PHASE_SAT,
-  WRC_IRQ_SOURCES
+  WRC_IRQ_TR_FIT_CLAMP = 23,
+  WRC_IRQ_TR_WB_CLAMP,
+  WRC_IRQ_EQ_ADAPT_LIMIT
 };
 
 /* the sample-path events and records of one cycle */
@@ -414,6 +458,8 @@ typedef struct {
   int res_seq;
   int res_code;
   uint32_t events;          /* one bit per irq source, results excluded */
+  int fit_valid;            /* first-read fit of the timing unit */
+  int fit_freq;
   wrc_fe_wb_t fe;
   wrc_tr_wb_t tr;
   wrc_eq_wb_t eq;

@@ -56,7 +56,7 @@ static void check_cordic(void) {
     if (expected < 0) {
       expected += 65536.0;
     }
-    int z = wrc_tr_cordic(vectors[n][0], vectors[n][1]);
+    int z = wrc_tr_cordic(vectors[n][0], vectors[n][1], 8);
     double error = fabs(z - expected);
     if (error > 32768.0) {
       error = 65536.0 - error;
@@ -84,9 +84,8 @@ static void check_equalizer(void) {
   taps[WRC_EQ_CURSOR] = 2047;
   x[WRC_EQ_CURSOR] = 100;
   check(wrc_eq_filter(taps, x, &saturated) == 127 && saturated, "saturation flag", saturated, 1);
-  int error;
-  check(wrc_eq_decide(32, 0, 0, 64, 0, &error) == 1 && error == 64 + 64 - 64 - 0, "slicer tie decides 1", error, 64);
-  check(wrc_eq_decide(WRC_ERASED, 1, 1, 0, 0, &error) == 0, "erased sample decides 0", 0, 0);
+  check(wrc_eq_decide(32, 0, 0, 64, 0) == 1, "slicer tie decides 1", wrc_eq_decide(32, 0, 0, 64, 0), 1);
+  check(wrc_eq_decide(WRC_ERASED, 1, 1, 0, 0) == 0, "erased sample decides 0", 0, 0);
 
   /* a static equalizer equals a direct convolution of the sector samples */
   wrc_eq_model_t *m = wrc_eq_new();
@@ -95,35 +94,47 @@ static void check_equalizer(void) {
     memcpy(zone[z].taps, reference_taps, sizeof(reference_taps));
     zone[z].g1 = reference_g1;
     zone[z].g2 = reference_g2;
+    zone[z].tap_shift = 4;
+    zone[z].target_shift = 4;
   }
-  int samples[400];
+  /* words of 3 to 5 samples, with the adaptation enabled but frozen */
+  wrc_eq_cfg_t cfg = {1, 1, 1};
+  int samples[600];
+  int counts[120];
   srand(5);
-  for (int i = 0; i < 400; i++) {
+  for (int i = 0; i < 600; i++) {
     samples[i] = rand() % 201 - 100;
   }
   int errors = 0;
   int words = 0;
+  int fed = 0;
+  int taken = 0;
   for (int cycle = 0; cycle < 120; cycle++) {
     wrc_word_t in;
     memset(&in, 0, sizeof(in));
     if (cycle < 100) {
       in.valid = 1;
+      in.count = 3 + rand() % 3;
+      counts[cycle] = in.count;
       in.sb = wrc_sb_sector(3, 1, 9) | (cycle == 0 ? 1u << WRC_SB_SOS : 0) | (cycle == 99 ? 1u << WRC_SB_EOS : 0);
-      for (int i = 0; i < 4; i++) {
-        in.data[i] = samples[4 * cycle + i];
+      for (int i = 0; i < in.count; i++) {
+        in.data[i] = samples[fed + i];
+        in.track[i] = 1;
       }
+      fed += in.count;
     }
     wrc_eq_out_t out;
-    wrc_eq_step(m, &in, zone, 0, &out);
+    wrc_eq_step(m, &in, zone, &cfg, &out);
     if (!out.word.valid) {
       continue;
     }
-    for (int i = 0; i < 4; i++) {
-      int position = 4 * words + i - 8;
+    errors += out.word.count != counts[words];
+    for (int i = 0; i < out.word.count; i++) {
+      int position = taken + i - 8;
       int64_t acc = 0;
       for (int j = 0; j < WRC_EQ_TAPS; j++) {
         int n = position + 8 - j;
-        acc += (int64_t)reference_taps[j] * (n >= 0 && n < 400 ? samples[n] : 0);
+        acc += (int64_t)reference_taps[j] * (n >= 0 && n < fed ? samples[n] : 0);
       }
       int expected = position < 0 ? WRC_ERASED : (int)floor((acc + 512) / 1024.0);
       if (expected != WRC_ERASED) {
@@ -131,6 +142,7 @@ static void check_equalizer(void) {
       }
       errors += out.word.data[i] != expected;
     }
+    taken += out.word.count;
     words++;
   }
   check(words == 100 && errors == 0, "static equalizer equals the convolution", errors, 0);

@@ -3,46 +3,52 @@ module tb_unit_al;
   import "DPI-C" function int sp_al_begin(input int seed);
   import "DPI-C" function int sp_al_end();
   import "DPI-C" function void sp_al_cycle(
-    input int al_valid,
-    input int al_data,
-    input int al_erase,
-    input int al_sb,
-    input int evt_overflow,
-    output int rst_n,
-    output int tr_valid,
-    output int tr_count,
-    output longint tr_data,
-    output int tr_erase,
-    output int tr_sb,
-    output int skip
+    input  int     al_valid,
+    input  int     al_data,
+    input  int     al_dec,
+    input  int     al_sb,
+    input  longint al_desc,
+    input  int     evt_overflow,
+    output int     rst_n,
+    output int     eq_valid,
+    output int     eq_count,
+    output longint eq_data,
+    output int     eq_dec,
+    output int     eq_sb,
+    output longint eq_desc,
+    output int     skip
   );
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  logic        tr_valid;
-  logic [ 2:0] tr_count;
-  logic [39:0] tr_data;
-  logic [ 4:0] tr_erase;
-  logic [21:0] tr_sb;
+  logic        eq_valid;
+  logic [ 2:0] eq_count;
+  logic [39:0] eq_data;
+  logic [ 4:0] eq_dec;
+  logic [21:0] eq_sb;
+  logic [35:0] eq_desc;
   logic        al_valid;
   logic [31:0] al_data;
-  logic [ 3:0] al_erase;
+  logic [ 3:0] al_dec;
   logic [21:0] al_sb;
+  logic [35:0] al_desc;
   logic [ 7:0] cfg_al_skip;
   logic        evt_overflow;
 
   wrc_aligner dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .tr_valid    (tr_valid),
-      .tr_count    (tr_count),
-      .tr_data     (tr_data),
-      .tr_erase    (tr_erase),
-      .tr_sb       (tr_sb),
+      .eq_valid    (eq_valid),
+      .eq_count    (eq_count),
+      .eq_data     (eq_data),
+      .eq_dec      (eq_dec),
+      .eq_sb       (eq_sb),
+      .eq_desc     (eq_desc),
       .al_valid    (al_valid),
       .al_data     (al_data),
-      .al_erase    (al_erase),
+      .al_dec      (al_dec),
       .al_sb       (al_sb),
+      .al_desc     (al_desc),
       .cfg_al_skip (cfg_al_skip),
       .evt_overflow(evt_overflow)
   );
@@ -61,15 +67,16 @@ module tb_unit_al;
 
   always @(posedge clk) begin
     int r, v, n, e, s, k;
-    longint d;
-    sp_al_cycle(int'(al_valid), int'(al_data), int'(al_erase), int'(al_sb), int'(evt_overflow), r,
-                 v, n, d, e, s, k);
+    longint d, c;
+    sp_al_cycle(int'(al_valid), int'(al_data), int'(al_dec), int'(al_sb), longint'(al_desc),
+                int'(evt_overflow), r, v, n, d, e, s, c, k);
     rst_n       <= r[0];
-    tr_valid    <= v[0];
-    tr_count    <= n[2:0];
-    tr_data     <= d[39:0];
-    tr_erase    <= e[4:0];
-    tr_sb       <= s[21:0];
+    eq_valid    <= v[0];
+    eq_count    <= n[2:0];
+    eq_data     <= d[39:0];
+    eq_dec      <= e[4:0];
+    eq_sb       <= s[21:0];
+    eq_desc     <= c[35:0];
     cfg_al_skip <= k[7:0];
     count++;
     if (count == cycles) begin

@@ -28,11 +28,10 @@ module tb_unit_fe;
     output int read_gate,
     output int sector_tag,
     output int sector_zone,
-    output int eq_valid,
-    output int eq_data,
-    output int eq_dec,
-    output int eq_sb,
-    output longint eq_desc,
+    output int dd_valid,
+    output int dd_seq,
+    output int dd_dc_error,
+    output int dd_agc_error,
     output int dc_freeze,
     output int agc_freeze,
     output int pre_words,
@@ -52,11 +51,10 @@ module tb_unit_fe;
   logic [31:0] fe_data;
   logic [ 3:0] fe_erase;
   logic [21:0] fe_sb;
-  logic        eq_valid;
-  logic [31:0] eq_data;
-  logic [ 3:0] eq_dec;
-  logic [21:0] eq_sb;
-  logic [35:0] eq_desc;
+  logic        dd_valid;
+  logic [ 2:0] dd_seq;
+  logic [12:0] dd_dc_error;
+  logic [12:0] dd_agc_error;
   logic        cfg_dc_freeze;
   logic        cfg_agc_freeze;
   logic [ 7:0] cfg_pre_words;
@@ -93,11 +91,10 @@ module tb_unit_fe;
       .fe_data           (fe_data),
       .fe_erase          (fe_erase),
       .fe_sb             (fe_sb),
-      .eq_valid          (eq_valid),
-      .eq_data           (eq_data),
-      .eq_dec            (eq_dec),
-      .eq_sb             (eq_sb),
-      .eq_desc           (eq_desc),
+      .dd_valid          (dd_valid),
+      .dd_seq            (dd_seq),
+      .dd_dc_error       (dd_dc_error),
+      .dd_agc_error      (dd_agc_error),
       .cfg_dc_freeze     (cfg_dc_freeze),
       .cfg_agc_freeze    (cfg_agc_freeze),
       .cfg_pre_words     (cfg_pre_words),
@@ -148,24 +145,21 @@ module tb_unit_fe;
   end
 
   always @(posedge clk) begin
-    int r, v, d, g, t, z, ev, ed, edec, esb, dfz, afz, pw, changed;
-    longint edesc;
+    int r, v, d, g, t, z, dv, ds, dc, da, dfz, afz, pw, changed;
     sp_fe_cycle(int'(afe_vga_code), int'(afe_offset_code), int'(fe_valid), int'(fe_data),
                  int'(fe_erase), int'(fe_sb), int'(sos_pulse), int'(sos_zone), int'(sos_seq),
                  int'(wb_valid), int'(wb_seq), int'(wb_vga), int'(wb_offset), int'(wb_dc_fine),
-                 int'(evt_adc_gap), r, v, d, g, t, z, ev, ed, edec, esb, edesc, dfz, afz, pw,
-                 changed);
+                 int'(evt_adc_gap), r, v, d, g, t, z, dv, ds, dc, da, dfz, afz, pw, changed);
     rst_n          <= r[0];
     adc_valid      <= v[0];
     adc_data       <= d[23:0];
     read_gate      <= g[0];
     sector_tag     <= t[7:0];
     sector_zone    <= z[1:0];
-    eq_valid       <= ev[0];
-    eq_data        <= ed;
-    eq_dec         <= edec[3:0];
-    eq_sb          <= esb[21:0];
-    eq_desc        <= edesc[35:0];
+    dd_valid       <= dv[0];
+    dd_seq         <= ds[2:0];
+    dd_dc_error    <= dc[12:0];
+    dd_agc_error   <= da[12:0];
     cfg_dc_freeze  <= dfz[0];
     cfg_agc_freeze <= afz[0];
     cfg_pre_words  <= pw[7:0];

@@ -23,20 +23,20 @@ module tb_unit_fr;
     input int evt_abort_early,
     input int evt_alternate,
     output int rst_n,
-    output int eq_valid,
-    output int eq_data,
-    output int eq_dec,
-    output int eq_sb,
-    output longint eq_desc
+    output int al_valid,
+    output int al_data,
+    output int al_dec,
+    output int al_sb,
+    output longint al_desc
   );
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
-  logic        eq_valid;
-  logic [31:0] eq_data;
-  logic [ 3:0] eq_dec;
-  logic [21:0] eq_sb;
-  logic [35:0] eq_desc;
+  logic        al_valid;
+  logic [31:0] al_data;
+  logic [ 3:0] al_dec;
+  logic [21:0] al_sb;
+  logic [35:0] al_desc;
   logic        fr_valid;
   logic [31:0] fr_data;
   logic [21:0] fr_sb;
@@ -58,11 +58,11 @@ module tb_unit_fr;
   wrc_framer dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .eq_valid               (eq_valid),
-      .eq_data                (eq_data),
-      .eq_dec                 (eq_dec),
-      .eq_sb                  (eq_sb),
-      .eq_desc                (eq_desc),
+      .al_valid               (al_valid),
+      .al_data                (al_data),
+      .al_dec                 (al_dec),
+      .al_sb                  (al_sb),
+      .al_desc                (al_desc),
       .fr_valid               (fr_valid),
       .fr_data                (fr_data),
       .fr_sb                  (fr_sb),
@@ -102,11 +102,11 @@ module tb_unit_fr;
                  int'(evt_abort_early), int'(evt_alternate), r, v, d, dec, s, desc);
     sp_fr_cfg(pm, am, pt, at, sw, cl);
     rst_n                   <= r[0];
-    eq_valid                <= v[0];
-    eq_data                 <= d;
-    eq_dec                  <= dec[3:0];
-    eq_sb                   <= s[21:0];
-    eq_desc                 <= desc[35:0];
+    al_valid                <= v[0];
+    al_data                 <= d;
+    al_dec                  <= dec[3:0];
+    al_sb                   <= s[21:0];
+    al_desc                 <= desc[35:0];
     cfg_primary_mark        <= pm;
     cfg_alternate_mark      <= am;
     cfg_primary_threshold   <= pt[5:0];
