@@ -205,6 +205,33 @@ units outside the sample path.
        freeze, latched globals, write-back, early gate falls, resets
      - Timing recovery chapter
      - passes
+   * - ``timing_acq``
+     - timing unit and equalizer on the channel at 30 dB, 16 phases at
+       -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over
+       preamble bits 80 to 95 below 0.04 T over the runs, a fit reported for
+       every first read, no slip to the end of the preamble
+     - Timing recovery chapter (Preamble estimator), design review R7, R13
+     - passes
+   * - ``timing_acq_clean``
+     - the same without noise: every run below 0.04 T, the chapter's
+       noise-free bound at preamble bit 80
+     - design review R14
+     - passes
+   * - ``timing_slip``
+     - timing unit closed through the equalizer's own decisions and errors,
+       reset gains, ten sectors of 36,864 bits at each of -0.3 % and +0.3 %,
+       18.17 dB, a first read and then the written-back frequency, 1 % gaps
+       in ``fe_valid``, gate drops in the preamble and a reset in mid-sector:
+       no slip from preamble bit 88 to the sector end
+     - Timing recovery chapter (Tracking loop), design review R11
+     - passes
+   * - ``timing_learn``
+     - four sectors at +0.2 %: the first-read fit and the learned word near
+       the true word, no record from a sector with an ADC gap, records
+       clamped to the window with the event
+     - Timing recovery chapter (Sector sequence, Frequency fit), design
+       review R13
+     - passes
    * - ``unit_aligner``
      - skip, flush, padding, short gates, overflow and drop, sectors without
        samples, resets

@@ -7,9 +7,9 @@ TIMING_SIM := $(TIMING_BUILD)/tb/tb_timing
 TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f $(RTL_DIR)/equalizer.f 2>/dev/null)) \
 	$(RTL_DIR)/checkers/wrc_timing_checker.sv
 
-TESTS += timing_acq timing_slip
+TESTS += timing_acq timing_acq_clean timing_slip timing_learn
 
-.PHONY: test-timing_acq test-timing_slip
+.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn
 
 # the channel model is plain c, built by gcc and linked into the simulation
 $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
@@ -39,3 +39,14 @@ test-timing_slip: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+6 +verilator+rand+reset+2 +test=slip +snr=18.17 +sectors=10 +gaps=1 +memory=1 +reset_at=32000 +drop=-120 \
 		| tee $(TIMING_BUILD)/slip.log
 	@grep -q '^PASS tb_timing slip' $(TIMING_BUILD)/slip.log
+
+# without noise every run must stay below the bound of the chapter
+test-timing_acq_clean: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+7 +verilator+rand+reset+2 +test=acq +snr=0 +phases=16 +per_run=1 \
+		| tee $(TIMING_BUILD)/acq_clean.log
+	@grep -q '^PASS tb_timing acq' $(TIMING_BUILD)/acq_clean.log
+
+test-timing_learn: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+8 +verilator+rand+reset+2 +test=learn +snr=30 \
+		| tee $(TIMING_BUILD)/learn.log
+	@grep -q '^PASS tb_timing learn' $(TIMING_BUILD)/learn.log

@@ -89,8 +89,17 @@ module tb_timing;
   // reset values of the timing chapter; only the zone's frequency memory changes
   logic [15:0] freq_memory = 16'd0;
   logic        freq_learned = 1'b0;
+  logic [15:0] freq_clamp = 16'd3146;
   int          written_back = 0;
   int          fits = 0;
+  int          fit_words[$];
+  int          record_words[$];
+  int          record_clamps[$];
+
+  // erasure burst injected into one sector of the learning test
+  int          erase_sector = -1;
+  int          input_sector = -1;
+  int          input_cycle = 0;
 
   always #1 clk = ~clk;
 
@@ -114,7 +123,7 @@ module tb_timing;
       .tr_mu            (tr_mu),
       .cfg_zps_skip     (2'd1),
       .cfg_fit_en       (1'b1),
-      .cfg_freq_clamp   (16'd3146),
+      .cfg_freq_clamp   (freq_clamp),
       .cfg_acq_bits     (8'd94),
       .cfg_acq_gear     (5'd4),
       .cfg_acq_comp     (3'd0),
@@ -208,7 +217,14 @@ module tb_timing;
       freq_learned <= 1'b1;
       written_back++;
     end
-    if (rst_n && st_fit_valid) fits++;
+    if (rst_n && wb_valid) begin
+      record_words.push_back(int'($signed(wb_freq)));
+      record_clamps.push_back(int'(evt_wb_clamp));
+    end
+    if (rst_n && st_fit_valid) begin
+      fits++;
+      fit_words.push_back(int'($signed(st_fit_freq)));
+    end
     if (trace_fd != 0 && rst_n)
       $fdisplay(trace_fd, "%0d %h %h %h %0d %0d %h %h %h %h %h %0d %h", cycle, fe_valid, fe_data,
                 fe_sb, tr_valid, tr_count, tr_data, tr_index, tr_mu, tr_sb, tr_track, te_valid,
@@ -219,6 +235,14 @@ module tb_timing;
       fe_valid <= 1'b1;
       fe_data <= data;
       fe_sb <= sb[21:0];
+      if (sb[0]) begin
+        input_sector = input_sector + 1;
+        input_cycle  = 0;
+      end else begin
+        input_cycle = input_cycle + 1;
+      end
+      // an adc gap of eight words in the codeword of the chosen sector
+      fe_erase <= (input_sector == erase_sector && input_cycle >= 300 && input_cycle < 308) ? 4'hf : 4'h0;
       // the word driven at the last edge in reset is the first one accepted
       if (!rst_n) word_base <= tbt_cycle() - 1;
     end else begin
@@ -235,10 +259,19 @@ module tb_timing;
     end
   end
 
+  task automatic run_channel_reset_counters();
+    input_sector = -1;
+    input_cycle  = 0;
+    record_words.delete();
+    record_clamps.delete();
+    fit_words.delete();
+  endtask
+
   task automatic run_channel(input real offset, input real phase, input real snr, input int seed,
                              input int cw_len, input int sectors, input int track, input int cycles);
     rst_n   = 1'b0;
     running = 0;
+    run_channel_reset_counters();
     repeat (3) @(posedge clk);
     if (tbt_open(
             offset, phase, snr, seed, cw_len, sectors, LSB_PER_UNIT, track, drop_bit
@@ -279,6 +312,7 @@ module tb_timing;
     real track_rms;
     int scored;
     int slips;
+    bit per_run = 0;
     static real offsets[3] = '{-0.003, 0.0, 0.003};
 
     if (!$value$plusargs("test=%s", test)) test = "acq";
@@ -295,6 +329,7 @@ module tb_timing;
       if ($value$plusargs("memory=%d", value)) use_memory = value[0];
       if ($value$plusargs("reset_at=%d", value)) reset_at = value;
       if ($value$plusargs("drop=%d", value)) drop_bit = value;
+      if ($value$plusargs("per_run=%d", value)) per_run = value[0];
     end
 
     if (test == "acq") begin
@@ -321,7 +356,7 @@ module tb_timing;
             runs++;
             sum_sq += rms * rms;
             if (rms > worst) worst = rms;
-            if (scored < 15 || slips != 0) begin
+            if (scored < 15 || slips != 0 || (per_run && rms >= TARGET_RMS)) begin
               failures++;
               $display("  offset %0.4f phase %0.3f: rms %0.4f T over %0d samples, %0d slips",
                        offsets[o], 0.1 + real'(p) / phases, rms, scored, slips);
@@ -369,6 +404,54 @@ module tb_timing;
           failures++;
         end
         if (use_memory && written_back == 0) failures++;
+      end
+    end else if (test == "learn") begin
+      // first read, then a sector with an adc gap, then a learned sector with a narrow clamp
+      int truth;
+      truth = $rtoi($floor((1.0 / (1.0 + 0.002) - 1.0) * 1048576.0 + 0.5));
+      $display("learned frequency: four sectors at +0.2%% (word %0d), snr %0.1f dB", truth, snr);
+      use_memory   = 1;
+      freq_memory  = 16'd0;
+      freq_learned = 1'b0;
+      freq_clamp   = 16'd3146;
+      erase_sector = 1;
+      fork
+        run_channel(0.002, 0.61, snr, 41, 4096, 4, 1, 4 * 1240 + 400);
+        begin
+          // narrow the clamp once the third sector starts at the input
+          wait (input_sector == 2);
+          freq_clamp = 16'd1000;
+        end
+      join
+      $display("  records %p, clamp events %p, fits %p", record_words, record_clamps, fit_words);
+      if (fit_words.size() != 1) begin
+        $display("  expected exactly one first-read fit");
+        failures++;
+      end else if (fit_words[0] < truth - 300 || fit_words[0] > truth + 300) begin
+        $display("  fit %0d is more than 300 from the true word", fit_words[0]);
+        failures++;
+      end
+      // sector 1 is erased and presents no record
+      if (record_words.size() != 3) begin
+        $display("  expected records of sectors 0, 2 and 3 only");
+        failures++;
+      end else begin
+        if (record_words[0] < truth - 100 || record_words[0] > truth + 100 || record_clamps[0] != 0) begin
+          $display("  record of sector 0 is %0d", record_words[0]);
+          failures++;
+        end
+        if (record_words[1] != -1000 || record_clamps[1] != 1 || record_words[2] != -1000 ||
+            record_clamps[2] != 1) begin
+          $display("  records of sectors 2 and 3 are not clamped to -1000 with the event");
+          failures++;
+        end
+      end
+      for (int s = 0; s < tbt_sector_count(); s++) begin
+        tbt_sector_result(s, rms, scored, slips, track_rms);
+        if (slips != 0) begin
+          $display("  sector %0d: %0d slips", s, slips);
+          failures++;
+        end
       end
     end else begin
       $display("FAIL tb_timing: unknown test %s", test);
