@@ -172,7 +172,7 @@ module wrc_equalizer (
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       own_erase[lane] = line_erase_reg[LOOKBACK+lane];
-      usable[lane] = lane < line_count_reg && line_track_reg[LOOKBACK+lane] &&
+      usable[lane] = lane[WRC_COUNT_W-1:0] < line_count_reg && line_track_reg[LOOKBACK+lane] &&
           !(|line_erase_reg[lane+:TAPS]);
     end
   end

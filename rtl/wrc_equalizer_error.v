@@ -66,6 +66,8 @@ module wrc_equalizer_error (
   reg        [   LANES+1:0] decisions;
   reg signed [ LEVEL_W-1:0] level       [0:LANES];
   reg signed [WRC_EQ_W-1:0] sample      [0:LANES];
+  reg signed [  TERM_W-1:0] sample_wide [0:LANES];
+  reg signed [  TERM_W-1:0] level_wide  [0:LANES];
   reg        [     LANES:0] ok;
   reg signed [  DIFF_W-1:0] doubled;
   reg signed [  DIFF_W-1:0] difference;
@@ -87,6 +89,8 @@ module wrc_equalizer_error (
     level[0]  = prev_level_reg;
     sample[0] = prev_sample_reg;
     ok[0]     = prev_ok_reg;
+    sample_wide[0] = $signed({{(TERM_W - WRC_EQ_W) {prev_sample_reg[WRC_EQ_W-1]}}, prev_sample_reg});
+    level_wide[0] = $signed({{(TERM_W - LEVEL_W) {prev_level_reg[LEVEL_W-1]}}, prev_level_reg});
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       sample[lane+1] = $signed(s_data[lane*WRC_EQ_W+:WRC_EQ_W]);
       ok[lane+1] = s_usable[lane];
@@ -95,25 +99,29 @@ module wrc_equalizer_error (
       level[lane+1] = decisions[lane] ? level[lane+1] + g2 : level[lane+1] - g2;
       dec1_next[lane] = decisions[lane+1];
       dec2_next[lane] = decisions[lane];
+      sample_wide[lane+1] = $signed(
+          {{(TERM_W - WRC_EQ_W) {sample[lane+1][WRC_EQ_W-1]}}, sample[lane+1]}
+      );
+      level_wide[lane+1] = $signed({{(TERM_W - LEVEL_W) {level[lane+1][LEVEL_W-1]}}, level[lane+1]});
     end
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      doubled = {{(DIFF_W - WRC_EQ_W - 1) {sample[lane+1][WRC_EQ_W-1]}}, sample[lane+1], 1'b0};
-      difference = doubled - {level[lane+1][LEVEL_W-1], level[lane+1]};
-      dc_next[lane*DIFF_W+:DIFF_W] = ok[lane+1] ? difference : {DIFF_W{1'b0}};
+      doubled = $signed({{(DIFF_W - WRC_EQ_W - 1) {sample[lane+1][WRC_EQ_W-1]}}, sample[lane+1], 1'b0});
+      difference = doubled - $signed({level[lane+1][LEVEL_W-1], level[lane+1]});
+      dc_next[lane*DIFF_W+:DIFF_W] = ok[lane+1] ? $unsigned(difference) : {DIFF_W{1'b0}};
       if (!ok[lane+1] || level[lane+1] == 0) begin
         agc_next[lane*DIFF_W+:DIFF_W] = {DIFF_W{1'b0}};
       end else if (level[lane+1] > 0) begin
-        agc_next[lane*DIFF_W+:DIFF_W] = -difference;
+        agc_next[lane*DIFF_W+:DIFF_W] = $unsigned(-difference);
       end else begin
-        agc_next[lane*DIFF_W+:DIFF_W] = difference;
+        agc_next[lane*DIFF_W+:DIFF_W] = $unsigned(difference);
       end
       nonzero_next[lane]  = ok[lane+1] && difference != 0;
       negative_next[lane] = difference[DIFF_W-1];
 
       te_mask_next[lane] = ok[lane+1] && ok[lane];
-      term = sample[lane+1] * level[lane] - sample[lane] * level[lane+1];
-      te_next[lane*TERM_W+:TERM_W] = te_mask_next[lane] ? term : {TERM_W{1'b0}};
+      term = sample_wide[lane+1] * level_wide[lane] - sample_wide[lane] * level_wide[lane+1];
+      te_next[lane*TERM_W+:TERM_W] = te_mask_next[lane] ? $unsigned(term) : {TERM_W{1'b0}};
     end
   end
 
@@ -235,10 +243,10 @@ module wrc_equalizer_error (
   always @(posedge clk) begin
     if (error_valid_reg) begin
       sum_seq_reg  <= seq_reg;
-      te_sum_reg   <= te_sum;
+      te_sum_reg   <= $unsigned(te_sum);
       te_terms_reg <= te_terms;
-      dc_sum_reg   <= dc_sum;
-      agc_sum_reg  <= agc_sum;
+      dc_sum_reg   <= $unsigned(dc_sum);
+      agc_sum_reg  <= $unsigned(agc_sum);
     end
   end
 

@@ -56,6 +56,7 @@ module wrc_equalizer_lms (
   localparam SHIFT_W = 5;
   localparam HELD_LOW = 7;
   localparam HELD_HIGH = 8;
+  localparam signed [TARGET_GRADIENT_W-1:0] ONE = 1;
 
   localparam signed [WORK_W:0] WORK_MAX = (1 <<< (WORK_W - 1)) - 1;
   localparam signed [WORK_W:0] WORK_MIN = -(1 <<< (WORK_W - 1));
@@ -103,10 +104,16 @@ module wrc_equalizer_lms (
     g2_gradient_next = {TARGET_GRADIENT_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (s_sign_nonzero[lane]) begin
-        g1_gradient_next = (s_sign_negative[lane] ^ s_dec1[lane]) ? g1_gradient_next + 1'b1 :
-            g1_gradient_next - 1'b1;
-        g2_gradient_next = (s_sign_negative[lane] ^ s_dec2[lane]) ? g2_gradient_next + 1'b1 :
-            g2_gradient_next - 1'b1;
+        if (s_sign_negative[lane] ^ s_dec1[lane]) begin
+          g1_gradient_next = g1_gradient_next + ONE;
+        end else begin
+          g1_gradient_next = g1_gradient_next - ONE;
+        end
+        if (s_sign_negative[lane] ^ s_dec2[lane]) begin
+          g2_gradient_next = g2_gradient_next + ONE;
+        end else begin
+          g2_gradient_next = g2_gradient_next - ONE;
+        end
       end
     end
   end
@@ -209,13 +216,13 @@ module wrc_equalizer_lms (
           $signed({step_reg[tap][WORK_W-1], step_reg[tap]});
       if (apply && adapt_taps_reg && tap != HELD_LOW && tap != HELD_HIGH) begin
         if (tap_sum > WORK_MAX) begin
-          work_next[tap] = WORK_MAX[WORK_W-1:0];
+          work_next[tap] = $signed(WORK_MAX[WORK_W-1:0]);
           limit_next = 1'b1;
         end else if (tap_sum < WORK_MIN) begin
-          work_next[tap] = WORK_MIN[WORK_W-1:0];
+          work_next[tap] = $signed(WORK_MIN[WORK_W-1:0]);
           limit_next = 1'b1;
         end else begin
-          work_next[tap] = tap_sum[WORK_W-1:0];
+          work_next[tap] = $signed(tap_sum[WORK_W-1:0]);
         end
       end
     end
@@ -226,24 +233,24 @@ module wrc_equalizer_lms (
       target_sum = $signed({g1_work_reg[TARGET_WORK_W-1], g1_work_reg}) +
           $signed({g1_step_reg[TARGET_WORK_W-1], g1_step_reg});
       if (target_sum > TARGET_MAX) begin
-        g1_work_next = TARGET_MAX[TARGET_WORK_W-1:0];
+        g1_work_next = $signed(TARGET_MAX[TARGET_WORK_W-1:0]);
         limit_next   = 1'b1;
       end else if (target_sum < TARGET_MIN) begin
-        g1_work_next = TARGET_MIN[TARGET_WORK_W-1:0];
+        g1_work_next = $signed(TARGET_MIN[TARGET_WORK_W-1:0]);
         limit_next   = 1'b1;
       end else begin
-        g1_work_next = target_sum[TARGET_WORK_W-1:0];
+        g1_work_next = $signed(target_sum[TARGET_WORK_W-1:0]);
       end
       target_sum = $signed({g2_work_reg[TARGET_WORK_W-1], g2_work_reg}) +
           $signed({g2_step_reg[TARGET_WORK_W-1], g2_step_reg});
       if (target_sum > TARGET_MAX) begin
-        g2_work_next = TARGET_MAX[TARGET_WORK_W-1:0];
+        g2_work_next = $signed(TARGET_MAX[TARGET_WORK_W-1:0]);
         limit_next   = 1'b1;
       end else if (target_sum < TARGET_MIN) begin
-        g2_work_next = TARGET_MIN[TARGET_WORK_W-1:0];
+        g2_work_next = $signed(TARGET_MIN[TARGET_WORK_W-1:0]);
         limit_next   = 1'b1;
       end else begin
-        g2_work_next = target_sum[TARGET_WORK_W-1:0];
+        g2_work_next = $signed(target_sum[TARGET_WORK_W-1:0]);
       end
     end else begin
       target_sum = {(TARGET_WORK_W + 1) {1'b0}};
@@ -278,10 +285,10 @@ module wrc_equalizer_lms (
       limit_reg    <= limit_next;
       if (commit) begin
         for (tap = 0; tap < TAPS; tap = tap + 1) begin
-          work_reg[tap] <= {commit_taps[tap*TAP_W+:TAP_W], {FRACTION{1'b0}}};
+          work_reg[tap] <= $signed({commit_taps[tap*TAP_W+:TAP_W], {FRACTION{1'b0}}});
         end
-        g1_work_reg      <= {commit_target[0+:WRC_TARGET_W], {FRACTION{1'b0}}};
-        g2_work_reg      <= {commit_target[WRC_TARGET_W+:WRC_TARGET_W], {FRACTION{1'b0}}};
+        g1_work_reg      <= $signed({commit_target[0+:WRC_TARGET_W], {FRACTION{1'b0}}});
+        g2_work_reg      <= $signed({commit_target[WRC_TARGET_W+:WRC_TARGET_W], {FRACTION{1'b0}}});
         seq_reg          <= commit_seq;
         tap_shift_reg    <= commit_tap_shift;
         target_shift_reg <= commit_target_shift;

@@ -19,15 +19,11 @@ module wrc_frontend (
     output wire [ 3:0] fe_erase,
     output wire [21:0] fe_sb,
 
-    // equalizer feedback
-    input wire        eq_valid,
-    input wire [31:0] eq_data,
-    input wire [ 3:0] eq_dec,
-    input wire [21:0] eq_sb,
-    // only the target bits of the descriptor are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [35:0] eq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // decision-directed errors from the equalizer
+    input wire        dd_valid,
+    input wire [ 2:0] dd_seq,
+    input wire [12:0] dd_dc_error,
+    input wire [12:0] dd_agc_error,
 
     // settings
     input wire        cfg_dc_freeze,
@@ -250,11 +246,10 @@ module wrc_frontend (
       .out_data            (fe_data),
       .out_erase           (fe_erase),
       .out_sb              (fe_sb),
-      .eq_valid            (eq_valid),
-      .eq_data             (eq_data),
-      .eq_dec              (eq_dec),
-      .eq_sb               (eq_sb),
-      .eq_desc             (eq_desc),
+      .dd_valid            (dd_valid),
+      .dd_seq              (dd_seq),
+      .dd_dc_error         (dd_dc_error),
+      .dd_agc_error        (dd_agc_error),
       .corr                (corr),
       .afe_vga_code        (afe_vga_code),
       .afe_offset_code     (afe_offset_code),

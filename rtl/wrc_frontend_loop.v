@@ -25,15 +25,11 @@ module wrc_frontend_loop (
     input wire [ 3:0] out_erase,
     input wire [21:0] out_sb,
 
-    // equalizer words
-    input wire        eq_valid,
-    input wire [31:0] eq_data,
-    input wire [ 3:0] eq_dec,
-    input wire [21:0] eq_sb,
-    // only the target bits of the descriptor are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [35:0] eq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // decision-directed errors from the equalizer
+    input wire        dd_valid,
+    input wire [ 2:0] dd_seq,
+    input wire [12:0] dd_dc_error,
+    input wire [12:0] dd_agc_error,
 
     output wire [9:0] corr,
     output wire [6:0] afe_vga_code,
@@ -62,8 +58,6 @@ module wrc_frontend_loop (
   localparam SUM_W = 10;
   localparam SQUARE_W = 16;
   localparam PRE_AGC_W = 18;
-  localparam LEVEL_W = 10;
-  localparam DIFF_W = 11;
   localparam DD_SUM_W = 13;
   localparam DELTA_W = PRE_AGC_W + FRAC;
   localparam ACC_W = DELTA_W + 2;
@@ -82,10 +76,7 @@ module wrc_frontend_loop (
   localparam signed [DC_W:0] DC_HALF = 1 <<< (FRAC - 1);
   localparam [AGC_W:0] AGC_HALF = 1 << (FRAC - 1);
   localparam signed [DC_W+1:0] CORR_HALF = 1 <<< (FRAC - 1);
-  localparam signed [WRC_EQ_W-1:0] ERASED = $signed(WRC_ERASED);
-  localparam signed [LEVEL_W-1:0] LEVEL_ONE = 64;
 
-  integer                    lane;
 
   // loop state
   reg                        open_reg;
@@ -283,129 +274,26 @@ module wrc_frontend_loop (
   end
 
   // decision-directed error, input register (D1)
-  reg                    dd1_valid_reg;
-  reg [   WRC_SEQ_W-1:0] dd1_seq_reg;
-  reg                    dd1_sos_reg;
-  reg [            31:0] dd1_data_reg;
-  reg [   WRC_LANES-1:0] dd1_dec_reg;
-  reg [WRC_TARGET_W-1:0] dd1_g1_reg;
-  reg [WRC_TARGET_W-1:0] dd1_g2_reg;
+  reg                        dd1_valid_reg;
+  reg        [WRC_SEQ_W-1:0] dd1_seq_reg;
+  reg signed [ DD_SUM_W-1:0] dd_dc_error_reg;
+  reg signed [ DD_SUM_W-1:0] dd_agc_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dd1_valid_reg <= 1'b0;
     end else begin
-      dd1_valid_reg <= eq_valid;
+      dd1_valid_reg <= dd_valid;
     end
   end
 
   always @(posedge clk) begin
-    dd1_seq_reg  <= eq_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
-    dd1_sos_reg  <= eq_sb[WRC_SB_SOS];
-    dd1_data_reg <= eq_data;
-    dd1_dec_reg  <= eq_dec;
-    dd1_g1_reg   <= eq_desc[WRC_DESC_G1_LSB+:WRC_TARGET_W];
-    dd1_g2_reg   <= eq_desc[WRC_DESC_G2_LSB+:WRC_TARGET_W];
+    dd1_seq_reg      <= dd_seq;
+    dd_dc_error_reg  <= $signed(dd_dc_error);
+    dd_agc_error_reg <= $signed(dd_agc_error);
   end
 
-  // decision-directed error, lane differences (D2)
-  reg         [WRC_TARGET_W-1:0] g1_reg;
-  reg         [WRC_TARGET_W-1:0] g2_reg;
-  reg         [             1:0] history_reg;
-
-  wire        [WRC_TARGET_W-1:0] g1_use;
-  wire        [WRC_TARGET_W-1:0] g2_use;
-  wire signed [     LEVEL_W-1:0] g1_wide;
-  wire signed [     LEVEL_W-1:0] g2_wide;
-  wire        [   WRC_LANES+1:0] decisions;
-
-  assign g1_use    = dd1_sos_reg ? dd1_g1_reg : g1_reg;
-  assign g2_use    = dd1_sos_reg ? dd1_g2_reg : g2_reg;
-  assign decisions = {dd1_dec_reg, history_reg};
-  assign g1_wide   = $signed({{(LEVEL_W - WRC_TARGET_W) {g1_use[WRC_TARGET_W-1]}}, g1_use});
-  assign g2_wide   = $signed({{(LEVEL_W - WRC_TARGET_W) {g2_use[WRC_TARGET_W-1]}}, g2_use});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      g1_reg      <= {WRC_TARGET_W{1'b0}};
-      g2_reg      <= {WRC_TARGET_W{1'b0}};
-      history_reg <= 2'b00;
-    end else if (dd1_valid_reg) begin
-      g1_reg      <= g1_use;
-      g2_reg      <= g2_use;
-      history_reg <= dd1_dec_reg[WRC_LANES-1:WRC_LANES-2];
-    end
-  end
-
-  reg signed [  LEVEL_W-1:0] level;
-  reg signed [ WRC_EQ_W-1:0] equalized;
-  reg        [   DIFF_W-1:0] doubled;
-  reg        [ DIFF_W*4-1:0] diff_next;
-  reg        [WRC_LANES-1:0] positive_next;
-  reg        [WRC_LANES-1:0] negative_next;
-
-  always @(*) begin
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
-      equalized = $signed(dd1_data_reg[lane*WRC_EQ_W+:WRC_EQ_W]);
-      level = decisions[lane+2] ? LEVEL_ONE : -LEVEL_ONE;
-      level = decisions[lane+1] ? level + g1_wide : level - g1_wide;
-      level = decisions[lane] ? level + g2_wide : level - g2_wide;
-      doubled = {{(DIFF_W - WRC_EQ_W - 1) {equalized[WRC_EQ_W-1]}}, equalized, 1'b0};
-      if (equalized == ERASED) begin
-        diff_next[lane*DIFF_W+:DIFF_W] = {DIFF_W{1'b0}};
-      end else begin
-        diff_next[lane*DIFF_W+:DIFF_W] = doubled - {level[LEVEL_W-1], level};
-      end
-      positive_next[lane] = level > 0;
-      negative_next[lane] = level < 0;
-    end
-  end
-
-  reg                 dd2_valid_reg;
-  reg [WRC_SEQ_W-1:0] dd2_seq_reg;
-  reg [ DIFF_W*4-1:0] dd2_diff_reg;
-  reg [WRC_LANES-1:0] dd2_positive_reg;
-  reg [WRC_LANES-1:0] dd2_negative_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dd2_valid_reg <= 1'b0;
-    end else begin
-      dd2_valid_reg <= dd1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    dd2_seq_reg      <= dd1_seq_reg;
-    dd2_diff_reg     <= diff_next;
-    dd2_positive_reg <= positive_next;
-    dd2_negative_reg <= negative_next;
-  end
-
-  // decision-directed error, scaled deltas (D3)
-  reg signed [DD_SUM_W-1:0] diff_lane;
-  reg signed [DD_SUM_W-1:0] dd_dc_error;
-  reg signed [DD_SUM_W-1:0] dd_agc_error;
-
-  always @(*) begin
-    dd_dc_error  = {DD_SUM_W{1'b0}};
-    dd_agc_error = {DD_SUM_W{1'b0}};
-    for (lane = 0; lane < WRC_LANES; lane = lane + 1) begin
-      diff_lane = $signed(
-          {
-            {(DD_SUM_W - DIFF_W) {dd2_diff_reg[lane*DIFF_W+DIFF_W-1]}},
-            dd2_diff_reg[lane*DIFF_W+:DIFF_W]
-          }
-      );
-      dd_dc_error = dd_dc_error + diff_lane;
-      if (dd2_positive_reg[lane]) begin
-        dd_agc_error = dd_agc_error - diff_lane;
-      end else if (dd2_negative_reg[lane]) begin
-        dd_agc_error = dd_agc_error + diff_lane;
-      end
-    end
-  end
-
+  // decision-directed error, scaled deltas (D2)
   reg                        dd3_valid_reg;
   reg        [WRC_SEQ_W-1:0] dd3_seq_reg;
   reg signed [  DELTA_W-1:0] dd3_dc_delta_reg;
@@ -415,17 +303,17 @@ module wrc_frontend_loop (
     if (!rst_n) begin
       dd3_valid_reg <= 1'b0;
     end else begin
-      dd3_valid_reg <= dd2_valid_reg;
+      dd3_valid_reg <= dd1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    dd3_seq_reg <= dd2_seq_reg;
+    dd3_seq_reg <= dd1_seq_reg;
     dd3_dc_delta_reg <= ($signed(
-        {{(DELTA_W - DD_SUM_W) {dd_dc_error[DD_SUM_W-1]}}, dd_dc_error}
+        {{(DELTA_W - DD_SUM_W) {dd_dc_error_reg[DD_SUM_W-1]}}, dd_dc_error_reg}
     ) <<< FRAC) >>> dc_dd_shift_use;
     dd3_agc_delta_reg <= ($signed(
-        {{(DELTA_W - DD_SUM_W) {dd_agc_error[DD_SUM_W-1]}}, dd_agc_error}
+        {{(DELTA_W - DD_SUM_W) {dd_agc_error_reg[DD_SUM_W-1]}}, dd_agc_error_reg}
     ) <<< FRAC) >>> agc_dd_shift_use;
   end
 

@@ -76,7 +76,7 @@ module wrc_tentative_slicer #(
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       sample = s_data[lane*WRC_EQ_W+:WRC_EQ_W];
-      in_word[lane] = lane < s_count;
+      in_word[lane] = lane[WRC_COUNT_W-1:0] < s_count;
       erased[lane] = sample == WRC_ERASED;
       for (state = 0; state < HISTORIES; state = state + 1) begin
         metric = $signed({{(METRIC_W - WRC_EQ_W - 1) {sample[WRC_EQ_W-1]}}, sample, 1'b0}) - isi[state];

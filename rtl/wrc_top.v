@@ -66,18 +66,31 @@ module wrc_top (
     wire [WRC_COUNT_W-1:0]          tr_count;
     wire [WRC_TR_LANES*WRC_TR_W-1:0] tr_data;
     wire [WRC_TR_LANES-1:0]         tr_erase;
+    wire [WRC_TR_LANES-1:0]         tr_track;
     wire [WRC_SB_W-1:0]             tr_sb;
 
-    wire                            al_valid;
-    wire [WRC_LANES*WRC_TR_W-1:0]   al_data;
-    wire [WRC_LANES-1:0]            al_erase;
-    wire [WRC_SB_W-1:0]             al_sb;
-
     wire                            eq_valid;
-    wire [WRC_LANES*WRC_EQ_W-1:0]   eq_data;
-    wire [WRC_LANES-1:0]            eq_dec;
+    wire [WRC_COUNT_W-1:0]          eq_count;
+    wire [WRC_TR_LANES*WRC_EQ_W-1:0] eq_data;
+    wire [WRC_TR_LANES-1:0]         eq_dec;
     wire [WRC_SB_W-1:0]             eq_sb;
     wire [WRC_DESC_W-1:0]           eq_desc;
+
+    wire                            al_valid;
+    wire [WRC_LANES*WRC_EQ_W-1:0]   al_data;
+    wire [WRC_LANES-1:0]            al_dec;
+    wire [WRC_SB_W-1:0]             al_sb;
+    wire [WRC_DESC_W-1:0]           al_desc;
+
+    // loop errors from the equalizer
+    wire        te_valid;
+    wire [2:0]  te_seq;
+    wire [23:0] te_error;
+    wire [2:0]  te_count;
+    wire        dd_valid;
+    wire [2:0]  dd_seq;
+    wire [12:0] dd_dc_error;
+    wire [12:0] dd_agc_error;
 
     wire                            fr_valid;
     wire [WRC_LANES*WRC_EQ_W-1:0]   fr_data;
@@ -94,8 +107,11 @@ module wrc_top (
     wire [5:0] cfg_alternate_threshold;
     wire [15:0] cfg_codeword_length;
     wire cfg_dc_freeze;
-    wire cfg_freq_preset;
-    wire cfg_freq_refine;
+    wire cfg_fit_en;
+    wire [15:0] cfg_freq_clamp;
+    wire cfg_eq_adapt_taps;
+    wire cfg_eq_adapt_target;
+    wire cfg_eq_freeze;
     wire [7:0] cfg_pre_words;
     wire [31:0] cfg_primary_mark;
     wire [5:0] cfg_primary_threshold;
@@ -103,13 +119,17 @@ module wrc_top (
     wire cfg_trk_en;
     wire [11:0] cfg_trk_gear;
     wire [1:0] cfg_zps_skip;
-    wire [43:0] eq_error;
     wire evt_abort;
     wire evt_abort_early;
     wire evt_adc_gap;
     wire evt_al_overflow;
     wire evt_alternate;
     wire evt_eq_saturation;
+    wire evt_eq_adapt_limit;
+    wire evt_fit_clamp;
+    wire evt_wb_clamp;
+    wire st_fit_valid;
+    wire [15:0] st_fit_freq;
     wire evt_ext_drop;
     wire evt_ext_length;
     wire evt_freq_sat;
@@ -164,6 +184,10 @@ module wrc_top (
     wire [63:0] zone_dc_fine;
     wire [19:0] zone_dc_pre_shift;
     wire [63:0] zone_freq_init;
+    wire [3:0] zone_freq_learned;
+    wire [63:0] zone_freq_prog;
+    wire [19:0] zone_eq_tap_shift;
+    wire [19:0] zone_eq_target_shift;
     wire [31:0] zone_g1;
     wire [31:0] zone_g2;
     wire [319:0] zone_np_p1;
@@ -191,11 +215,10 @@ module wrc_top (
         .fe_data(fe_data),
         .fe_erase(fe_erase),
         .fe_sb(fe_sb),
-        .eq_valid(eq_valid),
-        .eq_data(eq_data),
-        .eq_dec(eq_dec),
-        .eq_sb(eq_sb),
-        .eq_desc(eq_desc),
+        .dd_valid(dd_valid),
+        .dd_seq(dd_seq),
+        .dd_dc_error(dd_dc_error),
+        .dd_agc_error(dd_agc_error),
         .cfg_dc_freeze(cfg_dc_freeze),
         .cfg_agc_freeze(cfg_agc_freeze),
         .cfg_pre_words(cfg_pre_words),
@@ -226,28 +249,30 @@ module wrc_top (
         .fe_data(fe_data),
         .fe_erase(fe_erase),
         .fe_sb(fe_sb),
-        .eq_valid(eq_valid),
-        .eq_data(eq_data),
-        .eq_dec(eq_dec),
-        .eq_sb(eq_sb),
-        .eq_desc(eq_desc),
-        .freeze(1'b0),
+        .te_valid(te_valid),
+        .te_error(te_error),
+        .te_seq(te_seq),
         .tr_valid(tr_valid),
         .tr_count(tr_count),
         .tr_data(tr_data),
         .tr_erase(tr_erase),
+        .tr_track(tr_track),
         .tr_sb(tr_sb),
         .tr_index(tr_index),
         .tr_mu(tr_mu),
         .cfg_zps_skip(cfg_zps_skip),
-        .cfg_freq_preset(cfg_freq_preset),
-        .cfg_freq_refine(cfg_freq_refine),
+        .cfg_fit_en(cfg_fit_en),
+        .cfg_freq_clamp(cfg_freq_clamp),
         .cfg_acq_bits(cfg_acq_bits),
         .cfg_acq_gear(cfg_acq_gear),
         .cfg_acq_comp(cfg_acq_comp),
         .cfg_trk_en(cfg_trk_en),
         .cfg_trk_gear(cfg_trk_gear),
         .zone_freq_init(zone_freq_init),
+        .zone_freq_learned(zone_freq_learned),
+        .zone_freq_prog(zone_freq_prog),
+        .zone_g1(zone_g1),
+        .zone_g2(zone_g2),
         .zone_acq_kp1(zone_acq_kp1),
         .zone_acq_kp2(zone_acq_kp2),
         .zone_acq_ki1(zone_acq_ki1),
@@ -260,58 +285,79 @@ module wrc_top (
         .wb_seq(wb_tr_seq),
         .wb_freq(wb_tr_freq),
         .evt_freq_sat(evt_freq_sat),
-        .evt_phase_sat(evt_phase_sat)
+        .evt_phase_sat(evt_phase_sat),
+        .st_fit_valid(st_fit_valid),
+        .st_fit_freq(st_fit_freq),
+        .evt_fit_clamp(evt_fit_clamp),
+        .evt_wb_clamp(evt_wb_clamp)
     );
 
-    wrc_aligner u_aligner (
+    wrc_equalizer u_equalizer (
         .clk(clk),
         .rst_n(rst_n),
         .tr_valid(tr_valid),
         .tr_count(tr_count),
         .tr_data(tr_data),
         .tr_erase(tr_erase),
+        .tr_track(tr_track),
         .tr_sb(tr_sb),
-        .al_valid(al_valid),
-        .al_data(al_data),
-        .al_erase(al_erase),
-        .al_sb(al_sb),
-        .cfg_al_skip(cfg_al_skip),
-        .evt_overflow(evt_al_overflow)
-    );
-
-    wrc_equalizer u_equalizer (
-        .clk(clk),
-        .rst_n(rst_n),
-        .al_valid(al_valid),
-        .al_data(al_data),
-        .al_erase(al_erase),
-        .al_sb(al_sb),
         .eq_valid(eq_valid),
+        .eq_count(eq_count),
         .eq_data(eq_data),
         .eq_dec(eq_dec),
-        .eq_error(eq_error),
         .eq_sb(eq_sb),
         .eq_desc(eq_desc),
+        .te_valid(te_valid),
+        .te_seq(te_seq),
+        .te_error(te_error),
+        .te_count(te_count),
+        .dd_valid(dd_valid),
+        .dd_seq(dd_seq),
+        .dd_dc_error(dd_dc_error),
+        .dd_agc_error(dd_agc_error),
         .zone_taps(zone_taps),
         .zone_g1(zone_g1),
         .zone_g2(zone_g2),
-        .freeze(1'b1),
+        .zone_eq_tap_shift(zone_eq_tap_shift),
+        .zone_eq_target_shift(zone_eq_target_shift),
+        .cfg_eq_adapt_taps(cfg_eq_adapt_taps),
+        .cfg_eq_adapt_target(cfg_eq_adapt_target),
+        .cfg_eq_freeze(cfg_eq_freeze),
         .wb_valid(wb_eq_valid),
         .wb_seq(wb_eq_seq),
         .wb_taps(wb_eq_taps),
         .wb_g1(wb_eq_g1),
         .wb_g2(wb_eq_g2),
-        .evt_saturation(evt_eq_saturation)
+        .evt_saturation(evt_eq_saturation),
+        .evt_adapt_limit(evt_eq_adapt_limit)
+    );
+
+    wrc_aligner u_aligner (
+        .clk(clk),
+        .rst_n(rst_n),
+        .eq_valid(eq_valid),
+        .eq_count(eq_count),
+        .eq_data(eq_data),
+        .eq_dec(eq_dec),
+        .eq_sb(eq_sb),
+        .eq_desc(eq_desc),
+        .al_valid(al_valid),
+        .al_data(al_data),
+        .al_dec(al_dec),
+        .al_sb(al_sb),
+        .al_desc(al_desc),
+        .cfg_al_skip(cfg_al_skip),
+        .evt_overflow(evt_al_overflow)
     );
 
     wrc_framer u_framer (
         .clk(clk),
         .rst_n(rst_n),
-        .eq_valid(eq_valid),
-        .eq_data(eq_data),
-        .eq_dec(eq_dec),
-        .eq_sb(eq_sb),
-        .eq_desc(eq_desc),
+        .al_valid(al_valid),
+        .al_data(al_data),
+        .al_dec(al_dec),
+        .al_sb(al_sb),
+        .al_desc(al_desc),
         .fr_valid(fr_valid),
         .fr_data(fr_data),
         .fr_sb(fr_sb),
@@ -409,17 +455,22 @@ module wrc_top (
         .cfg_search_window(cfg_search_window),
         .cfg_codeword_length(cfg_codeword_length),
         .cfg_zps_skip(cfg_zps_skip),
-        .cfg_freq_preset(cfg_freq_preset),
-        .cfg_freq_refine(cfg_freq_refine),
+        .cfg_fit_en(cfg_fit_en),
+        .cfg_freq_clamp(cfg_freq_clamp),
         .cfg_trk_en(cfg_trk_en),
         .cfg_acq_bits(cfg_acq_bits),
         .cfg_acq_gear(cfg_acq_gear),
         .cfg_acq_comp(cfg_acq_comp),
         .cfg_trk_gear(cfg_trk_gear),
+        .cfg_eq_adapt_taps(cfg_eq_adapt_taps),
+        .cfg_eq_adapt_target(cfg_eq_adapt_target),
+        .cfg_eq_freeze(cfg_eq_freeze),
         .zone_vga_init(zone_vga_init),
         .zone_offset_init(zone_offset_init),
         .zone_dc_fine(zone_dc_fine),
         .zone_freq_init(zone_freq_init),
+        .zone_freq_learned(zone_freq_learned),
+        .zone_freq_prog(zone_freq_prog),
         .zone_taps(zone_taps),
         .zone_g1(zone_g1),
         .zone_g2(zone_g2),
@@ -440,6 +491,8 @@ module wrc_top (
         .zone_trk_kp2(zone_trk_kp2),
         .zone_trk_ki1(zone_trk_ki1),
         .zone_trk_ki2(zone_trk_ki2),
+        .zone_eq_tap_shift(zone_eq_tap_shift),
+        .zone_eq_target_shift(zone_eq_target_shift),
         .wb_fe_valid(wb_fe_valid),
         .wb_fe_seq(wb_fe_seq),
         .wb_fe_vga(wb_fe_vga),
@@ -470,7 +523,12 @@ module wrc_top (
         .evt_pool_exhausted(evt_pool_exhausted),
         .evt_pool_tag(evt_pool_tag),
         .evt_ext_drop(evt_ext_drop),
-        .evt_ext_length(evt_ext_length)
+        .evt_ext_length(evt_ext_length),
+        .evt_fit_clamp(evt_fit_clamp),
+        .evt_wb_clamp(evt_wb_clamp),
+        .evt_eq_adapt_limit(evt_eq_adapt_limit),
+        .st_fit_valid(st_fit_valid),
+        .st_fit_freq(st_fit_freq)
     );
 
     // noise statistics is not built: its write-back is held inactive
@@ -484,7 +542,7 @@ module wrc_top (
     // outputs kept for later units and for the testbench probes
     wire unused_ok;
     assign unused_ok = &{1'b0,
-                         eq_error,
+                         te_count,
                          evt_abort,
                          evt_abort_early,
                          evt_sync_miss,

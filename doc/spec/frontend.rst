@@ -226,7 +226,7 @@ cycle ``t + 2``. Loop delays measured on the sample stream are therefore eight
 cycles for the digital DC path (error word out to the first output word
 corrected by it) and 25 cycles for the AGC (four to the code, eight in the AFE,
 13 through the front end). The decision-directed loops add the latency of
-the timing unit and the equalizer, about 28 cycles from the ``fe_*`` word to
+the timing unit and the equalizer, about 38 cycles from the ``fe_*`` word to
 the ``dd_*`` record. The aligner backlog is not inside these loops.
 
 The loops are open from a sector's SOS to its EOS, as seen in S2. In every

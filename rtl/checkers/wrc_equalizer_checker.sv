@@ -65,7 +65,7 @@ module wrc_equalizer_checker (
       line_erase[HISTORY+i] = tr_erase[i];
     end
     if (tr_sb[0]) begin
-      taps_now = zone_taps[192*zone+:192];
+      taps_now = zone_taps[192*int'(zone)+:192];
       static_now = 1'b1;
     end else begin
       taps_now = committed_reg;
@@ -83,7 +83,7 @@ module wrc_equalizer_checker (
       if (y < -127) y = -127;
       if (line_erase[7+i]) y = -128;
       if (i >= int'(tr_count)) y = 0;
-      expected_now[8*i+:8] = 8'(y);
+      expected_now[8*i+:8] = 8'(unsigned'(y));
     end
   end
 
