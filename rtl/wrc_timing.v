@@ -73,7 +73,6 @@ module wrc_timing (
   localparam I_W = 24;
   localparam ACQ_SHIFT_W = 5;
   localparam GAIN_W = 9;
-  localparam MANT_W = 4;
   localparam GEAR_COUNT_W = 12;
   localparam ACQ_COUNT_W = 5;
   localparam [ACQ_COUNT_W-1:0] ACQ_COUNT_MAX = 31;
@@ -254,9 +253,6 @@ module wrc_timing (
   wire acq_first = acq_count < acq_gear_reg;
   wire trk_first = trk_count < trk_gear_reg;
 
-  // a gain field is {mantissa, shift}
-  wire [GAIN_W-1:0] trk_kp = trk_first ? trk_kp1_reg : trk_kp2_reg;
-  wire [GAIN_W-1:0] trk_ki = trk_first ? trk_ki1_reg : trk_ki2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,47 +559,44 @@ module wrc_timing (
   assign tr_index = tr_index_reg;
   assign tr_mu    = tr_mu_reg;
 
-  // tracking take in the nco step of a tracking cycle, with that cycle's gains
-  wire signed [23:0] track_norm;
+  // tracking take in the nco step of a tracking cycle, with that cycle's gear
   wire               take = word_valid && mode == MODE_TRACK;
-  reg  [GAIN_W-1:0]  take_kp_reg;
-  reg  [GAIN_W-1:0]  take_ki_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      take_kp_reg <= {GAIN_W{1'b0}};
-      take_ki_reg <= {GAIN_W{1'b0}};
-    end else if (step) begin
-      take_kp_reg <= trk_kp;
-      take_ki_reg <= trk_ki;
-    end
-  end
+  wire signed [37:0] track_product_p;
+  wire signed [37:0] track_product_i;
+  wire        [ 5:0] track_shift_p;
+  wire        [ 5:0] track_shift_i;
 
   wrc_timing_dd u_dd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .step      (step),
-      .te_valid  (te_valid),
-      .te_error  (te_error),
-      .te_seq    (te_seq),
-      .sector_seq(seq_reg),
-      .sector_g1 (g1_reg),
-      .sector_g2 (g2_reg),
-      .take      (take),
-      .norm_error(track_norm)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step),
+      .te_valid     (te_valid),
+      .te_error     (te_error),
+      .te_seq       (te_seq),
+      .sector_seq   (seq_reg),
+      .sector_g1    (g1_reg),
+      .sector_g2    (g2_reg),
+      .sector_kp1   (trk_kp1_reg),
+      .sector_kp2   (trk_kp2_reg),
+      .sector_ki1   (trk_ki1_reg),
+      .sector_ki2   (trk_ki2_reg),
+      .take         (take),
+      .take_first   (trk_first),
+      .product_p_reg(track_product_p),
+      .product_i_reg(track_product_i),
+      .shift_p_reg  (track_shift_p),
+      .shift_i_reg  (track_shift_i)
   );
 
   // loop filter
-
   wrc_timing_loop u_loop (
       .clk              (clk),
       .rst_n            (rst_n),
       .step             (step),
-      .track_norm       (track_norm),
-      .track_mant_p     (take_kp_reg[ACQ_SHIFT_W+:MANT_W]),
-      .track_shift_p    (take_kp_reg[ACQ_SHIFT_W-1:0]),
-      .track_mant_i     (take_ki_reg[ACQ_SHIFT_W+:MANT_W]),
-      .track_shift_i    (take_ki_reg[ACQ_SHIFT_W-1:0]),
+      .track_product_p  (track_product_p),
+      .track_product_i  (track_product_i),
+      .track_shift_p    (track_shift_p),
+      .track_shift_i    (track_shift_i),
       .cycle_valid      (ctl4_reg[CTL_VALID]),
       .cycle_acq        (ctl4_reg[CTL_ACQ]),
       .cycle_link       (ctl4_reg[CTL_LINK]),

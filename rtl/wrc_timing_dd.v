@@ -8,15 +8,24 @@ module wrc_timing_dd (
     input wire [23:0] te_error,
     input wire [ 2:0] te_seq,
 
-    // sector values
+    // sector values; a gain field is {mantissa, shift}
     input wire [2:0] sector_seq,
     input wire [7:0] sector_g1,
     input wire [7:0] sector_g2,
+    input wire [8:0] sector_kp1,
+    input wire [8:0] sector_kp2,
+    input wire [8:0] sector_ki1,
+    input wire [8:0] sector_ki2,
 
-    // take in the nco step of a tracking cycle
+    // take in the nco step of a tracking cycle, first gear or not
     input wire take,
+    input wire take_first,
 
-    output wire signed [23:0] norm_error
+    // accumulator times the normalized gains, and the shifts that go with them
+    output reg signed [37:0] product_p_reg,
+    output reg signed [37:0] product_i_reg,
+    output reg        [ 5:0] shift_p_reg,
+    output reg        [ 5:0] shift_i_reg
 );
 
   localparam SUM_W = 24;
@@ -24,12 +33,14 @@ module wrc_timing_dd (
   localparam SQUARE_W = 16;
   localparam SG_W = 17;
   localparam RT_W = 10;
-  localparam PRODUCT_W = SUM_W + RT_W + 1;
+  localparam GAIN_W = 9;
+  localparam MANT_W = 4;
+  localparam SCALED_W = RT_W + MANT_W;
+  localparam PRODUCT_W = SUM_W + SCALED_W;
   localparam SHIFT_W = 4;
+  localparam TOTAL_SHIFT_W = 6;
   localparam signed [SUM_W:0] SUM_MAX = (1 <<< (SUM_W - 1)) - 1;
   localparam signed [SUM_W:0] SUM_MIN = -(1 <<< (SUM_W - 1));
-  localparam signed [PRODUCT_W-1:0] NORM_MAX = (1 <<< (SUM_W - 1)) - 1;
-  localparam signed [PRODUCT_W-1:0] NORM_MIN = -(1 <<< (SUM_W - 1));
 
   // reciprocal table, round(2^16 / (2m + 65))
   function [RT_W-1:0] reciprocal;
@@ -146,25 +157,56 @@ module wrc_timing_dd (
     end
   end
 
-  // normalized error of the take
-  wire signed [PRODUCT_W-1:0] sum_wide = $signed({{(PRODUCT_W - SUM_W) {sum_reg[SUM_W-1]}}, sum_reg});
-  wire signed [PRODUCT_W-1:0] scale_wide = $signed({{(PRODUCT_W - RT_W) {1'b0}}, scale_reg});
-  wire signed [PRODUCT_W-1:0] product = sum_wide * scale_wide;
-  wire signed [PRODUCT_W-1:0] product_shifted = product >>> shift_reg;
+  // normalized gains of the sector, settled three cycles after the commit
+  reg [SCALED_W-1:0] scaled_kp1_reg;
+  reg [SCALED_W-1:0] scaled_kp2_reg;
+  reg [SCALED_W-1:0] scaled_ki1_reg;
+  reg [SCALED_W-1:0] scaled_ki2_reg;
 
-  reg signed [SUM_W-1:0] norm_reg;
+  function [SCALED_W-1:0] scaled;
+    input [RT_W-1:0] scale;
+    input [MANT_W-1:0] gain_mantissa;
+    begin
+      scaled = {{MANT_W{1'b0}}, scale} * {{RT_W{1'b0}}, gain_mantissa};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      norm_reg <= {SUM_W{1'b0}};
-    end else if (step) begin
-      if (!take) norm_reg <= {SUM_W{1'b0}};
-      else if (product_shifted > NORM_MAX) norm_reg <= $signed(NORM_MAX[SUM_W-1:0]);
-      else if (product_shifted < NORM_MIN) norm_reg <= $signed(NORM_MIN[SUM_W-1:0]);
-      else norm_reg <= $signed(product_shifted[SUM_W-1:0]);
+      scaled_kp1_reg <= {SCALED_W{1'b0}};
+      scaled_kp2_reg <= {SCALED_W{1'b0}};
+      scaled_ki1_reg <= {SCALED_W{1'b0}};
+      scaled_ki2_reg <= {SCALED_W{1'b0}};
+    end else begin
+      scaled_kp1_reg <= scaled(scale_reg, sector_kp1[GAIN_W-1:GAIN_W-MANT_W]);
+      scaled_kp2_reg <= scaled(scale_reg, sector_kp2[GAIN_W-1:GAIN_W-MANT_W]);
+      scaled_ki1_reg <= scaled(scale_reg, sector_ki1[GAIN_W-1:GAIN_W-MANT_W]);
+      scaled_ki2_reg <= scaled(scale_reg, sector_ki2[GAIN_W-1:GAIN_W-MANT_W]);
     end
   end
 
-  assign norm_error = norm_reg;
+  // take: one multiply for the normalization and the gain
+  localparam GAIN_SHIFT_W = GAIN_W - MANT_W;
+  wire [GAIN_SHIFT_W-1:0] gain_p = take_first ? sector_kp1[GAIN_SHIFT_W-1:0] : sector_kp2[GAIN_SHIFT_W-1:0];
+  wire [GAIN_SHIFT_W-1:0] gain_i = take_first ? sector_ki1[GAIN_SHIFT_W-1:0] : sector_ki2[GAIN_SHIFT_W-1:0];
+  wire [SCALED_W-1:0] scaled_p = take_first ? scaled_kp1_reg : scaled_kp2_reg;
+  wire [SCALED_W-1:0] scaled_i = take_first ? scaled_ki1_reg : scaled_ki2_reg;
+  wire signed [PRODUCT_W-1:0] sum_wide = $signed({{SCALED_W{sum_reg[SUM_W-1]}}, sum_reg});
+  wire signed [PRODUCT_W-1:0] scaled_p_wide = $signed({{SUM_W{1'b0}}, scaled_p});
+  wire signed [PRODUCT_W-1:0] scaled_i_wide = $signed({{SUM_W{1'b0}}, scaled_i});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      product_p_reg <= {PRODUCT_W{1'b0}};
+      product_i_reg <= {PRODUCT_W{1'b0}};
+      shift_p_reg   <= {TOTAL_SHIFT_W{1'b0}};
+      shift_i_reg   <= {TOTAL_SHIFT_W{1'b0}};
+    end else if (step) begin
+      product_p_reg <= take ? sum_wide * scaled_p_wide : {PRODUCT_W{1'b0}};
+      product_i_reg <= take ? sum_wide * scaled_i_wide : {PRODUCT_W{1'b0}};
+      shift_p_reg   <= {2'b00, shift_reg} + {1'b0, gain_p};
+      shift_i_reg   <= {2'b00, shift_reg} + {1'b0, gain_i};
+    end
+  end
 
 endmodule

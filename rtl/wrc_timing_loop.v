@@ -3,12 +3,11 @@ module wrc_timing_loop (
     input wire rst_n,
     input wire step,
 
-    // normalized tracking error taken in the nco step of cycle j, in the step of cycle j + 1
-    input wire signed [23:0] track_norm,
-    input wire        [ 3:0] track_mant_p,
-    input wire        [ 4:0] track_shift_p,
-    input wire        [ 3:0] track_mant_i,
-    input wire        [ 4:0] track_shift_i,
+    // tracking take of the nco step of cycle j times the normalized gains, in the step of j + 1
+    input wire signed [37:0] track_product_p,
+    input wire signed [37:0] track_product_i,
+    input wire        [ 5:0] track_shift_p,
+    input wire        [ 5:0] track_shift_i,
 
     // output word of cycle k in the step of cycle k + 4
     input wire        cycle_valid,
@@ -41,9 +40,8 @@ module wrc_timing_loop (
   localparam E_W = 12;
   localparam ACQ_SCALE = 17;
   localparam TRACK_SCALE = 12;
-  localparam SUM_W = 24;
-  localparam HM_W = SUM_W + 5;
-  localparam WIDE_W = HM_W + TRACK_SCALE;
+  localparam TRACK_W = 38;
+  localparam WIDE_W = TRACK_W + TRACK_SCALE;
   localparam LE_W = 32;
   localparam P_W = 24;
   localparam I_W = 24;
@@ -149,12 +147,7 @@ module wrc_timing_loop (
   wire signed [LE_W-1:0] acq_p = (acq_shift_p == 5'd0) ? LE_ZERO : acq_p_shifted;
   wire signed [LE_W-1:0] acq_i = (acq_shift_i == 5'd0) ? LE_ZERO : acq_i_shifted;
 
-  // tracking error times the mantissa, then the shift
-  wire signed [HM_W-1:0] track_wide = $signed({{(HM_W - SUM_W) {track_norm[SUM_W-1]}}, track_norm});
-  wire signed [HM_W-1:0] mant_p_wide = $signed({{(HM_W - 4) {1'b0}}, track_mant_p});
-  wire signed [HM_W-1:0] mant_i_wide = $signed({{(HM_W - 4) {1'b0}}, track_mant_i});
-  wire signed [HM_W-1:0] track_product_p = track_wide * mant_p_wide;
-  wire signed [HM_W-1:0] track_product_i = track_wide * mant_i_wide;
+  // tracking error with its shift
   wire signed [WIDE_W-1:0] track_p_wide = $signed(
       {track_product_p, {TRACK_SCALE{1'b0}}}
   ) >>> track_shift_p;

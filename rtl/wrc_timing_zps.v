@@ -117,14 +117,9 @@ module wrc_timing_zps (
   wire signed [LANE_W-1:0] lane2 = fe_erase[2] ? {LANE_W{1'b0}} : $signed({{2{fe_data[23]}}, fe_data[23:16]});
   wire signed [LANE_W-1:0] lane3 = fe_erase[3] ? {LANE_W{1'b0}} : $signed({{2{fe_data[31]}}, fe_data[31:24]});
 
-  reg                      block_valid_reg;
-  reg                      block_last_reg;
-  reg        [BLOCK_W-1:0] block_index_reg;
-  reg signed [ LANE_W-1:0] block_i_reg;
-  reg signed [ LANE_W-1:0] block_q_reg;
-  reg signed [  SUM_W-1:0] sum_i_reg;
-  reg signed [  SUM_W-1:0] sum_q_reg;
-  reg                      sum_go_reg;
+  reg signed [SUM_W-1:0] sum_i_reg;
+  reg signed [SUM_W-1:0] sum_q_reg;
+  reg                    sum_go_reg;
 
   wire signed [SUM_W-1:0] term_i = $signed({{(SUM_W - LANE_W) {lane0[LANE_W-1]}}, lane0}) -
                                    $signed({{(SUM_W - LANE_W) {lane2[LANE_W-1]}}, lane2});
@@ -133,21 +128,11 @@ module wrc_timing_zps (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      block_valid_reg <= 1'b0;
-      block_last_reg  <= 1'b0;
-      block_index_reg <= {BLOCK_W{1'b0}};
-      block_i_reg     <= {LANE_W{1'b0}};
-      block_q_reg     <= {LANE_W{1'b0}};
-      sum_i_reg       <= {SUM_W{1'b0}};
-      sum_q_reg       <= {SUM_W{1'b0}};
-      sum_go_reg      <= 1'b0;
+      sum_i_reg  <= {SUM_W{1'b0}};
+      sum_q_reg  <= {SUM_W{1'b0}};
+      sum_go_reg <= 1'b0;
     end else if (fe_valid) begin
-      block_valid_reg <= in_window;
-      block_last_reg  <= window_last;
-      block_index_reg <= relative[BLOCK_W-1:0];
-      block_i_reg     <= term_i[LANE_W-1:0];
-      block_q_reg     <= term_q[LANE_W-1:0];
-      sum_go_reg      <= block_valid_reg && block_last_reg;
+      sum_go_reg <= window_last;
       if (in_window && relative == {INDEX_W{1'b0}}) begin
         sum_i_reg <= term_i;
         sum_q_reg <= term_q;
@@ -158,7 +143,8 @@ module wrc_timing_zps (
     end
   end
 
-  // cordic pre-rotation: blocks scaled by 32, the sums by 2 one step after the last block
+  // cordic pre-rotation: a block as it arrives, scaled by 32, and the sums, scaled by 2, in the
+  // step after the last block
   reg                      pre_valid_reg;
   reg                      pre_sum_reg;
   reg        [BLOCK_W-1:0] pre_index_reg;
@@ -166,12 +152,16 @@ module wrc_timing_zps (
   reg signed [   XY_W-1:0] pre_y_reg;
   reg        [ANGLE_W-1:0] pre_z_reg;
 
-  wire signed [XY_W-1:0] block_i_scaled = $signed({{(XY_W - LANE_W - 5) {block_i_reg[LANE_W-1]}}, block_i_reg, 5'd0});
-  wire signed [XY_W-1:0] block_q_scaled = $signed({{(XY_W - LANE_W - 5) {block_q_reg[LANE_W-1]}}, block_q_reg, 5'd0});
+  wire signed [XY_W-1:0] block_i_scaled = $signed(
+      {{(XY_W - LANE_W - 5) {term_i[LANE_W-1]}}, term_i[LANE_W-1:0], 5'd0}
+  );
+  wire signed [XY_W-1:0] block_q_scaled = $signed(
+      {{(XY_W - LANE_W - 5) {term_q[LANE_W-1]}}, term_q[LANE_W-1:0], 5'd0}
+  );
   wire signed [XY_W-1:0] sum_i_scaled = $signed({{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0});
   wire signed [XY_W-1:0] sum_q_scaled = $signed({{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0});
-  wire signed [XY_W-1:0] entry_i = block_valid_reg ? block_i_scaled : sum_i_scaled;
-  wire signed [XY_W-1:0] entry_q = block_valid_reg ? block_q_scaled : sum_q_scaled;
+  wire signed [XY_W-1:0] entry_i = in_window ? block_i_scaled : sum_i_scaled;
+  wire signed [XY_W-1:0] entry_q = in_window ? block_q_scaled : sum_q_scaled;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -182,9 +172,9 @@ module wrc_timing_zps (
       pre_y_reg     <= {XY_W{1'b0}};
       pre_z_reg     <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
-      pre_valid_reg <= block_valid_reg || sum_go_reg;
-      pre_sum_reg   <= !block_valid_reg && sum_go_reg;
-      pre_index_reg <= block_index_reg;
+      pre_valid_reg <= in_window || sum_go_reg;
+      pre_sum_reg   <= !in_window && sum_go_reg;
+      pre_index_reg <= relative[BLOCK_W-1:0];
       if (!entry_q[XY_W-1]) begin
         pre_x_reg <= entry_q;
         pre_y_reg <= -entry_i;
@@ -323,7 +313,8 @@ module wrc_timing_zps (
   reg                          slope_done_reg;
 
   wire signed [PRODUCT_W-1:0] delta_wide = $signed({{WEIGHT_W{delta_reg[ANGLE_W-1]}}, delta_reg});
-  wire signed [PRODUCT_W-1:0] weight_wide = $signed({{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)});
+  // the weights are negated, so the sum is -S and the fit needs no negation
+  wire signed [PRODUCT_W-1:0] weight_wide = -$signed({{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -348,28 +339,39 @@ module wrc_timing_zps (
     end
   end
 
-  // frequency fit, -S * 9473 / 2^12 with 9473 = 2^13 + 2^10 + 2^8 + 1
-  reg                         fit_raw_valid_reg;
+  // frequency fit, -S * 9473 / 2^12 with 9473 = 2^13 + 2^10 + 2^8 + 1, in two adds
+  reg                          fit_half_valid_reg;
+  reg signed [WIDE_FIT_W-1:0] fit_high_part_reg;
+  reg signed [WIDE_FIT_W-1:0] fit_low_part_reg;
+  reg                          fit_raw_valid_reg;
   reg signed [     FIT_W-1:0] fit_raw_reg;
 
-  wire signed [WIDE_FIT_W-1:0] slope_neg = -$signed({{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg});
-  wire signed [WIDE_FIT_W-1:0] fit_product = (slope_neg <<< 13) + (slope_neg <<< 10) + (slope_neg <<< 8) + slope_neg;
+  wire signed [WIDE_FIT_W-1:0] slope_wide = $signed({{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg});
   // the fit of a 28-bit sum fits 30 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [WIDE_FIT_W-1:0] fit_shifted = fit_product >>> 12;
+  wire signed [WIDE_FIT_W-1:0] fit_shifted = (fit_high_part_reg + fit_low_part_reg) >>> 12;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fit_raw_valid_reg <= 1'b0;
-      fit_raw_reg       <= {FIT_W{1'b0}};
+      fit_half_valid_reg <= 1'b0;
+      fit_high_part_reg  <= {WIDE_FIT_W{1'b0}};
+      fit_low_part_reg   <= {WIDE_FIT_W{1'b0}};
+      fit_raw_valid_reg  <= 1'b0;
+      fit_raw_reg        <= {FIT_W{1'b0}};
     end else if (fe_valid) begin
-      fit_raw_valid_reg <= slope_done_reg;
-      if (slope_done_reg) fit_raw_reg <= fit_shifted[FIT_W-1:0];
+      fit_half_valid_reg <= slope_done_reg;
+      fit_raw_valid_reg  <= fit_half_valid_reg;
+      if (slope_done_reg) begin
+        fit_high_part_reg <= (slope_wide <<< 13) + (slope_wide <<< 10);
+        fit_low_part_reg  <= (slope_wide <<< 8) + slope_wide;
+      end
+      if (fit_half_valid_reg) fit_raw_reg <= fit_shifted[FIT_W-1:0];
     end
   end
 
-  // clamp to the window around the programmed word
+  // clamp to the window around the programmed word; the bounds and their 24-bit form are
+  // sector constants, registered ahead of the fit
   localparam signed [FIT_W-1:0] I_MAX = (1 <<< (I_W - 1)) - 1;
   localparam signed [FIT_W-1:0] I_MIN = -(1 <<< (I_W - 1));
 
@@ -377,13 +379,36 @@ module wrc_timing_zps (
   wire signed [17:0] clamp_wide = $signed({2'b00, sector_clamp});
   wire signed [17:0] window_low = prog_wide - clamp_wide;
   wire signed [17:0] window_high = prog_wide + clamp_wide;
-  wire signed [FIT_W-1:0] fit_low = $signed({{(FIT_W - WINDOW_W) {window_low[17]}}, window_low, 8'd0});
-  wire signed [FIT_W-1:0] fit_high = $signed({{(FIT_W - WINDOW_W) {window_high[17]}}, window_high, 8'd0});
-  wire fit_below = fit_raw_reg < fit_low;
-  wire fit_above = fit_raw_reg > fit_high;
-  wire signed [FIT_W-1:0] fit_windowed = fit_below ? fit_low : fit_above ? fit_high : fit_raw_reg;
-  wire signed [I_W-1:0] fit_saturated = (fit_windowed > I_MAX) ? I_MAX[I_W-1:0] :
-                                        (fit_windowed < I_MIN) ? I_MIN[I_W-1:0] : fit_windowed[I_W-1:0];
+  wire signed [FIT_W-1:0] low_next = $signed({{(FIT_W - WINDOW_W) {window_low[17]}}, window_low, 8'd0});
+  wire signed [FIT_W-1:0] high_next = $signed({{(FIT_W - WINDOW_W) {window_high[17]}}, window_high, 8'd0});
+
+  reg signed [FIT_W-1:0] fit_low_reg;
+  reg signed [FIT_W-1:0] fit_high_reg;
+  reg signed [FIT_W-1:0] fit_floor_reg;
+  reg signed [FIT_W-1:0] fit_ceiling_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fit_low_reg     <= {FIT_W{1'b0}};
+      fit_high_reg    <= {FIT_W{1'b0}};
+      fit_floor_reg   <= {FIT_W{1'b0}};
+      fit_ceiling_reg <= {FIT_W{1'b0}};
+    end else begin
+      fit_low_reg     <= low_next;
+      fit_high_reg    <= high_next;
+      fit_floor_reg   <= (low_next > I_MAX) ? I_MAX : (low_next < I_MIN) ? I_MIN : low_next;
+      fit_ceiling_reg <= (high_next > I_MAX) ? I_MAX : (high_next < I_MIN) ? I_MIN : high_next;
+    end
+  end
+
+  wire fit_below = fit_raw_reg < fit_low_reg;
+  wire fit_above = fit_raw_reg > fit_high_reg;
+  // sat24 of the clamp equals the clamp to the bounds in 24 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FIT_W-1:0] fit_windowed = (fit_raw_reg < fit_floor_reg) ? fit_floor_reg :
+                                         (fit_raw_reg > fit_ceiling_reg) ? fit_ceiling_reg : fit_raw_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [I_W-1:0] fit_saturated = fit_windowed[I_W-1:0];
 
   reg                fit_ready_reg;
   reg                fit_clamped_reg;
@@ -414,8 +439,8 @@ module wrc_timing_zps (
   reg                adv_ready_reg;
   reg  [ANGLE_W-1:0] adv_reg;
 
-  wire signed [I_W+3:0] freq_neg = -$signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
-  wire signed [I_W+3:0] advance_wide = (freq_neg <<< 3) - freq_neg;
+  wire signed [I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
+  wire signed [I_W+3:0] advance_wide = freq_wide - (freq_wide <<< 3);
   // the advance is taken modulo one turn
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [I_W+3:0] advance_shifted = advance_wide >>> 13;

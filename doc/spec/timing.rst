@@ -499,23 +499,22 @@ with a table, once per sector at the commit:
 | ``RT[m] = floor(2^16 / (2 * m + 65) + 1/2)`` for ``m`` = 0 to 31 (1,008
   down to 516)
 
-and each take of ``H`` in the NCO step of cycle ``j`` gives
-
-``n(j) = sat24((H * RT[m]) >>> (E - 6))``
-
-which is ``H * 2^16 / Sg`` within 1.6 %, so ``n`` has a slope of about
-``kappa * 32768`` per sample of timing error and term in every zone.
+``RT[m] >>> (E - 6)`` stands for ``2^16 / Sg`` within 1.6 %, so the
+normalized error ``H * 2^16 / Sg`` has a slope of about ``kappa * 32768`` per
+sample of timing error and term in every zone. The normalization and the gain
+share one multiply and one rounding.
 
 Loop errors and delay
 ~~~~~~~~~~~~~~~~~~~~~
 
-The loop errors formed from ``n(j)`` in the step after the take are
+Each take of ``H`` in the NCO step of cycle ``j`` gives the loop errors
 
-| ``LEt_p(j) = sat32((n(j) * m_p * 2^12) >>> s_p)``
-| ``LEt_i(j) = sat32((n(j) * m_i * 2^12) >>> s_i)``
+| ``LEt_p(j) = sat32((H * RT[m] * m_p * 2^12) >>> (E - 6 + s_p))``
+| ``LEt_i(j) = sat32((H * RT[m] * m_i * 2^12) >>> (E - 6 + s_i))``
 
 where each gain field is ``{m, s}`` with a 4-bit mantissa ``m`` (0 gives a
-zero error) and a 5-bit shift ``s``. They are zero unless cycle ``j`` is a
+zero error) and a 5-bit shift ``s``. The product fits 50 bits. The errors are
+formed in the step after the take, and they are zero unless cycle ``j`` is a
 tracking cycle. The fields are ``trk_kp1`` and ``trk_ki1`` while fewer than
 ``cfg_trk_gear`` tracking cycles of the sector came before cycle ``j``, and
 ``trk_kp2`` and ``trk_ki2`` after. The loop filter uses them in the NCO step of
