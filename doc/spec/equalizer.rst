@@ -186,8 +186,8 @@ bits and the sum 24 bits. The output is
 ``y[m] = min(127, max(-127, (acc[m] + 512) >>> 10))``
 
 so the arithmetic never produces -128. An erased sample inside the span of
-another output only contributes zero. A lane is saturated when it is not
-erased and ``(acc[m] + 512) >>> 10`` is above 127 or below -127.
+another output only contributes zero. A lane below ``tr_count`` is saturated
+when it is not erased and ``(acc[m] + 512) >>> 10`` is above 127 or below -127.
 
 Tentative detector
 ------------------
@@ -436,7 +436,8 @@ Reset
 (``x = 0``, ``E = 1``, ``K = 0``), the detector feedback (``d = 0``), the state
 that the next word takes from the previous one (``y``, ``L`` and ``ok`` of the
 last position, all zero), the working set (every tap and the target zero),
-the latched SEQ, shifts and enables (zero), so a word in flight at the reset
+the latched SEQ, shifts and enables and the committed target that ``eq_desc``
+carries (zero), so a word in flight at the reset
 never leaves. The first word after the release is taken in the first cycle
 with ``rst_n`` high.
 
