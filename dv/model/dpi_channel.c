@@ -8,6 +8,9 @@
 
 #define CASE_LINE 512
 #define SCRIPT_MAX 1024
+#define GAP_MAX 16
+#define HOLD_MAX 16
+#define HOLD_READS 4096
 
 enum { SCRIPT_WRITE, SCRIPT_POLL, SCRIPT_RACE };
 
@@ -18,6 +21,25 @@ typedef struct {
   int sector;
   int at;
 } script_t;
+
+/* adc words delivered with adc_valid low, placed at a codeword bit of a sector */
+typedef struct {
+  int sector;
+  int bit;
+  int words;
+  int64_t first;
+} gap_t;
+
+/* a register that must read the same from one sector start to the next */
+typedef struct {
+  int addr;
+  int sector;
+  int reads;
+  uint32_t first_value;
+  int changed;
+  int64_t changed_cycle;
+  uint32_t changed_value;
+} hold_t;
 
 typedef struct {
   wrc_channel_cfg_t channel_cfg;
@@ -31,6 +53,10 @@ typedef struct {
   uint64_t gap_draws;
   script_t script[SCRIPT_MAX];
   int script_count;
+  gap_t gap[GAP_MAX];
+  int gap_count;
+  hold_t hold[HOLD_MAX];
+  int hold_count;
   char error[256];
 } dpi_state_t;
 
@@ -289,6 +315,57 @@ static int add_random_sectors(const random_sectors_t *r) {
   return 0;
 }
 
+static int apply_gap(void *target, const char *key, double value) {
+  gap_t *gap = target;
+  if (!strcmp(key, "sector")) {
+    gap->sector = (int)value;
+  } else if (!strcmp(key, "bit")) {
+    gap->bit = (int)value;
+  } else if (!strcmp(key, "words")) {
+    gap->words = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+static int apply_hold(void *target, const char *key, double value) {
+  hold_t *hold = target;
+  if (!strcmp(key, "addr")) {
+    hold->addr = (int)value;
+  } else if (!strcmp(key, "sector")) {
+    hold->sector = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
+/* first channel cycle whose first sample is at or after the centre of codeword bit b */
+static int64_t cycle_of_bit(const wrc_sector_t *sec, int bit) {
+  double time = (double)(sec->cw_bit + bit);
+  double step = 4.0 * (1.0 + state.channel_cfg.offset);
+  int64_t n = (int64_t)((time - state.channel_cfg.phase) / step);
+  while (n > 0 && state.channel_cfg.phase + (double)(n - 1) * step >= time) {
+    n--;
+  }
+  while (state.channel_cfg.phase + (double)n * step < time) {
+    n++;
+  }
+  return n;
+}
+
+static int resolve_gaps(void) {
+  for (int i = 0; i < state.gap_count; i++) {
+    const wrc_sector_t *sec = wrc_channel_sector(state.channel, state.gap[i].sector);
+    if (!sec || state.gap[i].words <= 0) {
+      return -1;
+    }
+    state.gap[i].first = cycle_of_bit(sec, state.gap[i].bit);
+  }
+  return 0;
+}
+
 static int apply_run(void *target, const char *key, double value) {
   if (strcmp(key, "cycles")) {
     return -1;
@@ -370,6 +447,27 @@ int sp_case_load(const char *path) {
       }
     } else if (!strcmp(keyword, "run")) {
       status = parse_pairs(rest, apply_run, &state.run_cycles);
+    } else if (!strcmp(keyword, "gap")) {
+      if (state.gap_count == GAP_MAX) {
+        status = -1;
+      } else {
+        gap_t *gap = &state.gap[state.gap_count++];
+        memset(gap, 0, sizeof(*gap));
+        status = parse_pairs(rest, apply_gap, gap);
+      }
+    } else if (!strcmp(keyword, "hold")) {
+      if (state.hold_count == HOLD_MAX || state.script_count == SCRIPT_MAX) {
+        status = -1;
+      } else {
+        hold_t *hold = &state.hold[state.hold_count++];
+        memset(hold, 0, sizeof(*hold));
+        status = parse_pairs(rest, apply_hold, hold);
+        /* the held register is polled like any other */
+        script_t *entry = &state.script[state.script_count++];
+        memset(entry, 0, sizeof(*entry));
+        entry->kind = SCRIPT_POLL;
+        entry->addr = hold->addr;
+      }
     } else if (!strcmp(keyword, "write") || !strcmp(keyword, "poll") || !strcmp(keyword, "race")) {
       if (state.script_count == SCRIPT_MAX) {
         status = -1;
@@ -389,6 +487,10 @@ int sp_case_load(const char *path) {
   fclose(file);
   if (status == 0 && !state.channel) {
     status = sp_channel_open();
+  }
+  if (status == 0 && resolve_gaps()) {
+    snprintf(state.error, sizeof(state.error), "%s: a gap line names no sector or no words", path);
+    status = -1;
   }
   return status ? -1 : (int)state.run_cycles;
 }
@@ -411,6 +513,11 @@ int sp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag,
   *valid = state.adc_gaps == 0 ||
            wrc_channel_mix(state.channel_cfg.seed ^ 0x6761707300000000ULL, state.gap_draws++) % 1000 >=
                (uint64_t)state.adc_gaps;
+  for (int i = 0; i < state.gap_count; i++) {
+    if (state.last.cycle >= state.gap[i].first && state.last.cycle < state.gap[i].first + state.gap[i].words) {
+      *valid = 0;
+    }
+  }
   *gate = state.last.gate;
   *tag = state.last.tag;
   *zone = state.last.zone;
@@ -476,4 +583,52 @@ int sp_script_entry(int index, int *kind, int *addr, int *data, int *cycle) {
   *data = (int)entry->data;
   *cycle = entry->kind == SCRIPT_RACE ? (int)(sos_pulse_cycle(entry->sector) + entry->at) : -1;
   return 0;
+}
+
+/*
+ * Every completed register read, with the testbench cycle of its access
+ * phase. A held register must read one value from 600 cycles after the
+ * gate rise of its sector until 600 cycles after the next sector's rise,
+ * which spans the sector's own write-back and nothing of its neighbours.
+ */
+void sp_hold_read(int64_t cycle, int addr, uint32_t value) {
+  for (int i = 0; i < state.hold_count; i++) {
+    hold_t *hold = &state.hold[i];
+    const wrc_sector_t *sec = wrc_channel_sector(state.channel, hold->sector);
+    const wrc_sector_t *next = wrc_channel_sector(state.channel, hold->sector + 1);
+    if (hold->addr != addr || !sec || !next || sec->gate_rise_cycle < 0 || next->gate_rise_cycle < 0) {
+      continue;
+    }
+    if (cycle < sec->gate_rise_cycle + 600 || cycle > next->gate_rise_cycle + 600) {
+      continue;
+    }
+    if (hold->reads == 0) {
+      hold->first_value = value;
+    } else if (value != hold->first_value && !hold->changed) {
+      hold->changed = 1;
+      hold->changed_cycle = cycle;
+      hold->changed_value = value;
+    }
+    hold->reads++;
+  }
+}
+
+int sp_hold_report(void) {
+  int bad = 0;
+  for (int i = 0; i < state.hold_count; i++) {
+    const hold_t *hold = &state.hold[i];
+    if (hold->reads < 2) {
+      printf("HOLD 0x%03x over sector %d: %d reads in the window, at least 2 needed\n", hold->addr, hold->sector,
+             hold->reads);
+      bad++;
+    } else if (hold->changed) {
+      printf("HOLD 0x%03x over sector %d: read 0x%08x, then 0x%08x in cycle %lld\n", hold->addr, hold->sector,
+             hold->first_value, hold->changed_value, (long long)hold->changed_cycle);
+      bad++;
+    } else {
+      printf("hold 0x%03x over sector %d: %d reads, all 0x%08x\n", hold->addr, hold->sector, hold->reads,
+             hold->first_value);
+    }
+  }
+  return bad;
 }

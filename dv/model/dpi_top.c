@@ -9,12 +9,12 @@
 #define REPORT_LIMIT 12
 #define MAX_SECTORS 4096
 
-enum { S_AFE, S_FE, S_TR, S_AL, S_EQ, S_FR, S_APB, S_COUNT };
+enum { S_AFE, S_FE, S_TR, S_EQ, S_REC, S_AL, S_FR, S_APB, S_COUNT };
 
 /* mode a: each unit on the rtl's own input stream; mode b: the closed loop from the channel alone */
 enum { MODE_UNIT, MODE_LOOP, MODES };
 
-static const char *const stream_names[S_COUNT] = {"afe", "fe", "tr", "al", "eq", "fr", "apb"};
+static const char *const stream_names[S_COUNT] = {"afe", "fe", "tr", "eq", "rec", "al", "fr", "apb"};
 static const char *const mode_names[MODES] = {"unit", "loop"};
 
 typedef struct {
@@ -33,8 +33,9 @@ typedef struct {
   int end_count;            /* tr_count of the group that held the last codeword bit */
 } fr_seen_t;
 
-/* tr_count of the group of each sector sample, per seq */
+/* eq_count of the group of each sector sample, per seq */
 #define TR_MAP_SAMPLES 40000
+#define FIR_HISTORY 64
 
 typedef struct {
   uint8_t count[TR_MAP_SAMPLES];
@@ -76,14 +77,37 @@ static struct {
   int packet_count;
   int packet_beats;
   int packet_open;
+
+  /* static filter check on the design's own tr_ stream */
+  int fir_check;
+  int64_t fir_position;
+  int fir_x[FIR_HISTORY];
+  int fir_erased[FIR_HISTORY];
+  int fir_taps[WRC_EQ_TAPS];
+  int fir_ready;
+  int64_t fir_pending[16];  /* first output position of the tr_ word of each cycle, -1 for none */
+  int fir_count[16];
+  int fir_sets[16][WRC_EQ_TAPS];
+  int64_t fir_compared;
+  int64_t fir_mismatches;
+  int64_t fir_sectors;
 } top;
 
 extern wrc_channel_t *sp_channel_handle(void);
 extern const wrc_channel_cycle_t *sp_channel_last(void);
 extern double sp_channel_lsb_per_unit(void);
+extern void sp_hold_read(int64_t cycle, int addr, uint32_t value);
+extern int sp_hold_report(void);
 
-int sp_top_begin(void) {
+int sp_top_begin(int fir_check) {
   memset(&top, 0, sizeof(top));
+  top.fir_check = fir_check;
+  for (int i = 0; i < 16; i++) {
+    top.fir_pending[i] = -1;
+  }
+  for (int i = 0; i < FIR_HISTORY; i++) {
+    top.fir_erased[i] = 1;
+  }
   wrc_settings_reset(&top.settings);
   top.fe = wrc_fe_new();
   top.tr = wrc_tr_new();
@@ -117,32 +141,54 @@ static void check(int stream, const char *field, int lane, long long expected, l
   }
 }
 
-static void compare_word(int stream, const wrc_word_t *model, const wrc_word_t *rtl, int erase, int dec,
-                         int desc) {
+enum { F_ERASE = 1, F_DEC = 2, F_DESC = 4, F_COUNT = 8, F_TRACK = 16 };
+
+static void compare_word(int stream, const wrc_word_t *model, const wrc_word_t *rtl, int fields) {
   check(stream, "valid", -1, model->valid, rtl->valid);
   if (!model->valid || !rtl->valid) {
     return;
   }
   top.stat[top.mode][stream].words++;
   int lanes = WRC_LANES;
-  if (stream == S_TR) {
+  if (fields & F_COUNT) {
     check(stream, "count", -1, model->count, rtl->count);
-    lanes = model->count < rtl->count ? model->count : rtl->count;
+    lanes = WRC_TR_LANES;
   }
   for (int i = 0; i < lanes; i++) {
-    if (erase) {
-      check(stream, "erase", i, model->erase[i], rtl->erase[i]);
+    int used = !(fields & F_COUNT) || i < model->count;
+    if (fields & F_ERASE) {
+      check(stream, "erase", i, used ? model->erase[i] : 0, rtl->erase[i]);
     }
-    if (!erase || !model->erase[i]) {
-      check(stream, "data", i, model->data[i], rtl->data[i]);
+    if (!(fields & F_ERASE) || !used || !model->erase[i]) {
+      check(stream, "data", i, used ? model->data[i] : 0, rtl->data[i]);
     }
-    if (dec && i < WRC_LANES) {
-      check(stream, "dec", i, model->dec[i], rtl->dec[i]);
+    if (fields & F_DEC) {
+      check(stream, "dec", i, used ? model->dec[i] : 0, rtl->dec[i]);
+    }
+    if (fields & F_TRACK) {
+      check(stream, "track", i, used ? model->track[i] : 0, rtl->track[i]);
     }
   }
   check(stream, "sb", -1, model->sb, rtl->sb);
-  if (desc) {
+  if (fields & F_DESC) {
     check(stream, "desc", -1, (long long)model->desc, (long long)rtl->desc);
+  }
+}
+
+/* te_ and dd_ records of one cycle */
+static void compare_records(const wrc_eq_out_t *model, const wrc_te_t *te, const wrc_dd_t *dd) {
+  check(S_REC, "te_valid", -1, model->te.valid, te->valid);
+  check(S_REC, "dd_valid", -1, model->dd.valid, dd->valid);
+  if (model->te.valid && te->valid) {
+    top.stat[top.mode][S_REC].words++;
+    check(S_REC, "te_seq", -1, model->te.seq, te->seq);
+    check(S_REC, "te_error", -1, model->te.error, te->error);
+    check(S_REC, "te_count", -1, model->te.count, te->count);
+  }
+  if (model->dd.valid && dd->valid) {
+    check(S_REC, "dd_seq", -1, model->dd.seq, dd->seq);
+    check(S_REC, "dd_dc_error", -1, model->dd.dc_error, dd->dc_error);
+    check(S_REC, "dd_agc_error", -1, model->dd.agc_error, dd->agc_error);
   }
 }
 
@@ -158,7 +204,7 @@ static void unpack(wrc_word_t *word, int valid, long long data, int lanes, int e
   word->desc = (uint64_t)desc;
 }
 
-static void track_tr(const wrc_word_t *rtl) {
+static void track_eq(const wrc_word_t *rtl) {
   if (!rtl->valid) {
     return;
   }
@@ -173,14 +219,14 @@ static void track_tr(const wrc_word_t *rtl) {
 }
 
 /*
- * The last codeword bit sits at framer position c0 + L - 1, which holds the
- * equalized sample of aligner position c0 + L - 9, which is sector sample
- * K + c0 + L - 9 counted from lane 0 of the sos group on tr_.
+ * The last codeword bit sits at framer position c0 + L - 1, which the
+ * aligner took as sector sample K + c0 + L - 1 counted from lane 0 of the
+ * sos group on eq_; its group is the one the aligner packed it from.
  */
 static int end_group_count(int seq, int c0) {
   int keep = top.settings.al_skip < WRC_AL_MIN_SKIP ? WRC_AL_MIN_SKIP : top.settings.al_skip;
   int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
-  int sample = keep + c0 + length - 9;
+  int sample = keep + c0 + length - 1;
   const tr_map_t *map = &top.tr_map[seq & 7];
   return sample >= 0 && sample < map->samples ? map->count[sample] : 0;
 }
@@ -217,30 +263,99 @@ static void track_fr(const wrc_word_t *rtl) {
 }
 
 /*
+ * The static filter of the committed taps, on the design's own tr_ stream:
+ * lane i of the eq_ word that matches a tr_ word starting at sample P holds
+ * the filter output of sample P + i - 8. Only run while the adaptation is
+ * frozen, where the two must agree bit for bit.
+ */
+static void fir_cycle(const wrc_word_t *tr, const wrc_word_t *eq, const wrc_settings_t *set, int reset) {
+  int now = (int)(top.cycle & 15);
+  int due = (int)((top.cycle - WRC_EQ_LATENCY) & 15);
+  if (eq->valid && top.fir_pending[due] >= 0) {
+    int64_t first = top.fir_pending[due];
+    for (int i = 0; i < top.fir_count[due]; i++) {
+      int64_t p = first + i;
+      int span[WRC_EQ_TAPS];
+      for (int j = 0; j < WRC_EQ_TAPS; j++) {
+        span[j] = top.fir_x[(p + 8 - j) & (FIR_HISTORY - 1)];
+      }
+      int saturated;
+      int y = top.fir_erased[p & (FIR_HISTORY - 1)] ? WRC_ERASED : wrc_eq_filter(top.fir_sets[due], span, &saturated);
+      top.fir_compared++;
+      if (y != eq->data[i]) {
+        top.fir_mismatches++;
+        if (top.fir_mismatches <= REPORT_LIMIT) {
+          printf("MISMATCH static filter cycle %lld lane %d (sample %lld): filter %d, eq_data %d\n",
+                 (long long)top.cycle, i, (long long)p, y, eq->data[i]);
+        }
+      }
+    }
+  }
+  top.fir_pending[now] = -1;
+  if (reset) {
+    for (int i = 0; i < 16; i++) {
+      top.fir_pending[i] = -1;
+    }
+    for (int i = 0; i < FIR_HISTORY; i++) {
+      top.fir_erased[i] = 1;
+      top.fir_x[i] = 0;
+    }
+    top.fir_ready = 0;
+    return;
+  }
+  if (!tr->valid) {
+    return;
+  }
+  if (wrc_sb_flag(tr->sb, WRC_SB_SOS)) {
+    const wrc_eq_set_t *zone = &set->eq_zone[wrc_sb_zone(tr->sb)];
+    memcpy(top.fir_taps, zone->taps, sizeof(top.fir_taps));
+    top.fir_ready = 1;
+    top.fir_sectors++;
+  }
+  for (int i = 0; i < tr->count && i < WRC_TR_LANES; i++) {
+    int64_t n = top.fir_position + i;
+    top.fir_x[n & (FIR_HISTORY - 1)] = tr->erase[i] ? 0 : tr->data[i];
+    top.fir_erased[n & (FIR_HISTORY - 1)] = tr->erase[i] != 0;
+  }
+  if (top.fir_ready) {
+    top.fir_pending[now] = top.fir_position - 8;
+    top.fir_count[now] = tr->count;
+    memcpy(top.fir_sets[now], top.fir_taps, sizeof(top.fir_taps));
+  }
+  top.fir_position += tr->count;
+}
+
+/*
  * Called at each clock edge with the inputs and outputs of the cycle that
  * ends there. Each unit model runs on the rtl's own input stream of that
  * unit, so a mismatch points at one unit.
  */
 void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
-                   int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
-                   int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_sb, int al_valid,
-                   int al_data, int al_erase, int al_sb, int eq_valid, int eq_data, int eq_dec, int eq_sb,
-                   long long eq_desc, int fr_valid, int fr_data, int fr_sb, long long fr_desc, int psel,
-                   int penable, int pwrite, int paddr, int pwdata, int pstrb, int pready, int prdata,
-                   int pslverr, int irq) {
+                  int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb, int tr_valid,
+                  int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int eq_valid, int eq_count,
+                  long long eq_data, int eq_dec, int eq_sb, long long eq_desc, int te_valid, int te_seq,
+                  int te_error, int te_count, int dd_valid, int dd_seq, int dd_dc_error, int dd_agc_error,
+                  int al_valid, int al_data, int al_dec, int al_sb, long long al_desc, int fr_valid, int fr_data,
+                  int fr_sb, long long fr_desc, int psel, int penable, int pwrite, int paddr, int pwdata, int pstrb,
+                  int pready, int prdata, int pslverr, int irq) {
   if (!top.started) {
     return;
   }
-  wrc_word_t fe_rtl, tr_rtl, al_rtl, eq_rtl, fr_rtl;
+  wrc_word_t fe_rtl, tr_rtl, eq_rtl, al_rtl, fr_rtl;
   unpack(&fe_rtl, fe_valid, (unsigned)fe_data, WRC_LANES, fe_erase, fe_sb, 0);
   unpack(&tr_rtl, tr_valid, tr_data, WRC_TR_LANES, tr_erase, tr_sb, 0);
   tr_rtl.count = tr_count;
-  unpack(&al_rtl, al_valid, (unsigned)al_data, WRC_LANES, al_erase, al_sb, 0);
-  unpack(&eq_rtl, eq_valid, (unsigned)eq_data, WRC_LANES, 0, eq_sb, eq_desc);
-  for (int i = 0; i < WRC_LANES; i++) {
+  unpack(&eq_rtl, eq_valid, eq_data, WRC_TR_LANES, 0, eq_sb, eq_desc);
+  eq_rtl.count = eq_count;
+  unpack(&al_rtl, al_valid, (unsigned)al_data, WRC_LANES, 0, al_sb, al_desc);
+  for (int i = 0; i < WRC_TR_LANES; i++) {
+    tr_rtl.track[i] = (tr_track >> i) & 1;
     eq_rtl.dec[i] = (eq_dec >> i) & 1;
+    al_rtl.dec[i] = i < WRC_LANES ? (al_dec >> i) & 1 : 0;
   }
   unpack(&fr_rtl, fr_valid, (unsigned)fr_data, WRC_LANES, 0, fr_sb, fr_desc);
+  wrc_te_t te_rtl = {te_valid, te_seq & 7, wrc_signed((uint32_t)te_error, 24), te_count & 7};
+  wrc_dd_t dd_rtl = {dd_valid, dd_seq & 7, wrc_signed((uint32_t)dd_dc_error, 13), wrc_signed((uint32_t)dd_agc_error, 13)};
 
   int reset = !rst_n;
   wrc_adc_in_t adc;
@@ -255,19 +370,23 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   const wrc_settings_t *set = &top.settings;
   wrc_word_t idle;
   memset(&idle, 0, sizeof(idle));
+  wrc_te_t no_te;
+  memset(&no_te, 0, sizeof(no_te));
 
   /* mode a */
   wrc_fe_out_t fe_out;
-  wrc_fe_step(top.fe, &adc, &eq_rtl, set->fe_zone, &set->fe, reset, &fe_out);
+  wrc_fe_step(top.fe, &adc, &dd_rtl, set->fe_zone, &set->fe, reset, &fe_out);
   wrc_tr_out_t tr_out;
-  wrc_tr_step(top.tr, reset ? &idle : &fe_rtl, reset ? &idle : &eq_rtl, set->tr_freeze, set->tr_zone, &set->tr,
-              &tr_out);
-  wrc_al_out_t al_out;
-  wrc_al_step(top.al, reset ? &idle : &tr_rtl, set->al_skip, &al_out);
+  wrc_tr_step(top.tr, reset ? &idle : &fe_rtl, reset ? &no_te : &te_rtl, set->tr_zone, &set->tr, &tr_out);
   wrc_eq_out_t eq_out;
-  wrc_eq_step(top.eq, reset ? &idle : &al_rtl, set->eq_zone, set->eq_freeze, &eq_out);
+  wrc_eq_step(top.eq, reset ? &idle : &tr_rtl, set->eq_zone, &set->eq, &eq_out);
+  wrc_al_out_t al_out;
+  wrc_al_step(top.al, reset ? &idle : &eq_rtl, set->al_skip, &al_out);
   wrc_fr_out_t fr_out;
-  wrc_fr_step(top.fr, reset ? &idle : &eq_rtl, &set->fr, &fr_out);
+  wrc_fr_step(top.fr, reset ? &idle : &al_rtl, &set->fr, &fr_out);
+  if (top.fir_check) {
+    fir_cycle(&tr_rtl, &eq_rtl, set, reset);
+  }
 
   /* mode b, on the channel samples behind this cycle's adc word */
   const wrc_channel_cycle_t *last = sp_channel_last();
@@ -291,7 +410,12 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
                   (uint32_t)loop.fe.evt_adc_gap << WRC_IRQ_ADC_GAP |
                   (uint32_t)loop.eq.saturation << WRC_IRQ_EQ_SATURATION |
                   (uint32_t)loop.tr.evt_freq_sat << WRC_IRQ_FREQ_SAT |
-                  (uint32_t)loop.tr.evt_phase_sat << WRC_IRQ_PHASE_SAT;
+                  (uint32_t)loop.tr.evt_phase_sat << WRC_IRQ_PHASE_SAT |
+                  (uint32_t)loop.tr.evt_fit_clamp << WRC_IRQ_TR_FIT_CLAMP |
+                  (uint32_t)loop.tr.evt_wb_clamp << WRC_IRQ_TR_WB_CLAMP |
+                  (uint32_t)loop.eq.adapt_limit << WRC_IRQ_EQ_ADAPT_LIMIT;
+  events.fit_valid = loop.tr.fit_valid;
+  events.fit_freq = loop.tr.fit_freq;
   events.fe = loop.fe.wb;
   events.tr = loop.tr.wb;
   events.eq = loop.eq.wb;
@@ -303,6 +427,9 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     wrc_regs_step(top.regs, &setup, &access, &events);
   }
 
+  if (!reset && access.valid && !access.write && pready && !pslverr) {
+    sp_hold_read(top.cycle, access.addr, (uint32_t)prdata);
+  }
   if (top.known && !reset) {
     top.mode = MODE_LOOP;
     if (access.valid) {
@@ -324,30 +451,32 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     top.mode = MODE_UNIT;
     check(S_AFE, "vga_code", -1, fe_out.vga_code, vga_code);
     check(S_AFE, "offset_code", -1, fe_out.offset_code, wrc_signed((uint32_t)offset_code, 7));
-    compare_word(S_FE, &fe_out.word, &fe_rtl, 1, 0, 0);
-    compare_word(S_TR, &tr_out.word, &tr_rtl, 1, 0, 0);
-    compare_word(S_AL, &al_out.word, &al_rtl, 1, 0, 0);
-    compare_word(S_EQ, &eq_out.word, &eq_rtl, 0, 1, 1);
-    compare_word(S_FR, &fr_out.word, &fr_rtl, 0, 0, 1);
+    compare_word(S_FE, &fe_out.word, &fe_rtl, F_ERASE);
+    compare_word(S_TR, &tr_out.word, &tr_rtl, F_ERASE | F_COUNT | F_TRACK);
+    compare_word(S_EQ, &eq_out.word, &eq_rtl, F_COUNT | F_DEC | F_DESC);
+    compare_records(&eq_out, &te_rtl, &dd_rtl);
+    compare_word(S_AL, &al_out.word, &al_rtl, F_DEC | F_DESC);
+    compare_word(S_FR, &fr_out.word, &fr_rtl, F_DESC);
 
     top.mode = MODE_LOOP;
     check(S_AFE, "vga_code", -1, loop.fe.vga_code, vga_code);
     check(S_AFE, "offset_code", -1, loop.fe.offset_code, wrc_signed((uint32_t)offset_code, 7));
-    compare_word(S_FE, &loop.fe.word, &fe_rtl, 1, 0, 0);
-    compare_word(S_TR, &loop.tr.word, &tr_rtl, 1, 0, 0);
-    compare_word(S_AL, &loop.al.word, &al_rtl, 1, 0, 0);
-    compare_word(S_EQ, &loop.eq.word, &eq_rtl, 0, 1, 1);
-    compare_word(S_FR, &loop.fr.word, &fr_rtl, 0, 0, 1);
+    compare_word(S_FE, &loop.fe.word, &fe_rtl, F_ERASE);
+    compare_word(S_TR, &loop.tr.word, &tr_rtl, F_ERASE | F_COUNT | F_TRACK);
+    compare_word(S_EQ, &loop.eq.word, &eq_rtl, F_COUNT | F_DEC | F_DESC);
+    compare_records(&loop.eq, &te_rtl, &dd_rtl);
+    compare_word(S_AL, &loop.al.word, &al_rtl, F_DEC | F_DESC);
+    compare_word(S_FR, &loop.fr.word, &fr_rtl, F_DESC);
   }
   if (top.known && !reset) {
-    track_tr(&tr_rtl);
+    track_eq(&eq_rtl);
     track_fr(&fr_rtl);
   }
 
   if (reset) {
     wrc_tr_reset(top.tr);
-    wrc_al_reset(top.al);
     wrc_eq_reset(top.eq);
+    wrc_al_reset(top.al);
     wrc_fr_reset(top.fr);
     top.known = 1;
     top.fr_open = -1;
@@ -549,6 +678,14 @@ int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
   }
   int bad = stream_summary();
   bad += sector_summary(want_llr, first_sector, margin);
+  bad += sp_hold_report();
+  if (top.fir_check) {
+    printf("static filter: %lld samples of %lld sectors compared, %lld mismatches\n", (long long)top.fir_compared,
+           (long long)top.fir_sectors, (long long)top.fir_mismatches);
+    if (top.fir_mismatches || top.fir_compared < 36864) {
+      bad++;
+    }
+  }
   printf("codeword ends in a group of 3, 4, 5 samples: %d, %d, %d\n", top.end_counts[3], top.end_counts[4],
          top.end_counts[5]);
   if (want_end_count && top.end_counts[want_end_count % 6] == 0) {

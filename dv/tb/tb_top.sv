@@ -19,7 +19,7 @@ module tb_top;
   );
 
   // stream comparison
-  import "DPI-C" function int sp_top_begin();
+  import "DPI-C" function int sp_top_begin(input int fir_check);
   import "DPI-C" function int sp_top_end(
     input int want_llr,
     input int first_sector,
@@ -43,16 +43,27 @@ module tb_top;
     input int tr_count,
     input longint tr_data,
     input int tr_erase,
+    input int tr_track,
     input int tr_sb,
-    input int al_valid,
-    input int al_data,
-    input int al_erase,
-    input int al_sb,
     input int eq_valid,
-    input int eq_data,
+    input int eq_count,
+    input longint eq_data,
     input int eq_dec,
     input int eq_sb,
     input longint eq_desc,
+    input int te_valid,
+    input int te_seq,
+    input int te_error,
+    input int te_count,
+    input int dd_valid,
+    input int dd_seq,
+    input int dd_dc_error,
+    input int dd_agc_error,
+    input int al_valid,
+    input int al_data,
+    input int al_dec,
+    input int al_sb,
+    input longint al_desc,
     input int fr_valid,
     input int fr_data,
     input int fr_sb,
@@ -250,16 +261,18 @@ module tb_top;
     apb_request_t request;
     if (running) begin
       sp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
-                    int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code),
-                    int'(dut.fe_valid), int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb),
-                    int'(dut.tr_valid), int'(dut.tr_count), longint'(dut.tr_data),
-                    int'(dut.tr_erase), int'(dut.tr_sb), int'(dut.al_valid), int'(dut.al_data),
-                    int'(dut.al_erase), int'(dut.al_sb), int'(dut.eq_valid), int'(dut.eq_data),
-                    int'(dut.eq_dec), int'(dut.eq_sb), longint'(dut.eq_desc), int'(dut.fr_valid),
-                    int'(dut.fr_data), int'(dut.fr_sb), longint'(dut.fr_desc), int'(s_apb_psel),
-                    int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr), int'(s_apb_pwdata),
-                    int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata), int'(s_apb_pslverr),
-                    int'(irq));
+                   int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code), int'(dut.fe_valid),
+                   int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb), int'(dut.tr_valid),
+                   int'(dut.tr_count), longint'(dut.tr_data), int'(dut.tr_erase), int'(dut.tr_track),
+                   int'(dut.tr_sb), int'(dut.eq_valid), int'(dut.eq_count), longint'(dut.eq_data),
+                   int'(dut.eq_dec), int'(dut.eq_sb), longint'(dut.eq_desc), int'(dut.te_valid),
+                   int'(dut.te_seq), int'(dut.te_error), int'(dut.te_count), int'(dut.dd_valid),
+                   int'(dut.dd_seq), int'(dut.dd_dc_error), int'(dut.dd_agc_error), int'(dut.al_valid),
+                   int'(dut.al_data), int'(dut.al_dec), int'(dut.al_sb), longint'(dut.al_desc),
+                   int'(dut.fr_valid), int'(dut.fr_data), int'(dut.fr_sb), longint'(dut.fr_desc),
+                   int'(s_apb_psel), int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr),
+                   int'(s_apb_pwdata), int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata),
+                   int'(s_apb_pslverr), int'(irq));
       word = sp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
       adc_valid   <= valid[0];
       adc_data    <= word[23:0];
@@ -397,7 +410,8 @@ module tb_top;
     sp_channel_defaults();
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
-    if (sp_top_begin() != 0) $fatal(1, "sample-path models did not start");
+    if (sp_top_begin($test$plusargs("fir_check") ? 1 : 0) != 0)
+      $fatal(1, "sample-path models did not start");
 
     // the first word after the release was quantized with codes from eight cycles before
     running = 1'b1;
