@@ -19,46 +19,65 @@ typedef struct {
   int valid;
   double data[MAX_GROUP];
   int erase[MAX_GROUP];
+  int dec[MAX_GROUP];
+  int track[MAX_GROUP];
   int count;
   int sos;
   int eos;
   int seq;
   int zone;
   int tag;
+  double g1;
+  double g2;
 } word_t;
 
 typedef struct {
   double data;
   int erase;
+  int dec;
   int seq;
   int tag;
+  double g1;
+  double g2;
   int first;
   int last;
 } entry_t;
 
+/* loop error record of one eq word */
 typedef struct {
   int valid;
-  double data[4];
-  int erase[4];
-  int dec[4];
-  int sos;
-  int eos;
   int seq;
-  int tag;
-  int g1;
-  int g2;
-} eq_word_t;
+  double te;
+  double dc;
+  double agc;
+} record_t;
 
-/* decision history of the eq stream, as seen by one loop */
+/* learned-frequency record of a sector */
 typedef struct {
-  int a1;
-  int a2;
-  double y1;
-  int erase1;
-  double level1;
-  int g1;
-  int g2;
-} eq_history_t;
+  int valid;
+  double freq;
+} tr_record_t;
+
+/* equalizer write-back record of a sector */
+typedef struct {
+  int valid;
+  double taps[WRC_DM_TAPS];
+  double g1;
+  double g2;
+} eq_record_t;
+
+/* what an eq word leaves for its lms update */
+typedef struct {
+  int valid;
+  int seq;
+  int eos;
+  double sum_taps[WRC_DM_TAPS];
+  double sum_g1;
+  double sum_g2;
+} update_t;
+
+#define EQ_HISTORY 64
+#define EQ_MASK (EQ_HISTORY - 1)
 
 struct wrc_dchain {
   wrc_dchain_cfg_t cfg;
@@ -83,7 +102,6 @@ struct wrc_dchain {
   int out_seq;
   word_t fe_out[RING];
   int fe_out_index[RING];
-  eq_history_t fe_hist;
 
   /* timing, arrays by word index */
   word_t fe_word[RING];
@@ -116,15 +134,17 @@ struct wrc_dchain {
   int gear_ki[2];
   int trk_kp[2][2];
   int trk_ki[2][2];
-  double zps_i[3];
-  double zps_q[3];
-  double psi_load;
-  int q_load;
-  double i_est;
-  double i_refine;
-  int load_ok;
-  int refine_ok;
-  eq_history_t trk_hist;
+  double est_i[22];
+  double est_q[22];
+  double est_zc;
+  double est_slope;
+  int est_ok;
+  int first_read;
+  int erased;
+  double sg;
+  double zone_freq;         /* learned or programmed frequency word, in samples per bit minus one */
+  int zone_learned;
+  tr_record_t tr_records[8];
   word_t tr_out[RING];
 
   /* aligner */
@@ -136,20 +156,35 @@ struct wrc_dchain {
   int al_flush_due;
   int al_seq;
   int al_tag;
+  double al_g1;
+  double al_g2;
   int64_t al_sector_start;
   entry_t pending[RING][MAX_GROUP + 4];
   int pending_count[RING];
   word_t al_out[RING];
 
-  /* equalizer */
-  double x_hist[24];
-  int x_erase[24];
-  int eq_pos;
-  int eq_d1;
-  int eq_d2;
-  int eq_taps_g1;
-  int eq_taps_g2;
-  eq_word_t eq_out[RING];
+  /* equalizer, positions since the start */
+  int64_t eq_pos;
+  double x_hist[EQ_HISTORY];
+  int x_erase[EQ_HISTORY];
+  int x_track[EQ_HISTORY];
+  int dec_hist[EQ_HISTORY];
+  double last_y;
+  double last_level;
+  int last_ok;
+  double work_taps[WRC_DM_TAPS];
+  double work_g1;
+  double work_g2;
+  double committed_g1;
+  double committed_g2;
+  int eq_seq;
+  double zone_taps[WRC_DM_TAPS];
+  double zone_g1;
+  double zone_g2;
+  word_t eq_out[RING];
+  record_t records[RING];
+  update_t updates[RING];
+  eq_record_t eq_records[8];
 
   /* framer and detector */
   int fr_open;
@@ -158,8 +193,8 @@ struct wrc_dchain {
   int fr_c0;
   int fr_seq;
   int fr_tag;
-  int fr_g1;
-  int fr_g2;
+  double fr_g1;
+  double fr_g2;
   int fr_length;
   double *fr_y;
   uint8_t *fr_erase;
@@ -186,27 +221,29 @@ void wrc_dchain_defaults(wrc_dchain_cfg_t *cfg) {
   cfg->agc_pre_shift = 14;
   cfg->agc_dd_shift = 10;
   cfg->pre_words = 20;
-  cfg->acq_kp[0] = 3;
-  cfg->acq_kp[1] = 4;
-  cfg->trk_kp[0][0] = 8;
-  cfg->trk_kp[0][1] = 9;
-  cfg->trk_kp[1][0] = 8;
-  cfg->trk_kp[1][1] = 11;
-  cfg->trk_ki[0][0] = 8;
-  cfg->trk_ki[0][1] = 15;
-  cfg->trk_ki[1][0] = 8;
-  cfg->trk_ki[1][1] = 19;
+  cfg->acq_kp[0] = 6;
+  cfg->acq_kp[1] = 7;
+  cfg->trk_kp[0][0] = 15;
+  cfg->trk_kp[0][1] = 13;
+  cfg->trk_kp[1][0] = 10;
+  cfg->trk_kp[1][1] = 13;
+  cfg->trk_ki[0][0] = 10;
+  cfg->trk_ki[0][1] = 18;
+  cfg->trk_ki[1][0] = 10;
+  cfg->trk_ki[1][1] = 20;
   cfg->zps_skip = 1;
-  cfg->freq_preset = 1;
-  cfg->freq_refine = 1;
+  cfg->fit_en = 1;
+  cfg->freq_clamp = 3146;
   cfg->acq_bits = 94;
-  cfg->acq_gear = 10;
-  cfg->acq_comp = 2;
+  cfg->acq_gear = 4;
+  cfg->acq_comp = 0;
   cfg->trk_en = 1;
   cfg->trk_gear = 512;
   cfg->al_skip = 64;
   cfg->taps[8] = 1024;
   cfg->g1 = 64;
+  cfg->tap_shift = 12;
+  cfg->target_shift = 10;
   cfg->primary_mark = 0xA3C59E0Fu;
   cfg->alternate_mark = 0x4D2BF1C6u;
   cfg->primary_threshold = 3;
@@ -228,8 +265,12 @@ wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
   ch->count_n = 255;
   ch->sos_cycle = -1000;
   ch->load_cycle = -1;
-  ch->refine_cycle = -1;
   ch->instant = calloc(INSTANT_QUEUE, sizeof(wrc_dchain_instant_t));
+  for (int j = 0; j < WRC_DM_TAPS; j++) ch->zone_taps[j] = cfg->taps[j];
+  ch->zone_g1 = cfg->g1;
+  ch->zone_g2 = cfg->g2;
+  ch->zone_freq = cfg->freq_init * pow2(-20);
+  ch->zone_learned = cfg->freq_learned;
   int length = clampi(cfg->codeword_length, 512, 36864);
   ch->fr_length = length;
   ch->fr_y = calloc((size_t)(length + HEAD_BITS + TAIL_BITS + 8), sizeof(double));
@@ -273,33 +314,6 @@ int wrc_dchain_pop_instant(wrc_dchain_t *ch, wrc_dchain_instant_t *out) {
   *out = ch->instant[ch->instant_head];
   ch->instant_head = (ch->instant_head + 1) % INSTANT_QUEUE;
   return 1;
-}
-
-/* eq word errors: dc sum, agc and tracking, with the history of the loop */
-static void eq_errors(eq_history_t *h, const eq_word_t *w, double *dc, double *agc, double *trk) {
-  *dc = 0.0;
-  *agc = 0.0;
-  *trk = 0.0;
-  if (w->sos) {
-    h->g1 = w->g1;
-    h->g2 = w->g2;
-  }
-  for (int i = 0; i < 4; i++) {
-    int a0 = w->dec[i] ? 1 : -1;
-    double level = 64.0 * a0 + h->g1 * h->a1 + h->g2 * h->a2;
-    double y = w->data[i];
-    if (!w->erase[i]) {
-      double d = 2.0 * y - level;
-      *dc += d;
-      *agc -= (level > 0 ? 1.0 : level < 0 ? -1.0 : 0.0) * d;
-      if (!h->erase1) *trk += y * h->level1 - h->y1 * level;
-    }
-    h->a2 = h->a1;
-    h->a1 = a0;
-    h->y1 = y;
-    h->erase1 = w->erase[i];
-    h->level1 = level;
-  }
 }
 
 /* front end for the adc word of cycle u and the fe word leaving in u */
@@ -356,15 +370,13 @@ static void front_end(wrc_dchain_t *ch, int64_t u, const wrc_channel_cycle_t *in
     ch->fe_out_index[slot] = ch->out_index;
   }
 
-  /* loop update of cycle u from the S2 word, the fe word of u - 2 and the eq word of u - 3 */
+  /* loop update of cycle u from the S2 word, the fe word of u - 2 and the dd record of u - 2 */
   const word_t *s2 = u >= 2 ? &ch->adc[(u - 2) & RING_MASK] : NULL;
   const word_t *pre = u >= 15 ? &ch->fe_out[(u - 2) & RING_MASK] : NULL;
-  const eq_word_t *dd = &ch->eq_out[(u - 3) & RING_MASK];
-  double dc_err = 0.0;
-  double agc_err = 0.0;
-  double trk_err = 0.0;
-  int dd_valid = u >= 3 && dd->valid;
-  if (dd_valid) eq_errors(&ch->fe_hist, dd, &dc_err, &agc_err, &trk_err);
+  const record_t *dd = &ch->records[(u - 2) & RING_MASK];
+  double dc_err = dd->dc;
+  double agc_err = dd->agc;
+  int dd_valid = u >= 2 && dd->valid;
 
   if (s2 && s2->sos) {
     ch->f_reg = cfg->offset_init + cfg->dc_fine / 1024.0;
@@ -396,15 +408,6 @@ static double sample_at(const wrc_dchain_t *ch, int64_t pos, int *erase) {
   const word_t *w = &ch->fe_word[word & RING_MASK];
   *erase |= w->erase[pos & 3];
   return w->data[pos & 3];
-}
-
-static void zps_window(wrc_dchain_t *ch, int which, const word_t *w, int first) {
-  if (first) {
-    ch->zps_i[which] = 0.0;
-    ch->zps_q[which] = 0.0;
-  }
-  ch->zps_i[which] += w->data[0] - w->data[2];
-  ch->zps_q[which] += w->data[3] - w->data[1];
 }
 
 static double angle(double i, double q) { return atan2(q, i) / (2.0 * M_PI); }
@@ -448,14 +451,22 @@ static void loop_error(wrc_dchain_t *ch, int64_t k, double *lep, double *lei) {
     int ki = ch->gear_ki[second];
     *lep = kp ? e * pow2(17 - kp - 24) : 0.0;
     *lei = ki ? e * pow2(17 - ki - 28) : 0.0;
-  } else if (ch->mode[slot] == 2) {
-    double h = ch->h_taken[slot];
-    int second = ch->trk_before[slot] >= cfg->trk_gear;
-    const int *kp = ch->trk_kp[second];
-    const int *ki = ch->trk_ki[second];
-    *lep = kp[0] ? h * kp[0] * pow2(12 - kp[1] - 24) : 0.0;
-    *lei = ki[0] ? h * ki[0] * pow2(12 - ki[1] - 28) : 0.0;
   }
+}
+
+/* tracking errors of nco cycle j from the h taken in its step, normalized to the target */
+static void tracking_error(wrc_dchain_t *ch, int64_t j, double *lep, double *lei) {
+  const wrc_dchain_cfg_t *cfg = &ch->cfg;
+  int slot = (int)(j & RING_MASK);
+  *lep = 0.0;
+  *lei = 0.0;
+  if (j < 0 || ch->mode[slot] != 2) return;
+  double n = ch->h_taken[slot] * 65536.0 / ch->sg;
+  int second = ch->trk_before[slot] >= cfg->trk_gear;
+  const int *kp = ch->trk_kp[second];
+  const int *ki = ch->trk_ki[second];
+  *lep = kp[0] ? n * kp[0] * pow2(12 - kp[1] - 24) : 0.0;
+  *lei = ki[0] ? n * ki[0] * pow2(12 - ki[1] - 28) : 0.0;
 }
 
 /* a preset replaces I[m]; I[m + 1] was formed from the old value and follows it */
@@ -473,48 +484,52 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   /* adc cycle of this word, for true times */
   int64_t adc_cycle = u - 13;
 
-  /* zero-phase start windows, ahead of the delay line */
+  /* preamble estimator, ahead of the delay line */
   if (in->sos) {
     ch->sos_cycle = k;
     ch->zps_skip = cfg->zps_skip;
-    ch->load_ok = 0;
-    ch->refine_ok = 0;
+    ch->est_ok = 0;
   }
-  int64_t a = ch->sos_cycle + ch->zps_skip;
-  for (int which = 0; which < 3; which++) {
-    int64_t start = a + (which == 0 ? 0 : which == 1 ? 4 : 16);
-    if (k >= start && k < start + 4) zps_window(ch, which, in, k == start);
-  }
-  if (k == a + 7) {
-    double za = angle(ch->zps_i[0], ch->zps_q[0]);
-    double zb = angle(ch->zps_i[1], ch->zps_q[1]);
-    double d = wrap_turn(zb - za);
-    double zr = za + d / 2.0;
-    double turns = -zr - floor(-zr);
-    double v = 4.0 * turns - 0.5;
-    ch->psi_load = v - floor(v);
-    ch->q_load = (int)(((-(int)floor(v)) % 4 + 4) % 4);
-    ch->i_est = clampd(wrap_turn(za - zb) / 4.0, -1.0 / 32.0, 1.0 / 32.0);
-    ch->load_ok = 1;
-  }
-  if (k == a + 19) {
-    double za = angle(ch->zps_i[0], ch->zps_q[0]);
-    double zc = angle(ch->zps_i[2], ch->zps_q[2]);
-    ch->i_refine = clampd(wrap_turn(za - zc) / 16.0, -1.0 / 32.0, 1.0 / 32.0);
-    ch->refine_ok = 1;
+  int64_t block = k - ch->sos_cycle - ch->zps_skip;
+  if (in->eos && block >= 0 && block < 21) ch->sos_cycle = -1000;
+  if (ch->sos_cycle >= 0 && block >= 0 && block < 22) {
+    double x[4];
+    for (int i = 0; i < 4; i++) x[i] = in->erase[i] ? 0.0 : in->data[i];
+    ch->est_i[block] = x[0] - x[2];
+    ch->est_q[block] = x[3] - x[1];
+    if (block == 21) {
+      double si = 0.0;
+      double sq = 0.0;
+      double slope = 0.0;
+      for (int i = 0; i < 22; i++) {
+        si += ch->est_i[i];
+        sq += ch->est_q[i];
+      }
+      for (int i = 1; i < 22; i++) {
+        double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
+        slope += i * (22 - i) * delta;
+      }
+      ch->est_zc = angle(si, sq);
+      ch->est_slope = 6.0 * slope / (22.0 * (22 * 22 - 1));
+      ch->est_ok = 1;
+    }
   }
 
   /* nco of cycle m */
-  int64_t m = k - 12;
+  int64_t m = k - 24;
   if (m < 0) return;
   int slot = (int)(m & RING_MASK);
   const word_t *wm = &ch->fe_word[slot];
-  int64_t adc_m = adc_cycle - 12;
+  int64_t adc_m = adc_cycle - 24;
 
   if (wm->sos) {
     ch->open = 1;
     ch->count_n = 0;
-    ch->integ[(m + 2) & RING_MASK] = cfg->freq_init * pow2(-20);
+    ch->integ[(m + 2) & RING_MASK] = ch->zone_freq;
+    ch->first_read = cfg->fit_en && !ch->zone_learned;
+    ch->erased = 0;
+    ch->sg = 4096.0 + 2.0 * ch->zone_g1 * ch->zone_g1 + (64.0 - ch->zone_g2) * (64.0 - ch->zone_g2) +
+             ch->zone_g2 * ch->zone_g2;
     ch->timing_seq = wm->seq;
     ch->gear_kp[0] = cfg->acq_kp[0];
     ch->gear_kp[1] = cfg->acq_kp[1];
@@ -522,11 +537,19 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     ch->gear_ki[1] = cfg->acq_ki[1];
     memcpy(ch->trk_kp, cfg->trk_kp, sizeof(ch->trk_kp));
     memcpy(ch->trk_ki, cfg->trk_ki, sizeof(ch->trk_ki));
-    ch->load_cycle = m + cfg->zps_skip + 4;
-    ch->refine_cycle = m + cfg->zps_skip + 16;
+    ch->load_cycle = m + ch->zps_skip + 14;
     ch->trk_count = 0;
   }
   int commit_pending_2 = wm->sos;
+  if (ch->open) ch->erased |= wm->erase[0] | wm->erase[1] | wm->erase[2] | wm->erase[3];
+  if (wm->eos && ch->open) {
+    /* learned frequency, clamped to the window around the programmed word */
+    double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
+    double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
+    tr_record_t *rec = &ch->tr_records[ch->timing_seq & 7];
+    rec->valid = !ch->erased;
+    rec->freq = clampd(ch->integ[(m + 1) & RING_MASK], lo, hi);
+  }
   if (wm->eos) ch->open = 0;
 
   int mode = 0;
@@ -546,13 +569,22 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
 
   double psi = ch->phi + ch->corr_p[slot];
   int q = ch->q;
-  if (ch->open && m == ch->load_cycle && ch->load_ok) {
-    psi = ch->psi_load;
-    q = ch->q_load;
-    if (cfg->freq_preset) preset(ch, m, ch->i_est);
+  if (ch->open && m == ch->load_cycle && ch->est_ok) {
+    double fl = ch->zone_freq;
+    if (ch->first_read) {
+      double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
+      double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
+      fl = clampd(-ch->est_slope, lo, hi);
+      preset(ch, m, fl);
+    }
+    double zr = ch->est_zc - 3.5 * fl;
+    double turns = -zr - floor(-zr);
+    double v = 4.0 * turns - 0.5;
+    psi = (v - floor(v)) * (1.0 + fl);
+    q = (int)(((-(int)floor(v)) % 4 + 4) % 4);
+    ch->est_ok = 0;
   }
-  if (ch->open && m == ch->refine_cycle && ch->refine_ok && cfg->freq_refine)
-    preset(ch, m, ch->i_refine);
+
   double w = 1.0 + ch->integ[slot];
   double x[6];
   for (int j = 0; j < 6; j++) x[j] = psi + j * w;
@@ -583,6 +615,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     double y = t1 + mu * (c1 + mu * (c2 + mu * c3));
     tr->data[j] = y;
     tr->erase[j] = erase;
+    tr->track[j] = (mode == 1 || mode == 2) && ch->count_n + j >= cfg->acq_bits;
     ch->y_of[slot][j] = y;
     ch->erase_of[slot][j] = erase;
     ch->label_of[slot][j] = ((q + j) & 3) < 2 ? 1 : -1;
@@ -600,14 +633,19 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   ch->q = (q + n) & 3;
   ch->count_n = ch->count_n + n > 255 ? 255 : ch->count_n + n;
 
-  /* tracking accumulator of cycle m - 3 */
-  if (m >= 3) ch->h_taken[(m - 3) & RING_MASK] = ch->h_acc;
+  /* tracking accumulator taken in the step of cycle m */
+  ch->h_taken[slot] = ch->h_acc;
   ch->h_acc = 0.0;
 
-  /* loop filter: error of cycle m - 5 sets p[m + 1] and I[m + 2] */
+  /* loop filter: acquisition error of cycle m - 5 and tracking error of m - 2 set p[m + 1] and I[m + 2] */
   double lep;
   double lei;
+  double tep;
+  double tei;
   loop_error(ch, m - 5, &lep, &lei);
+  tracking_error(ch, m - 2, &tep, &tei);
+  lep += tep;
+  lei += tei;
   double comp = 0.0;
   if (m - 5 >= 0 && ch->mode[(m - 5) & RING_MASK] == 1 && cfg->acq_comp) {
     double recent = 0.0;
@@ -620,16 +658,10 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   if (!commit_pending_2) ch->integ[(m + 2) & RING_MASK] = clampd(next_i, -1.0 / 32.0, 1.0 / 32.0);
 }
 
-/* tracking error of the eq word of cycle u - 3, added at the end of u */
-static void timing_eq(wrc_dchain_t *ch, int64_t u) {
-  if (u < 3) return;
-  const eq_word_t *w = &ch->eq_out[(u - 3) & RING_MASK];
-  if (!w->valid) return;
-  double dc;
-  double agc;
-  double trk;
-  eq_errors(&ch->trk_hist, w, &dc, &agc, &trk);
-  if (w->seq == ch->timing_seq) ch->h_acc += trk;
+/* tracking error of the te record of cycle u, added at the end of u */
+static void timing_te(wrc_dchain_t *ch, int64_t u) {
+  const record_t *r = &ch->records[u & RING_MASK];
+  if (r->valid && r->seq == ch->timing_seq) ch->h_acc += r->te;
 }
 
 static void ring_write(wrc_dchain_t *ch, int64_t when, const entry_t *entry) {
@@ -648,6 +680,8 @@ static void al_close(wrc_dchain_t *ch, int64_t when, int samples) {
   e.erase = 1;
   e.seq = ch->al_seq;
   e.tag = ch->al_tag;
+  e.g1 = ch->al_g1;
+  e.g2 = ch->al_g2;
   for (int i = 0; i < pad; i++) {
     e.first = entries == 0 && i == 0;
     e.last = i == pad - 1;
@@ -667,8 +701,11 @@ static void al_accept(wrc_dchain_t *ch, int64_t when, const word_t *g, int from,
     memset(&e, 0, sizeof(e));
     e.data = g->data[i];
     e.erase = g->erase[i];
+    e.dec = g->dec[i];
     e.seq = ch->al_seq;
     e.tag = ch->al_tag;
+    e.g1 = ch->al_g1;
+    e.g2 = ch->al_g2;
     e.first = ch->al_sector_start == 0;
     ch->al_sector_start++;
     ring_write(ch, when, &e);
@@ -690,6 +727,9 @@ static void aligner(wrc_dchain_t *ch, int64_t t) {
       const entry_t *e = &ch->ring[(4 * ch->read_words + i) % ALIGNER_CAP];
       out->data[i] = e->data;
       out->erase[i] = e->erase;
+      out->dec[i] = e->dec;
+      out->g1 = e->g1;
+      out->g2 = e->g2;
       out->sos |= e->first;
       out->eos |= e->last;
       out->seq = e->seq;
@@ -704,9 +744,8 @@ static void aligner(wrc_dchain_t *ch, int64_t t) {
     ch->ring[(ch->written++) % ALIGNER_CAP] = ch->pending[slot][i];
   ch->pending_count[slot] = 0;
 
-  word_t *g = &ch->tr_out[t & RING_MASK];
+  word_t *g = &ch->eq_out[t & RING_MASK];
   if (!g->valid) return;
-  g->valid = 0;
   int64_t when = t + 2;
   if (g->sos) {
     if (ch->al_state != 0) al_close(ch, when, 0);
@@ -714,6 +753,8 @@ static void aligner(wrc_dchain_t *ch, int64_t t) {
     ch->al_count = 0;
     ch->al_seq = g->seq;
     ch->al_tag = g->tag;
+    ch->al_g1 = g->g1;
+    ch->al_g2 = g->g2;
     ch->al_sector_start = 0;
   }
   if (g->eos && ch->al_state == 1 && !g->sos) {
@@ -723,6 +764,8 @@ static void aligner(wrc_dchain_t *ch, int64_t t) {
       e.erase = 1;
       e.seq = ch->al_seq;
       e.tag = ch->al_tag;
+      e.g1 = ch->al_g1;
+      e.g2 = ch->al_g2;
       for (int i = 0; i < 4; i++) {
         e.first = i == 0;
         e.last = i == 3;
@@ -747,55 +790,108 @@ static void aligner(wrc_dchain_t *ch, int64_t t) {
   ch->al_count += g->count;
 }
 
-static void equalizer(wrc_dchain_t *ch, int64_t t) {
+static double sgn(double v) { return v > 0.0 ? 1.0 : v < 0.0 ? -1.0 : 0.0; }
+
+/* the lms update of the word of cycle t - 9, then the commit of this cycle's word */
+static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
   const wrc_dchain_cfg_t *cfg = &ch->cfg;
-  eq_word_t *out = &ch->eq_out[(t + 6) & RING_MASK];
-  memset(out, 0, sizeof(*out));
-  word_t *in = &ch->al_out[t & RING_MASK];
-  if (!in->valid) return;
-  if (in->sos) {
-    ch->eq_pos = 0;
-    for (int i = 0; i < 24; i++) {
-      ch->x_hist[i] = 0.0;
-      ch->x_erase[i] = 0;
+  update_t *due = &ch->updates[(t - 9) & RING_MASK];
+  int commit = in->valid && in->sos;
+  if (t >= 9 && due->valid) {
+    int same = due->seq == ch->eq_seq;
+    if (!commit && same) {
+      if (cfg->adapt_taps) {
+        for (int j = 0; j < WRC_DM_TAPS; j++) {
+          if (j == 7 || j == 8) continue;
+          ch->work_taps[j] -= due->sum_taps[j] * pow2(-cfg->tap_shift);
+        }
+      }
+      if (cfg->adapt_target) {
+        ch->work_g1 += due->sum_g1 * pow2(-cfg->target_shift);
+        ch->work_g2 += due->sum_g2 * pow2(-cfg->target_shift);
+      }
     }
-    ch->eq_d1 = 0;
-    ch->eq_d2 = 0;
-    ch->eq_taps_g1 = cfg->g1;
-    ch->eq_taps_g2 = cfg->g2;
+    if (due->eos && same && !commit) {
+      eq_record_t *r = &ch->eq_records[due->seq & 7];
+      r->valid = 1;
+      memcpy(r->taps, ch->work_taps, sizeof(r->taps));
+      r->g1 = ch->work_g1;
+      r->g2 = ch->work_g2;
+    }
   }
+  due->valid = 0;
+  if (commit) {
+    for (int j = 0; j < WRC_DM_TAPS; j++) ch->work_taps[j] = ch->zone_taps[j];
+    ch->work_g1 = ch->zone_g1;
+    ch->work_g2 = ch->zone_g2;
+    ch->committed_g1 = ch->zone_g1;
+    ch->committed_g2 = ch->zone_g2;
+    ch->eq_seq = in->seq;
+  }
+}
+
+/* the tr word of cycle t: eq word in t + 6, records in t + 8, update at the end of t + 9 */
+static void equalizer(wrc_dchain_t *ch, int64_t t) {
+  word_t *in = &ch->tr_out[t & RING_MASK];
+  word_t *out = &ch->eq_out[(t + 6) & RING_MASK];
+  record_t *rec = &ch->records[(t + 8) & RING_MASK];
+  update_t *up = &ch->updates[t & RING_MASK];
+  memset(out, 0, sizeof(*out));
+  memset(rec, 0, sizeof(*rec));
+  memset(up, 0, sizeof(*up));
+  eq_update(ch, t, in);
+  if (!in->valid) return;
+  in->valid = 0;
+  *out = *in;
   out->valid = 1;
-  out->sos = in->sos;
-  out->eos = in->eos;
-  out->seq = in->seq;
-  out->tag = in->tag;
-  out->g1 = ch->eq_taps_g1;
-  out->g2 = ch->eq_taps_g2;
-  for (int i = 0; i < 4; i++) {
-    int n = ch->eq_pos;
-    /* history index 0 is the newest input position */
-    memmove(&ch->x_hist[1], &ch->x_hist[0], 23 * sizeof(double));
-    memmove(&ch->x_erase[1], &ch->x_erase[0], 23 * sizeof(int));
-    ch->x_hist[0] = in->erase[i] ? 0.0 : in->data[i];
-    ch->x_erase[0] = in->erase[i];
-    int m = n;
+  out->g1 = ch->committed_g1;
+  out->g2 = ch->committed_g2;
+  rec->valid = 1;
+  rec->seq = in->seq;
+  up->valid = 1;
+  up->seq = in->seq;
+  up->eos = in->eos;
+  double g1 = ch->work_g1;
+  double g2 = ch->work_g2;
+  for (int i = 0; i < in->count; i++) {
+    int64_t n = ch->eq_pos++;
+    ch->x_hist[n & EQ_MASK] = in->erase[i] ? 0.0 : in->data[i];
+    ch->x_erase[n & EQ_MASK] = in->erase[i];
+    ch->x_track[n & EQ_MASK] = in->track[i];
+    int64_t p = n - 8;
+    double span[WRC_DM_TAPS];
     double y = 0.0;
-    int erased = m < 8 || ch->x_erase[8];
-    if (!erased) {
-      for (int j = 0; j < WRC_DM_TAPS; j++) y += cfg->taps[j] / 1024.0 * ch->x_hist[j];
+    for (int j = 0; j < WRC_DM_TAPS; j++) {
+      span[j] = ch->x_hist[(p + 8 - j) & EQ_MASK];
+      y += ch->work_taps[j] / 1024.0 * span[j];
     }
-    int d = 0;
-    if (!erased) {
-      int s1 = 2 * ch->eq_d1 - 1;
-      int s2 = 2 * ch->eq_d2 - 1;
-      d = 2.0 * y - s1 * ch->eq_taps_g1 - s2 * ch->eq_taps_g2 >= 0.0;
-    }
-    ch->eq_d2 = ch->eq_d1;
-    ch->eq_d1 = d;
-    out->data[i] = y;
+    int erased = ch->x_erase[p & EQ_MASK];
+    int d1 = ch->dec_hist[(p - 1) & EQ_MASK];
+    int d2 = ch->dec_hist[(p - 2) & EQ_MASK];
+    int a1 = 2 * d1 - 1;
+    int a2 = 2 * d2 - 1;
+    int d = !erased && 2.0 * y - a1 * g1 - a2 * g2 >= 0.0;
+    ch->dec_hist[p & EQ_MASK] = d;
+    out->data[i] = erased ? 0.0 : y;
     out->erase[i] = erased;
     out->dec[i] = d;
-    ch->eq_pos++;
+
+    double level = 64.0 * (2 * d - 1) + g1 * a1 + g2 * a2;
+    double diff = 2.0 * y - level;
+    int ok = ch->x_track[p & EQ_MASK];
+    for (int64_t q = p - 7; q <= p + 8; q++) ok = ok && !ch->x_erase[q & EQ_MASK];
+    if (ok) {
+      rec->dc += diff;
+      rec->agc -= sgn(level) * diff;
+      double u = sgn(diff);
+      for (int j = 0; j < WRC_DM_TAPS; j++) up->sum_taps[j] += u * span[j];
+      up->sum_g1 += u * a1;
+      up->sum_g2 += u * a2;
+    }
+    if (ok && ch->last_ok) rec->te += y * ch->last_level - ch->last_y * level;
+    ch->last_y = y;
+    ch->last_level = level;
+    ch->last_ok = ok;
   }
 }
 
@@ -823,11 +919,26 @@ static void decode_sector(wrc_dchain_t *ch, int last_bit) {
   wrc_dsova_codeword(&det, ch->fr_y + HEAD_BITS, ch->fr_erase + HEAD_BITS, NULL, length,
                      (int)(cfg->alternate_mark & 15), out->llr, out->decision);
   ch->sector_tail = next;
+
+  /* a sector found without abort writes its working set back to the zone */
+  eq_record_t *r = &ch->eq_records[ch->fr_seq & 7];
+  if (!out->aborted && r->valid && cfg->wb_eq) {
+    memcpy(ch->zone_taps, r->taps, sizeof(ch->zone_taps));
+    ch->zone_g1 = r->g1;
+    ch->zone_g2 = r->g2;
+  }
+  r->valid = 0;
+  tr_record_t *t = &ch->tr_records[ch->fr_seq & 7];
+  if (!out->aborted && t->valid && cfg->wb_tr) {
+    ch->zone_freq = t->freq;
+    ch->zone_learned = 1;
+  }
+  t->valid = 0;
 }
 
 static void framer(wrc_dchain_t *ch, int64_t t) {
   const wrc_dchain_cfg_t *cfg = &ch->cfg;
-  const eq_word_t *w = &ch->eq_out[t & RING_MASK];
+  const word_t *w = &ch->al_out[t & RING_MASK];
   if (!w->valid) return;
   int length = ch->fr_length;
   int window = cfg->search_window < 32 ? 32 : cfg->search_window;
@@ -879,9 +990,9 @@ void wrc_dchain_cycle(wrc_dchain_t *ch, const wrc_channel_cycle_t *in) {
   int64_t u = ch->cycle;
   front_end(ch, u, in);
   if (u >= 13) timing_step(ch, u, &ch->fe_out[u & RING_MASK]);
-  timing_eq(ch, u);
-  aligner(ch, u);
+  timing_te(ch, u);
   equalizer(ch, u);
+  aligner(ch, u);
   framer(ch, u);
   ch->cycle++;
 }

@@ -47,13 +47,16 @@ typedef struct {
   int agc_dd_shift;
   int pre_words;
   int freq_init;
+  int freq_learned;
+  int freq_prog;
+  int freq_clamp;
+  int wb_tr;
   int acq_kp[2];
   int acq_ki[2];
   int trk_kp[2][2];         /* {m, s} */
   int trk_ki[2][2];
   int zps_skip;
-  int freq_preset;
-  int freq_refine;
+  int fit_en;
   int acq_bits;
   int acq_gear;
   int acq_comp;
@@ -63,6 +66,11 @@ typedef struct {
   int taps[WRC_DM_TAPS];
   int g1;
   int g2;
+  int tap_shift;
+  int target_shift;
+  int adapt_taps;
+  int adapt_target;
+  int wb_eq;
   uint32_t primary_mark;
   uint32_t alternate_mark;
   int primary_threshold;

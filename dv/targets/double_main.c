@@ -36,8 +36,7 @@ static void loop_reset_values(wrc_dchain_cfg_t *cfg) {
     cfg->trk_ki[gear][1] = gains[2 + gear] & 31;
   }
   cfg->zps_skip = (int)((tr_ctrl & WRC_TR_CTRL_ZPS_SKIP_MASK) >> WRC_TR_CTRL_ZPS_SKIP_SHIFT);
-  cfg->freq_preset = (int)((tr_ctrl & WRC_TR_CTRL_FREQ_PRESET_MASK) >> WRC_TR_CTRL_FREQ_PRESET_SHIFT);
-  cfg->freq_refine = (int)((tr_ctrl & WRC_TR_CTRL_FREQ_REFINE_MASK) >> WRC_TR_CTRL_FREQ_REFINE_SHIFT);
+  cfg->fit_en = (int)((tr_ctrl & WRC_TR_CTRL_FIT_EN_MASK) >> WRC_TR_CTRL_FIT_EN_SHIFT);
   cfg->trk_en = (int)((tr_ctrl & WRC_TR_CTRL_TRK_EN_MASK) >> WRC_TR_CTRL_TRK_EN_SHIFT);
   cfg->acq_bits = (int)((tr_acq & WRC_TR_ACQ_BITS_MASK) >> WRC_TR_ACQ_BITS_SHIFT);
   cfg->acq_gear = (int)((tr_acq & WRC_TR_ACQ_GEAR_MASK) >> WRC_TR_ACQ_GEAR_SHIFT);
@@ -57,8 +56,7 @@ static int loop_field(wrc_dchain_cfg_t *cfg, const char *text) {
       {"trk_kp", offsetof(wrc_dchain_cfg_t, trk_kp), 4},
       {"trk_ki", offsetof(wrc_dchain_cfg_t, trk_ki), 4},
       {"zps_skip", offsetof(wrc_dchain_cfg_t, zps_skip), 1},
-      {"freq_preset", offsetof(wrc_dchain_cfg_t, freq_preset), 1},
-      {"freq_refine", offsetof(wrc_dchain_cfg_t, freq_refine), 1},
+      {"fit_en", offsetof(wrc_dchain_cfg_t, fit_en), 1},
       {"acq_bits", offsetof(wrc_dchain_cfg_t, acq_bits), 1},
       {"acq_gear", offsetof(wrc_dchain_cfg_t, acq_gear), 1},
       {"acq_comp", offsetof(wrc_dchain_cfg_t, acq_comp), 1},
@@ -89,6 +87,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: double_main [-snr dB] [-jitter share] [-offset o] [-phase p] [-sectors n]\n"
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
+          "                   [-adapt 0|1] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]...\n");
 }
 
@@ -103,6 +102,10 @@ int main(int argc, char **argv) {
   int length = 36864;
   double design_snr = 18.0;
   double max_ber = -1.0;
+  int adapt = 0;
+  int write_back = 0;
+  double detune = 0.0;
+  int ber_from = 0;
   const char *loop[32];
   int loops = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
@@ -116,6 +119,10 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-length")) length = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-design")) design_snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-max-ber")) max_ber = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-adapt")) adapt = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-wb")) write_back = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-detune")) detune = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-ber-from")) ber_from = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-loop") && loops < 32) loop[loops++] = argv[i + 1];
     else {
       usage();
@@ -156,6 +163,15 @@ int main(int argc, char **argv) {
   printf("double model: taps");
   for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", cfg.taps[j]);
   printf(", target g1 %d g2 %d\n", cfg.g1, cfg.g2);
+  /* the same detuned start as the rtl runs: every tap but the cursor scaled down */
+  if (detune != 0.0) {
+    for (int j = 0; j < WRC_DM_TAPS; j++)
+      if (j != 8) cfg.taps[j] = (int)lround(cfg.taps[j] * (1.0 - detune));
+  }
+  cfg.adapt_taps = adapt;
+  cfg.adapt_target = adapt;
+  cfg.wb_tr = (write_back >> 1) & 1;
+  cfg.wb_eq = (write_back >> 2) & 1;
   for (int s = 0; s < sectors; s++) {
     wrc_sector_cfg_t sector;
     wrc_sector_defaults(&sector);
@@ -170,6 +186,8 @@ int main(int argc, char **argv) {
   wrc_mi_t mi;
   wrc_mi_init(&mi, 2048, 40.0);
   wrc_stat_t acq = {0, 0.0, 0.0, 0.0};
+  wrc_stat_t acq_first = {0, 0.0, 0.0, 0.0};
+  wrc_stat_t acq_learned = {0, 0.0, 0.0, 0.0};
   int decoded = 0;
   int missed = 0;
   long slips = 0;
@@ -189,6 +207,7 @@ int main(int argc, char **argv) {
         double nearest = floor(instant.time + 0.5);
         if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
           wrc_stat_add(&acq, instant.time - nearest);
+          wrc_stat_add(s == 0 ? &acq_first : &acq_learned, instant.time - nearest);
           break;
         }
         /* after acquisition every instant lands on the next bit */
@@ -214,8 +233,10 @@ int main(int argc, char **argv) {
         wrc_dchain_sector_free(&out);
         continue;
       }
-      wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
-      for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
+      if (sec->index >= ber_from) {
+        wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
+        for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
+      }
       decoded++;
       wrc_dchain_sector_free(&out);
     }
@@ -226,6 +247,10 @@ int main(int argc, char **argv) {
          snr, decoded, missed, wrc_ber_value(&ber), (unsigned long long)ber.errors,
          (unsigned long long)ber.bits, wrc_mi_value(&mi), wrc_stat_rms(&acq),
          (unsigned long long)acq.count, slips);
+  printf("double model: acquisition rms %.4f T over %llu instants of first reads, %.4f T over %llu instants with a "
+         "learned frequency\n",
+         wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
+         (unsigned long long)acq_learned.count);
   free(last_bit);
   wrc_mi_free(&mi);
   wrc_dchain_free(chain);
