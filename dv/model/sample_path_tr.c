@@ -265,14 +265,15 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   m->est_active = 0;
 }
 
-static int64_t gain(int64_t error, int field) {
+/* a gain {m, s} on the taken accumulator, with the normalization in the same product */
+static int64_t gain(int64_t h, int rt, int e, int field) {
   int mantissa = (field >> 5) & 15;
   int shift = field & 31;
   int unused = 0;
   if (mantissa == 0) {
     return 0;
   }
-  return clamp(shr(error * mantissa * 4096, shift), -(1LL << 31), (1LL << 31) - 1, &unused);
+  return clamp(shr(h * rt * mantissa * 4096, e - 6 + shift), -(1LL << 31), (1LL << 31) - 1, &unused);
 }
 
 /* stage a: acquisition error of cycle k */
@@ -324,10 +325,8 @@ static void tracking_error(const wrc_tr_model_t *m, int64_t j, int64_t *le_p, in
   if (c->mode != MODE_TRK) {
     return;
   }
-  int unused = 0;
-  int64_t n = sat24(shr(m->taken[j & TR_MASK] * c->norm_rt, c->norm_e - 6), &unused);
-  *le_p = gain(n, c->gain_p);
-  *le_i = gain(n, c->gain_i);
+  *le_p = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->gain_p);
+  *le_i = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->gain_i);
 }
 
 /* loop filter in the nco step of cycle k: p[k + 1] and I[k + 2] */
