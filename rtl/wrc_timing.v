@@ -119,7 +119,7 @@ module wrc_timing (
       .cfg_zps_skip(cfg_zps_skip),
       .sector_fit  (fit_reg),
       .sector_freq (commit_freq_reg),
-      .sector_prog (prog_reg),
+      .sector_prog ($signed(prog_reg)),
       .sector_clamp(clamp_reg),
       .zps_ref     (zps_ref),
       .fit_ready   (fit_ready),
@@ -218,6 +218,8 @@ module wrc_timing (
   wire [WRC_ZONE_W-1:0] word_zone = word_sb[WRC_SB_ZONE_LSB+:WRC_ZONE_W];
   wire [WRC_SEQ_W-1:0] word_seq = word_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
   wire [31:0] zone_index = {30'd0, word_zone};
+  wire [FREQ_W-1:0] zone_freq = zone_freq_init[FREQ_STRIDE*zone_index+:FREQ_W];
+  wire signed [I_W-1:0] commit_value = $signed({zone_freq, 8'd0});
 
   // the load is applied in the step before the load cycle, which is in the next slot
   wire open_now = word_sos || open_reg;
@@ -318,8 +320,6 @@ module wrc_timing (
   end
 
   // commit, first-read preset and write-back
-  wire [FREQ_W-1:0] zone_freq = zone_freq_init[FREQ_STRIDE*zone_index+:FREQ_W];
-  wire signed [I_W-1:0] commit_value = $signed({zone_freq, 8'd0});
   wire commit = step && word_sos;
   wire preset_word = dl_valid_reg[SLOT_AFTER] && dl_ref_reg[SLOT_AFTER];
   wire preset_eos = (dl_valid_reg[SLOT_NEXT] && dl_sb_reg[SLOT_NEXT][WRC_SB_EOS]) || word_eos;

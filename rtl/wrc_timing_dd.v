@@ -44,9 +44,9 @@ module wrc_timing_dd (
 
   // reciprocal table, round(2^16 / (2m + 65))
   function [RT_W-1:0] reciprocal;
-    input [4:0] mantissa;
+    input [4:0] index;
     begin
-      case (mantissa)
+      case (index)
         5'd0: reciprocal = 10'd1008;
         5'd1: reciprocal = 10'd978;
         5'd2: reciprocal = 10'd950;
@@ -191,19 +191,20 @@ module wrc_timing_dd (
   wire [GAIN_SHIFT_W-1:0] gain_i = take_first ? sector_ki1[GAIN_SHIFT_W-1:0] : sector_ki2[GAIN_SHIFT_W-1:0];
   wire [SCALED_W-1:0] scaled_p = take_first ? scaled_kp1_reg : scaled_kp2_reg;
   wire [SCALED_W-1:0] scaled_i = take_first ? scaled_ki1_reg : scaled_ki2_reg;
+  localparam signed [PRODUCT_W-1:0] PRODUCT_ZERO = 0;
   wire signed [PRODUCT_W-1:0] sum_wide = $signed({{SCALED_W{sum_reg[SUM_W-1]}}, sum_reg});
   wire signed [PRODUCT_W-1:0] scaled_p_wide = $signed({{SUM_W{1'b0}}, scaled_p});
   wire signed [PRODUCT_W-1:0] scaled_i_wide = $signed({{SUM_W{1'b0}}, scaled_i});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      product_p_reg <= {PRODUCT_W{1'b0}};
-      product_i_reg <= {PRODUCT_W{1'b0}};
+      product_p_reg <= PRODUCT_ZERO;
+      product_i_reg <= PRODUCT_ZERO;
       shift_p_reg   <= {TOTAL_SHIFT_W{1'b0}};
       shift_i_reg   <= {TOTAL_SHIFT_W{1'b0}};
     end else if (step) begin
-      product_p_reg <= take ? sum_wide * scaled_p_wide : {PRODUCT_W{1'b0}};
-      product_i_reg <= take ? sum_wide * scaled_i_wide : {PRODUCT_W{1'b0}};
+      product_p_reg <= take ? sum_wide * scaled_p_wide : PRODUCT_ZERO;
+      product_i_reg <= take ? sum_wide * scaled_i_wide : PRODUCT_ZERO;
       shift_p_reg   <= {2'b00, shift_reg} + {1'b0, gain_p};
       shift_i_reg   <= {2'b00, shift_reg} + {1'b0, gain_i};
     end

@@ -112,10 +112,10 @@ module wrc_timing_zps (
   end
 
   // block values of the 2t bin, erased lanes as zero
-  wire signed [LANE_W-1:0] lane0 = fe_erase[0] ? {LANE_W{1'b0}} : $signed({{2{fe_data[7]}}, fe_data[7:0]});
-  wire signed [LANE_W-1:0] lane1 = fe_erase[1] ? {LANE_W{1'b0}} : $signed({{2{fe_data[15]}}, fe_data[15:8]});
-  wire signed [LANE_W-1:0] lane2 = fe_erase[2] ? {LANE_W{1'b0}} : $signed({{2{fe_data[23]}}, fe_data[23:16]});
-  wire signed [LANE_W-1:0] lane3 = fe_erase[3] ? {LANE_W{1'b0}} : $signed({{2{fe_data[31]}}, fe_data[31:24]});
+  wire signed [LANE_W-1:0] lane0 = $signed(fe_erase[0] ? {LANE_W{1'b0}} : {{2{fe_data[7]}}, fe_data[7:0]});
+  wire signed [LANE_W-1:0] lane1 = $signed(fe_erase[1] ? {LANE_W{1'b0}} : {{2{fe_data[15]}}, fe_data[15:8]});
+  wire signed [LANE_W-1:0] lane2 = $signed(fe_erase[2] ? {LANE_W{1'b0}} : {{2{fe_data[23]}}, fe_data[23:16]});
+  wire signed [LANE_W-1:0] lane3 = $signed(fe_erase[3] ? {LANE_W{1'b0}} : {{2{fe_data[31]}}, fe_data[31:24]});
 
   reg signed [SUM_W-1:0] sum_i_reg;
   reg signed [SUM_W-1:0] sum_q_reg;
@@ -366,7 +366,7 @@ module wrc_timing_zps (
         fit_high_part_reg <= (slope_wide <<< 13) + (slope_wide <<< 10);
         fit_low_part_reg  <= (slope_wide <<< 8) + slope_wide;
       end
-      if (fit_half_valid_reg) fit_raw_reg <= fit_shifted[FIT_W-1:0];
+      if (fit_half_valid_reg) fit_raw_reg <= $signed(fit_shifted[FIT_W-1:0]);
     end
   end
 
@@ -408,7 +408,7 @@ module wrc_timing_zps (
   wire signed [FIT_W-1:0] fit_windowed = (fit_raw_reg < fit_floor_reg) ? fit_floor_reg :
                                          (fit_raw_reg > fit_ceiling_reg) ? fit_ceiling_reg : fit_raw_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [I_W-1:0] fit_saturated = fit_windowed[I_W-1:0];
+  wire signed [I_W-1:0] fit_saturated = $signed(fit_windowed[I_W-1:0]);
 
   reg                fit_ready_reg;
   reg                fit_clamped_reg;
