@@ -131,7 +131,7 @@ Framer, each under Configuration fields). A field name in parentheses is the
    * - ``0x034``
      - TR_ACQ
      - RW
-     - ``0x00020A5E``
+     - ``0x0000045E``
      - ``7:0`` BITS (``acq_bits``), ``12:8`` GEAR (``acq_gear``),
        ``18:16`` COMP (``acq_comp``)
    * - ``0x038``
@@ -409,18 +409,18 @@ field in the live bank.
      - timing recovery
    * - ``0x24``
      - ACQ_SHIFT
-     - ``0x00000403``
+     - ``0x00000706``
      - ``4:0`` KP1 (``acq_kp1``), ``12:8`` KP2 (``acq_kp2``), ``20:16`` KI1
        (``acq_ki1``), ``28:24`` KI2 (``acq_ki2``)
      - no
    * - ``0x28``
      - TRK_KP
-     - ``0x010B0109``
+     - ``0x014D01ED``
      - ``8:0`` KP1 (``trk_kp1``), ``24:16`` KP2 (``trk_kp2``)
      - no
    * - ``0x2C``
      - TRK_KI
-     - ``0x0113010F``
+     - ``0x01540152``
      - ``8:0`` KI1 (``trk_ki1``), ``24:16`` KI2 (``trk_ki2``)
      - no
    * - ``0x30``

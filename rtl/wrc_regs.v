@@ -39,19 +39,24 @@ module wrc_regs (
     output wire [11:0] cfg_search_window,
     output wire [15:0] cfg_codeword_length,
     output wire [ 1:0] cfg_zps_skip,
-    output wire        cfg_freq_preset,
-    output wire        cfg_freq_refine,
+    output wire        cfg_fit_en,
+    output wire [15:0] cfg_freq_clamp,
     output wire        cfg_trk_en,
     output wire [ 7:0] cfg_acq_bits,
     output wire [ 4:0] cfg_acq_gear,
     output wire [ 2:0] cfg_acq_comp,
     output wire [11:0] cfg_trk_gear,
+    output wire        cfg_eq_adapt_taps,
+    output wire        cfg_eq_adapt_target,
+    output wire        cfg_eq_freeze,
 
     // zone settings, four zones side by side
     output wire [ 27:0] zone_vga_init,
     output wire [ 27:0] zone_offset_init,
     output wire [ 63:0] zone_dc_fine,
     output wire [ 63:0] zone_freq_init,
+    output wire [  3:0] zone_freq_learned,
+    output wire [ 63:0] zone_freq_prog,
     output wire [767:0] zone_taps,
     output wire [ 31:0] zone_g1,
     output wire [ 31:0] zone_g2,
@@ -72,6 +77,8 @@ module wrc_regs (
     output wire [ 35:0] zone_trk_kp2,
     output wire [ 35:0] zone_trk_ki1,
     output wire [ 35:0] zone_trk_ki2,
+    output wire [ 19:0] zone_eq_tap_shift,
+    output wire [ 19:0] zone_eq_target_shift,
 
     // write-back records
     input wire         wb_fe_valid,
@@ -106,7 +113,14 @@ module wrc_regs (
     input wire       evt_pool_exhausted,
     input wire [7:0] evt_pool_tag,
     input wire       evt_ext_drop,
-    input wire       evt_ext_length
+    input wire       evt_ext_length,
+    input wire       evt_fit_clamp,
+    input wire       evt_wb_clamp,
+    input wire       evt_eq_adapt_limit,
+
+    // timing recovery fit status
+    input wire        st_fit_valid,
+    input wire [15:0] st_fit_freq
 );
 
   `include "wrc_regs_global_fields.vh"
@@ -132,6 +146,7 @@ module wrc_regs (
   localparam [5:0] WORD_COUNT_CLEAR = 6'd5;
   localparam [5:0] WORD_COUNT_FIRST = 6'd8;
   localparam [5:0] WORD_COUNT_LAST = 6'd12;
+  localparam [5:0] WORD_TR_LAST_FIT = 6'd48;
 
   // interrupt sources
   localparam IRQ_SECTOR = 0;
@@ -151,7 +166,11 @@ module wrc_regs (
   localparam IRQ_SEQ_OVERRUN = 14;
   localparam IRQ_FREQ_SAT = 15;
   localparam IRQ_PHASE_SAT = 16;
-  localparam IRQ_BITS = 17;
+  localparam IRQ_TR_FIT_CLAMP = 23;
+  localparam IRQ_TR_WB_CLAMP = 24;
+  localparam IRQ_EQ_ADAPT_LIMIT = 25;
+  localparam IRQ_BITS = 26;
+  localparam [IRQ_BITS-1:0] IRQ_DEFINED = 26'h380_0000 | 26'h1_ffff;
 
   // counters
   localparam COUNT_SECTOR = 0;
@@ -230,7 +249,7 @@ module wrc_regs (
   wire global_ro = (word == WORD_ID) || (word == WORD_ZONE_GEN);
   wire global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
   wire status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||
-      (word == WORD_DROP_TAGS) ||
+      (word == WORD_DROP_TAGS) || (word == WORD_TR_LAST_FIT) ||
       ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST));
   wire status_defined = status_ro || (word == WORD_IRQ_RAW) || (word == WORD_IRQ_MASK) ||
       (word == WORD_COUNT_CLEAR);
@@ -290,13 +309,16 @@ module wrc_regs (
   assign cfg_search_window = global_reg[global_field_lsb(GF_SEARCH_WINDOW)+:12];
   assign cfg_codeword_length = global_reg[global_field_lsb(GF_CODEWORD_LENGTH)+:16];
   assign cfg_zps_skip = global_reg[global_field_lsb(GF_ZPS_SKIP)+:2];
-  assign cfg_freq_preset = global_reg[global_field_lsb(GF_FREQ_PRESET)];
-  assign cfg_freq_refine = global_reg[global_field_lsb(GF_FREQ_REFINE)];
+  assign cfg_fit_en = global_reg[global_field_lsb(GF_FIT_EN)];
+  assign cfg_freq_clamp = global_reg[global_field_lsb(GF_FREQ_CLAMP)+:16];
   assign cfg_trk_en = global_reg[global_field_lsb(GF_TRK_EN)];
   assign cfg_acq_bits = global_reg[global_field_lsb(GF_ACQ_BITS)+:8];
   assign cfg_acq_gear = global_reg[global_field_lsb(GF_ACQ_GEAR)+:5];
   assign cfg_acq_comp = global_reg[global_field_lsb(GF_ACQ_COMP)+:3];
   assign cfg_trk_gear = global_reg[global_field_lsb(GF_TRK_GEAR)+:12];
+  assign cfg_eq_adapt_taps = global_reg[global_field_lsb(GF_EQ_ADAPT_TAPS)];
+  assign cfg_eq_adapt_target = global_reg[global_field_lsb(GF_EQ_ADAPT_TARGET)];
+  assign cfg_eq_freeze = global_reg[global_field_lsb(GF_EQ_FREEZE)];
 
   wire [WB_UNITS-1:0] wb_enable = global_reg[global_field_lsb(GF_WB_ENABLE)+:WB_UNITS];
   wire [ZONES-1:0] update_request =
@@ -354,6 +376,8 @@ module wrc_regs (
       .zone_offset_init  (zone_offset_init),
       .zone_dc_fine      (zone_dc_fine),
       .zone_freq_init    (zone_freq_init),
+      .zone_freq_learned (zone_freq_learned),
+      .zone_freq_prog    (zone_freq_prog),
       .zone_taps         (zone_taps),
       .zone_g1           (zone_g1),
       .zone_g2           (zone_g2),
@@ -374,6 +398,8 @@ module wrc_regs (
       .zone_trk_kp2      (zone_trk_kp2),
       .zone_trk_ki1      (zone_trk_ki1),
       .zone_trk_ki2      (zone_trk_ki2),
+      .zone_eq_tap_shift (zone_eq_tap_shift),
+      .zone_eq_target_shift(zone_eq_target_shift),
       .evt_wb_overrun    (evt_wb_overrun),
       .evt_seq_overrun   (evt_seq_overrun)
   );
@@ -385,6 +411,7 @@ module wrc_regs (
   reg [8:0] last_result_reg;
   reg [7:0] drop_tag_reg;
   reg [7:0] pool_tag_reg;
+  reg [16:0] last_fit_reg;
 
   always @(*) begin
     events = {IRQ_BITS{1'b0}};
@@ -405,13 +432,17 @@ module wrc_regs (
     events[IRQ_SEQ_OVERRUN] = evt_seq_overrun;
     events[IRQ_FREQ_SAT] = evt_freq_sat;
     events[IRQ_PHASE_SAT] = evt_phase_sat;
+    events[IRQ_TR_FIT_CLAMP] = evt_fit_clamp;
+    events[IRQ_TR_WB_CLAMP] = evt_wb_clamp;
+    events[IRQ_EQ_ADAPT_LIMIT] = evt_eq_adapt_limit;
   end
 
   wire status_write = write_now && in_status;
   wire [IRQ_BITS-1:0] irq_clear =
       (status_write && (word == WORD_IRQ_RAW)) ? set_bits[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
   wire [IRQ_BITS-1:0] mask_strobe =
-      (status_write && (word == WORD_IRQ_MASK)) ? strobe_mask[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
+      (status_write && (word == WORD_IRQ_MASK)) ? strobe_mask[IRQ_BITS-1:0] & IRQ_DEFINED :
+      {IRQ_BITS{1'b0}};
 
   // an event wins over a clear in the same cycle
   always @(posedge clk) begin
@@ -421,6 +452,7 @@ module wrc_regs (
       last_result_reg <= 9'd0;
       drop_tag_reg <= 8'd0;
       pool_tag_reg <= 8'd0;
+      last_fit_reg <= 17'd0;
     end else begin
       irq_raw_reg  <= (irq_raw_reg & ~irq_clear) | events;
       irq_mask_reg <= (irq_mask_reg & ~mask_strobe) | (s_apb_pwdata[IRQ_BITS-1:0] & mask_strobe);
@@ -432,6 +464,9 @@ module wrc_regs (
       end
       if (evt_pool_exhausted) begin
         pool_tag_reg <= evt_pool_tag;
+      end
+      if (st_fit_valid) begin
+        last_fit_reg <= {1'b1, st_fit_freq};
       end
     end
   end
@@ -494,6 +529,7 @@ module wrc_regs (
       WORD_IRQ_STATUS: status_rdata[IRQ_BITS-1:0] = irq_raw_reg & irq_mask_reg;
       WORD_LAST_RESULT: status_rdata[8:0] = last_result_reg;
       WORD_DROP_TAGS: status_rdata[15:0] = {pool_tag_reg, drop_tag_reg};
+      WORD_TR_LAST_FIT: status_rdata = {last_fit_reg[16], 15'd0, last_fit_reg[15:0]};
       default: begin
         if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin
           status_rdata = count_reg[word[2:0]];

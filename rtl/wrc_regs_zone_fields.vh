@@ -15,7 +15,8 @@ localparam ZF_VGA_INIT = 0;
 localparam ZF_OFFSET_INIT = 1;
 localparam ZF_DC_FINE = 2;
 localparam ZF_FREQ_INIT = 3;
-localparam ZF_TAPS = 4;
+localparam ZF_FREQ_LEARNED = 4;
+localparam ZF_TAPS = 5;
 localparam ZF_G1 = ZF_TAPS + 16;
 localparam ZF_G2 = ZF_G1 + 1;
 localparam ZF_NP_P1 = ZF_G2 + 1;
@@ -35,7 +36,10 @@ localparam ZF_TRK_KP1 = ZF_ACQ_KI2 + 1;
 localparam ZF_TRK_KP2 = ZF_TRK_KP1 + 1;
 localparam ZF_TRK_KI1 = ZF_TRK_KP2 + 1;
 localparam ZF_TRK_KI2 = ZF_TRK_KI1 + 1;
-localparam ZONE_FIELDS = ZF_TRK_KI2 + 1;
+localparam ZF_FREQ_PROG = ZF_TRK_KI2 + 1;
+localparam ZF_EQ_TAP_SHIFT = ZF_FREQ_PROG + 1;
+localparam ZF_EQ_TARGET_SHIFT = ZF_EQ_TAP_SHIFT + 1;
+localparam ZONE_FIELDS = ZF_EQ_TARGET_SHIFT + 1;
 
 // first field and field count of each unit's write-back record
 function integer wb_first;
@@ -55,7 +59,7 @@ function integer wb_fields;
   begin
     case (unit)
       WB_FE: wb_fields = 3;
-      WB_TR: wb_fields = 1;
+      WB_TR: wb_fields = 2;
       WB_EQ: wb_fields = 18;
       default: wb_fields = 24;
     endcase
@@ -82,6 +86,10 @@ function [REG_WORD_W-1:0] zone_field_word;
         ZF_ASYM: offset = 3;
         ZF_AGC_REF: offset = 4;
         ZF_FREQ_INIT: offset = 8;
+        ZF_FREQ_LEARNED: offset = 8;
+        ZF_FREQ_PROG: offset = 12;
+        ZF_EQ_TAP_SHIFT: offset = 33;
+        ZF_EQ_TARGET_SHIFT: offset = 33;
         ZF_ACQ_KP1: offset = 9;
         ZF_ACQ_KP2: offset = 9;
         ZF_ACQ_KI1: offset = 9;
@@ -107,6 +115,8 @@ function integer zone_field_pos;
     else
       case (field)
         ZF_G2: zone_field_pos = 8;
+        ZF_FREQ_LEARNED: zone_field_pos = 16;
+        ZF_EQ_TARGET_SHIFT: zone_field_pos = 8;
         ZF_DC_DD_SHIFT: zone_field_pos = 8;
         ZF_AGC_PRE_SHIFT: zone_field_pos = 16;
         ZF_AGC_DD_SHIFT: zone_field_pos = 24;
@@ -132,6 +142,8 @@ function integer zone_field_width;
         ZF_OFFSET_INIT: zone_field_width = 7;
         ZF_DC_FINE: zone_field_width = 16;
         ZF_FREQ_INIT: zone_field_width = 16;
+        ZF_FREQ_LEARNED: zone_field_width = 1;
+        ZF_FREQ_PROG: zone_field_width = 16;
         ZF_G1: zone_field_width = 8;
         ZF_G2: zone_field_width = 8;
         ZF_ASYM: zone_field_width = 8;
@@ -159,12 +171,14 @@ function [REG_W-1:0] zone_field_reset;
         ZF_DC_DD_SHIFT: zone_field_reset = 9;
         ZF_AGC_PRE_SHIFT: zone_field_reset = 14;
         ZF_AGC_DD_SHIFT: zone_field_reset = 10;
-        ZF_ACQ_KP1: zone_field_reset = 3;
-        ZF_ACQ_KP2: zone_field_reset = 4;
-        ZF_TRK_KP1: zone_field_reset = 8 * 32 + 9;
-        ZF_TRK_KP2: zone_field_reset = 8 * 32 + 11;
-        ZF_TRK_KI1: zone_field_reset = 8 * 32 + 15;
-        ZF_TRK_KI2: zone_field_reset = 8 * 32 + 19;
+        ZF_ACQ_KP1: zone_field_reset = 6;
+        ZF_ACQ_KP2: zone_field_reset = 7;
+        ZF_TRK_KP1: zone_field_reset = 15 * 32 + 13;
+        ZF_TRK_KP2: zone_field_reset = 10 * 32 + 13;
+        ZF_TRK_KI1: zone_field_reset = 10 * 32 + 18;
+        ZF_TRK_KI2: zone_field_reset = 10 * 32 + 20;
+        ZF_EQ_TAP_SHIFT: zone_field_reset = 12;
+        ZF_EQ_TARGET_SHIFT: zone_field_reset = 10;
         default: zone_field_reset = 0;
       endcase
   end

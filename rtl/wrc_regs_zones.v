@@ -60,6 +60,8 @@ module wrc_regs_zones (
     output wire [ 27:0] zone_offset_init,
     output wire [ 63:0] zone_dc_fine,
     output wire [ 63:0] zone_freq_init,
+    output wire [  3:0] zone_freq_learned,
+    output wire [ 63:0] zone_freq_prog,
     output wire [767:0] zone_taps,
     output wire [ 31:0] zone_g1,
     output wire [ 31:0] zone_g2,
@@ -80,6 +82,8 @@ module wrc_regs_zones (
     output wire [ 35:0] zone_trk_kp2,
     output wire [ 35:0] zone_trk_ki1,
     output wire [ 35:0] zone_trk_ki2,
+    output wire [ 19:0] zone_eq_tap_shift,
+    output wire [ 19:0] zone_eq_target_shift,
 
     output reg evt_wb_overrun,
     output reg evt_seq_overrun
@@ -102,6 +106,7 @@ module wrc_regs_zones (
     wb_eq_g2,
     wb_eq_g1,
     wb_eq_taps,
+    1'b1,
     wb_tr_freq,
     wb_fe_dc_fine,
     wb_fe_offset,
@@ -196,6 +201,10 @@ module wrc_regs_zones (
       assign zone_trk_kp2[9*z+:9] = live_reg[z][zone_field_lsb(ZF_TRK_KP2)+:9];
       assign zone_trk_ki1[9*z+:9] = live_reg[z][zone_field_lsb(ZF_TRK_KI1)+:9];
       assign zone_trk_ki2[9*z+:9] = live_reg[z][zone_field_lsb(ZF_TRK_KI2)+:9];
+      assign zone_freq_learned[z] = live_reg[z][zone_field_lsb(ZF_FREQ_LEARNED)];
+      assign zone_freq_prog[16*z+:16] = live_reg[z][zone_field_lsb(ZF_FREQ_PROG)+:16];
+      assign zone_eq_tap_shift[5*z+:5] = live_reg[z][zone_field_lsb(ZF_EQ_TAP_SHIFT)+:5];
+      assign zone_eq_target_shift[5*z+:5] = live_reg[z][zone_field_lsb(ZF_EQ_TARGET_SHIFT)+:5];
     end
   endgenerate
 

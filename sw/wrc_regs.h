@@ -79,18 +79,16 @@
 #define WRC_FR_CODEWORD_LENGTH_LENGTH_MASK  0x0000ffffu
 
 #define WRC_TR_CTRL                         0x030u
-#define WRC_TR_CTRL_RESET                   0x00000071u
+#define WRC_TR_CTRL_RESET                   0x00000051u
 #define WRC_TR_CTRL_ZPS_SKIP_SHIFT          0
 #define WRC_TR_CTRL_ZPS_SKIP_MASK           0x00000003u
-#define WRC_TR_CTRL_FREQ_PRESET_SHIFT       4
-#define WRC_TR_CTRL_FREQ_PRESET_MASK        0x00000010u
-#define WRC_TR_CTRL_FREQ_REFINE_SHIFT       5
-#define WRC_TR_CTRL_FREQ_REFINE_MASK        0x00000020u
+#define WRC_TR_CTRL_FIT_EN_SHIFT            4
+#define WRC_TR_CTRL_FIT_EN_MASK             0x00000010u
 #define WRC_TR_CTRL_TRK_EN_SHIFT            6
 #define WRC_TR_CTRL_TRK_EN_MASK             0x00000040u
 
 #define WRC_TR_ACQ                          0x034u
-#define WRC_TR_ACQ_RESET                    0x00020a5eu
+#define WRC_TR_ACQ_RESET                    0x0000045eu
 #define WRC_TR_ACQ_BITS_SHIFT               0
 #define WRC_TR_ACQ_BITS_MASK                0x000000ffu
 #define WRC_TR_ACQ_GEAR_SHIFT               8
@@ -102,6 +100,20 @@
 #define WRC_TR_TRK_GEAR_RESET               0x00000200u
 #define WRC_TR_TRK_GEAR_GEAR_SHIFT          0
 #define WRC_TR_TRK_GEAR_GEAR_MASK           0x00000fffu
+
+#define WRC_TR_FREQ_CLAMP                   0x060u
+#define WRC_TR_FREQ_CLAMP_RESET             0x00000c4au
+#define WRC_TR_FREQ_CLAMP_CLAMP_SHIFT       0
+#define WRC_TR_FREQ_CLAMP_CLAMP_MASK        0x0000ffffu
+
+#define WRC_EQ_CTRL                         0x070u
+#define WRC_EQ_CTRL_RESET                   0x00000000u
+#define WRC_EQ_CTRL_ADAPT_TAPS_SHIFT        0
+#define WRC_EQ_CTRL_ADAPT_TAPS_MASK         0x00000001u
+#define WRC_EQ_CTRL_ADAPT_TARGET_SHIFT      1
+#define WRC_EQ_CTRL_ADAPT_TARGET_MASK       0x00000002u
+#define WRC_EQ_CTRL_FREEZE_SHIFT            2
+#define WRC_EQ_CTRL_FREEZE_MASK             0x00000004u
 
 /* status, interrupts and counters */
 #define WRC_IRQ_RAW                         0x100u
@@ -129,7 +141,10 @@
 #define WRC_IRQ_SEQ_OVERRUN                 0x00004000u
 #define WRC_IRQ_FREQ_SAT                    0x00008000u
 #define WRC_IRQ_PHASE_SAT                   0x00010000u
-#define WRC_IRQ_ALL                         0x0001ffffu
+#define WRC_IRQ_TR_FIT_CLAMP                0x00800000u
+#define WRC_IRQ_TR_WB_CLAMP                 0x01000000u
+#define WRC_IRQ_EQ_ADAPT_LIMIT              0x02000000u
+#define WRC_IRQ_ALL                         0x0381ffffu
 
 #define WRC_LAST_RESULT                     0x10cu
 #define WRC_LAST_RESULT_RESET               0x00000000u
@@ -166,6 +181,13 @@
 #define WRC_LLR_OVERFLOW_COUNT_RESET        0x00000000u
 #define WRC_AL_OVERFLOW_COUNT               0x130u
 #define WRC_AL_OVERFLOW_COUNT_RESET         0x00000000u
+
+#define WRC_TR_LAST_FIT                     0x1c0u
+#define WRC_TR_LAST_FIT_RESET               0x00000000u
+#define WRC_TR_LAST_FIT_FREQ_SHIFT          0
+#define WRC_TR_LAST_FIT_FREQ_MASK           0x0000ffffu
+#define WRC_TR_LAST_FIT_VALID_SHIFT         31
+#define WRC_TR_LAST_FIT_VALID_MASK          0x80000000u
 
 /* zone banks: staging is read/write, live is read-only */
 #define WRC_ZONES                           4
@@ -213,9 +235,11 @@
 #define WRC_ZONE_FREQ_INIT_RESET            0x00000000u
 #define WRC_ZONE_FREQ_INIT_FREQ_SHIFT       0
 #define WRC_ZONE_FREQ_INIT_FREQ_MASK        0x0000ffffu
+#define WRC_ZONE_FREQ_INIT_LEARNED_SHIFT    16
+#define WRC_ZONE_FREQ_INIT_LEARNED_MASK     0x00010000u
 
 #define WRC_ZONE_ACQ_SHIFT                  0x24u
-#define WRC_ZONE_ACQ_SHIFT_RESET            0x00000403u
+#define WRC_ZONE_ACQ_SHIFT_RESET            0x00000706u
 #define WRC_ZONE_ACQ_SHIFT_KP1_SHIFT        0
 #define WRC_ZONE_ACQ_SHIFT_KP1_MASK         0x0000001fu
 #define WRC_ZONE_ACQ_SHIFT_KP2_SHIFT        8
@@ -227,18 +251,23 @@
 
 /* tracking gains {m, s}: m in bits 8:5 and s in bits 4:0 of each field */
 #define WRC_ZONE_TRK_KP                     0x28u
-#define WRC_ZONE_TRK_KP_RESET               0x010b0109u
+#define WRC_ZONE_TRK_KP_RESET               0x014d01edu
 #define WRC_ZONE_TRK_KP_KP1_SHIFT           0
 #define WRC_ZONE_TRK_KP_KP1_MASK            0x000001ffu
 #define WRC_ZONE_TRK_KP_KP2_SHIFT           16
 #define WRC_ZONE_TRK_KP_KP2_MASK            0x01ff0000u
 
 #define WRC_ZONE_TRK_KI                     0x2cu
-#define WRC_ZONE_TRK_KI_RESET               0x0113010fu
+#define WRC_ZONE_TRK_KI_RESET               0x01540152u
 #define WRC_ZONE_TRK_KI_KI1_SHIFT           0
 #define WRC_ZONE_TRK_KI_KI1_MASK            0x000001ffu
 #define WRC_ZONE_TRK_KI_KI2_SHIFT           16
 #define WRC_ZONE_TRK_KI_KI2_MASK            0x01ff0000u
+
+#define WRC_ZONE_FREQ_PROG                  0x30u
+#define WRC_ZONE_FREQ_PROG_RESET            0x00000000u
+#define WRC_ZONE_FREQ_PROG_PROG_SHIFT       0
+#define WRC_ZONE_FREQ_PROG_PROG_MASK        0x0000ffffu
 
 #define WRC_ZONE_TAPS                       16
 #define WRC_ZONE_TAP(j)                     (0x40u + 4u * (j))
@@ -252,6 +281,13 @@
 #define WRC_ZONE_TARGET_G1_MASK             0x000000ffu
 #define WRC_ZONE_TARGET_G2_SHIFT            8
 #define WRC_ZONE_TARGET_G2_MASK             0x0000ff00u
+
+#define WRC_ZONE_EQ_STEP                    0x84u
+#define WRC_ZONE_EQ_STEP_RESET              0x00000a0cu
+#define WRC_ZONE_EQ_STEP_TAP_SHIFT          0
+#define WRC_ZONE_EQ_STEP_TAP_MASK           0x0000001fu
+#define WRC_ZONE_EQ_STEP_TARGET_SHIFT       8
+#define WRC_ZONE_EQ_STEP_TARGET_MASK        0x00001f00u
 
 #define WRC_ZONE_PATTERNS                   8
 #define WRC_ZONE_NP_PRED(c)                 (0xa0u + 4u * (c))

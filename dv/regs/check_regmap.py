@@ -119,7 +119,7 @@ def main():
                 bit, name = int(row[0]), row[1]
                 check(f"WRC_IRQ_{name}", 1 << bit, f"interrupt {name}")
                 seen["irq"] += 1
-            check("WRC_IRQ_ALL", (1 << len(rows)) - 1, "interrupt mask")
+            check("WRC_IRQ_ALL", sum(1 << int(row[0]) for row in rows), "interrupt mask")
 
     if seen["global"] < 20 or seen["zone"] < 10 or seen["irq"] < 15:
         print(f"FAIL check_regmap: tables not found in the document ({seen})")
