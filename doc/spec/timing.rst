@@ -768,8 +768,8 @@ Verification
 ------------
 
 The unit testbench drives ``wrc_timing`` with the ADC codes of the channel
-model (``fe_data`` is four times the code, at the reference amplitude of 26 LSB
-per saturation unit, without a front end) and reads the true time of every
+model (``fe_data`` is four times the code, at 24 LSB per saturation unit,
+without a front end) and reads the true time of every
 sample from the model. The timing error of an output sample is the time of its
 interpolation instant (from ``tr_index`` and ``tr_mu``) minus the nearest bit
 instant. A cycle slip is a change of the offset between the output sample
@@ -783,19 +783,34 @@ count and the bit index after preamble bit 88.
      - checks
    * - ``timing_acq``
      - 16 initial phases at each of -0.3 %, 0 and +0.3 %, PW50/T 1.0, 30 dB
-       SNR with half the noise power as jitter, learned frequency, reset
-       settings
-     - rms error over preamble bits 80 to 95 below 0.04 T over all runs, no
-       slip from bit 88 to the end of the preamble
+       SNR with half the noise power as jitter, once with the exact
+       frequency word learned and once as a first read, reset settings
+     - rms error over preamble bits 80 to 95 below 0.04 T over the runs of
+       each case, a fit reported for every first read, no slip from bit 88 to
+       the end of the preamble
+   * - ``timing_acq_clean``
+     - the same without noise
+     - every run below 0.04 T
    * - ``timing_slip``
-     - sectors of 36,864 bits at each of -0.3 % and +0.3 %, reset gains,
-       the first sector a first read and the written-back frequency kept for
-       the next ones, the equalizer and its tentative detector in the loop,
-       ``fe_valid`` low in 1 % of the cycles, every third sector cut by a
-       read-gate drop, and one reset in mid-sector with the words still
-       arriving
+     - ten sectors of 36,864 bits at each of -0.3 % and +0.3 %, 18.17 dB,
+       reset gains, the first sector a first read and the written-back
+       frequency kept for the next ones, ``fe_valid`` low in 1 % of the
+       cycles, every third sector cut by a read-gate drop at preamble bit 40,
+       and one reset in mid-sector with the words still arriving
      - no slip from bit 88 to the sector end in every sector that is neither
        cut nor reset, every bound assertion
+   * - ``timing_learn``
+     - four sectors of 4,096 bits at +0.2 %, 30 dB, the second with eight
+       erased words in its codeword, the clamp narrowed to 1,000 from the
+       third
+     - one fit, within 300 of the true word, the first record within 100 of
+       it, no record from the erased sector, the last two records at -1,000
+       with ``evt_wb_clamp``
+
+The tracking runs close the loop through ``wrc_equalizer`` with the taps and
+target of the results document and adaptation off, so the loop runs on the
+design's own decisions and tracking errors. The testbench stands in for the
+register block by keeping every record it sees, without the framer's result.
 
 The bound checker asserts that ``tr_count`` is 3 to 5, that the NCO phase
 stays below ``2^24 + 2^19``, that instants rise within a word, that every
