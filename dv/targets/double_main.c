@@ -87,7 +87,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: double_main [-snr dB] [-jitter share] [-offset o] [-phase p] [-sectors n]\n"
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
-          "                   [-adapt 0|1] [-wb mask] [-detune share] [-ber-from sector]\n"
+          "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]...\n");
 }
 
@@ -163,13 +163,13 @@ int main(int argc, char **argv) {
   printf("double model: taps");
   for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", cfg.taps[j]);
   printf(", target g1 %d g2 %d\n", cfg.g1, cfg.g2);
-  /* the same detuned start as the rtl runs: every tap but the cursor scaled down */
+  /* the same detuned start as the rtl runs: the adapted taps scaled down, the held taps 7 and 8 kept */
   if (detune != 0.0) {
     for (int j = 0; j < WRC_DM_TAPS; j++)
-      if (j != 8) cfg.taps[j] = (int)lround(cfg.taps[j] * (1.0 - detune));
+      if (j != 7 && j != 8) cfg.taps[j] = (int)lround(cfg.taps[j] * (1.0 - detune));
   }
-  cfg.adapt_taps = adapt;
-  cfg.adapt_target = adapt;
+  cfg.adapt_taps = adapt & 1;
+  cfg.adapt_target = (adapt >> 1) & 1;
   cfg.wb_tr = (write_back >> 1) & 1;
   cfg.wb_eq = (write_back >> 2) & 1;
   for (int s = 0; s < sectors; s++) {

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # measures the stated targets on wrc_top and on the double-precision model
-# usage: targets.sh ber|acquisition|slip   (environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES)
+# usage: targets.sh ber|acquisition|slip|noise-free
+# environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES, ADAPT (static, lms or detuned)
 set -u
 part=$1
 build=${BUILD:-build}/det
@@ -22,6 +23,14 @@ field() {
   grep -m1 "$2" "$1" | sed "s/.*$2 *\([-+0-9.e]*\).*/\1/"
 }
 
+# equalizer adaptation of a run: static taps, the lms from the zone's taps, or from detuned taps
+case ${ADAPT:-static} in
+static) adapt=""; dadapt="" ;;
+lms) adapt="+wb=4 +adapt=3"; dadapt="-adapt 3 -wb 4" ;;
+detuned) adapt="+wb=4 +adapt=3 +detune=0.3 +ber_from=1"; dadapt="-adapt 3 -wb 4 -detune 0.3 -ber-from 1" ;;
+*) echo "targets: FAIL, unknown ADAPT ${ADAPT}"; exit 1 ;;
+esac
+
 case $part in
 ber)
   sectors=${SECTORS:-55}
@@ -30,10 +39,10 @@ ber)
   : > "$table"
   for snr in $snrs; do
     log=$out/ber_rtl_$snr.log
-    "$rtl" +seed=11 +sectors="$sectors" +length=36864 +snr="$snr" +latency=700 $run > "$log" 2>&1
+    "$rtl" +seed=11 +sectors="$sectors" +length=36864 +snr="$snr" +latency=700 $adapt $run > "$log" 2>&1
     grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, rtl run at $snr dB did not pass"; tail -5 "$log"; exit 1; }
     dlog=$out/ber_double_$snr.log
-    "$model" -snr "$snr" -sectors "$sectors" -length 36864 -seed 11 > "$dlog" 2>&1 ||
+    "$model" -snr "$snr" -sectors "$sectors" -length 36864 -seed 11 $dadapt > "$dlog" 2>&1 ||
       { echo "targets: FAIL, double model at $snr dB did not finish"; exit 1; }
     rb=$(field "$log" "raw ber"); rm=$(field "$log" "mutual information")
     rl=$(field "$log" "latency max")
@@ -64,38 +73,74 @@ ber)
     }' "$table"
   ;;
 acquisition)
-  snr=${SNR:-18}
+  # sector 0 of each run is a first read with the frequency fit, and the
+  # timing write-back gives sectors 1 to 3 a learned frequency
+  snr=${SNR:-18.2}
   phases=${PHASES:-16}
-  table=$out/acquisition.txt
+  table=$out/acquisition_$snr.txt
   : > "$table"
   for offset in -0.003 0 0.003; do
     for ((p = 0; p < phases; p++)); do
       phase=$(awk -v p=$p -v n=$phases 'BEGIN { printf "%.4f", p / n }')
-      log=$out/acq_${offset}_$p.log
+      log=$out/acq_${snr}_${offset}_$p.log
       "$rtl" +seed=$((21 + p)) +sectors=4 +length=512 +snr="$snr" +offset="$offset" +phase="$phase" \
-        +latency=0 +expect_all=0 $run > "$log" 2>&1
+        +latency=0 +expect_all=0 +wb=2 $adapt $run > "$log" 2>&1
       grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, rtl run at offset $offset phase $phase did not pass"; exit 1; }
-      rms=$(field "$log" "acquisition rms timing error")
-      count=$(grep -m1 "acquisition rms" "$log" | sed 's/.* over \([0-9]*\) instants.*/\1/')
-      echo "$offset $phase $rms $count" | tee -a "$table"
+      line=$(grep -m1 "instants of first reads" "$log")
+      first=$(echo "$line" | sed 's/.* \([0-9.]*\) T over \([0-9]*\) instants of first.*/\1 \2/')
+      learned=$(echo "$line" | sed 's/.*reads, \([0-9.]*\) T over \([0-9]*\) instants with.*/\1 \2/')
+      dlog=$out/acq_double_${snr}_${offset}_$p.log
+      "$model" -snr "$snr" -sectors 4 -length 512 -offset "$offset" -phase "$phase" -seed $((21 + p)) -wb 2 \
+        > "$dlog" 2>&1 || { echo "targets: FAIL, double model at offset $offset phase $phase did not finish"; exit 1; }
+      dline=$(grep -m1 "instants of first reads" "$dlog")
+      dfirst=$(echo "$dline" | sed 's/.* \([0-9.]*\) T over \([0-9]*\) instants of first.*/\1 \2/')
+      dlearned=$(echo "$dline" | sed 's/.*reads, \([0-9.]*\) T over \([0-9]*\) instants with.*/\1 \2/')
+      echo "$offset $phase $first $learned $dfirst $dlearned" | tee -a "$table"
     done
   done
-  awk -v snr="$snr" '{ sum += $3 * $3 * $4; n += $4; if ($3 > worst) { worst = $3; wo = $1; wp = $2 } }
+  awk -v snr="$snr" '
+    { sf += $3 * $3 * $4; nf += $4; sl += $5 * $5 * $6; nl += $6
+      if ($3 > wf) { wf = $3; wfo = $1; wfp = $2 } if ($5 > wl) { wl = $5; wlo = $1; wlp = $2 }
+      df += $7 * $7 * $8; dnf += $8; dl += $9 * $9 * $10; dnl += $10 }
     END {
-      rms = sqrt(sum / n)
-      printf "targets: acquisition rms timing error %.4f T over %d instants at %s dB, worst run %.4f T (offset %s, phase %s), target 0.04\n", rms, n, snr, worst, wo, wp
-      print (rms < 0.04 && worst < 0.04) ? "targets: acquisition PASS" : "targets: acquisition FAIL"
-      exit (rms < 0.04 && worst < 0.04) ? 0 : 1
+      if (nf == 0 || nl == 0 || dnf == 0 || dnl == 0) { print "targets: FAIL, no acquisition instant measured"; exit 1 }
+      rf = sqrt(sf / nf); rl = sqrt(sl / nl)
+      printf "targets: double model at %s dB, first read %.4f T, learned frequency %.4f T\n", snr, sqrt(df / dnf), sqrt(dl / dnl)
+      printf "targets: first read at %s dB, rms timing error %.4f T over %d instants, worst run %.4f T (offset %s, phase %s), target 0.04\n", snr, rf, nf, wf, wfo, wfp
+      printf "targets: learned frequency at %s dB, rms timing error %.4f T over %d instants, worst run %.4f T (offset %s, phase %s), target 0.04\n", snr, rl, nl, wl, wlo, wlp
+      ok = rf < 0.04 && wf < 0.04 && rl < 0.04 && wl < 0.04
+      print ok ? "targets: acquisition PASS" : "targets: acquisition FAIL"
+      exit ok ? 0 : 1
     }' "$table"
   ;;
+noise-free)
+  # error at preamble bit 80 without noise, from every phase, first read and learned frequency
+  phases=${PHASES:-16}
+  limit=${LIMIT:?the bound of the timing chapter}
+  worst=0
+  for offset in -0.003 0 0.003; do
+    for ((p = 0; p < phases; p++)); do
+      phase=$(awk -v p=$p -v n=$phases 'BEGIN { printf "%.4f", p / n }')
+      log=$out/clean_${offset}_$p.log
+      "$rtl" +seed=$((41 + p)) +sectors=3 +length=512 +snr=0 +offset="$offset" +phase="$phase" \
+        +latency=0 +wb=2 $run > "$log" 2>&1
+      grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, noise-free run at offset $offset phase $phase did not pass"; exit 1; }
+      e=$(grep -m1 "at preamble bit 80" "$log" | sed 's/.*at most \([0-9.]*\) T over \([0-9]*\) sectors.*/\1 \2/')
+      echo "$offset $phase $e"
+      worst=$(echo "$worst ${e% *}" | awk '{ print ($2 > $1) ? $2 : $1 }')
+    done
+  done
+  echo "targets: noise-free timing error at preamble bit 80 at most $worst T, bound $limit T"
+  awk -v w="$worst" -v l="$limit" 'BEGIN { exit (w < l) ? 0 : 1 }' && echo "targets: noise-free PASS" || { echo "targets: noise-free FAIL"; exit 1; }
+  ;;
 slip)
-  snr=${SNR:-18}
+  snr=${SNR:-18.2}
   sectors=${SECTORS:-200}
   status=0
   for offset in 0.003 -0.003; do
     log=$out/slip_$offset.log
     "$rtl" +seed=31 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
-      +expect_all=0 $run > "$log" 2>&1
+      +expect_all=0 ${ADAPT_SLIP:-+wb=6 +adapt=3} $run > "$log" 2>&1
     slips=$(grep -m1 "cycle slips" "$log" | sed 's/det top: \([0-9]*\) cycle slips.*/\1/')
     packets=$(grep -m1 "complete packets" "$log" | sed 's/.* \([0-9]*\) complete packets.*/\1/')
     nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')

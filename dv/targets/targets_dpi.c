@@ -21,6 +21,10 @@
 /* register map, from the software header */
 #define REG_CODEWORD_LENGTH 0x050u
 #define REG_ZONE_UPDATE 0x00cu
+#define REG_CTRL 0x008u
+#define REG_TR_CTRL 0x030u
+#define REG_EQ_CTRL 0x070u
+#define TR_CTRL_NO_FIT 0x41
 #define REG_IRQ_RAW 0x100u
 #define REG_IRQ_MASK 0x104u
 #define REG_DROP_TAGS 0x110u
@@ -52,6 +56,8 @@ typedef struct {
   long long *seen_cycle;
   int instants_last;
   int64_t bit_last;
+  int bit80_seen;
+  int slips;
 } sector_track_t;
 
 static wrc_channel_t *channel;
@@ -76,7 +82,11 @@ static wrc_mi_t mi;
 static wrc_stat_t latency;
 static wrc_stat_t fr_latency;
 static wrc_stat_t acq_error;
+static wrc_stat_t acq_first;
+static wrc_stat_t acq_learned;
 static wrc_stat_t track_error;
+static double bit80_worst;
+static int bit80_sectors;
 static uint64_t slips;
 static int64_t tr_words;
 static int flagged;
@@ -89,6 +99,7 @@ static int drop_tags[MAX_SECTORS];
 static int drop_count;
 
 static void compare_beats(int s);
+int tgt_config(int index, int *addr, int *data);
 
 /* end to end: the closed-loop sample-path model on the same analog samples */
 typedef struct {
@@ -103,12 +114,42 @@ typedef struct {
 } e2e_track_t;
 
 static wrc_sp_t *sample_path;
+static wrc_regs_model_t *e2e_regs;
 static wrc_settings_t settings;
 static e2e_track_t *e2e;
 static int e2e_sector = -1;
 static int e2e_sectors;
 static long long e2e_beats;
 static int e2e_failures;
+
+/* options set before tgt_init; register codes come from the software header */
+static struct {
+  int write_back;           /* CTRL write-back enables */
+  int adapt;                /* EQ_CTRL adaptation bits: 1 taps, 2 target */
+  double detune;            /* share by which the starting taps are detuned */
+  int ber_from;             /* first sector counted in the ber and mi */
+  long long max_slips;      /* -1: slips are counted, not judged */
+  int fit;                  /* 1: first read with the frequency fit */
+  int hold_taps;            /* 1: the zone 0 taps must still equal the programmed ones at the end */
+} option = {0, 0, 0.0, 0, -1, 1, 1};
+
+int tgt_set(const char *key, double value) {
+  if (!strcmp(key, "wb")) option.write_back = (int)value;
+  else if (!strcmp(key, "adapt")) option.adapt = (int)value;
+  else if (!strcmp(key, "detune")) option.detune = value;
+  else if (!strcmp(key, "ber_from")) option.ber_from = (int)value;
+  else if (!strcmp(key, "max_slips")) option.max_slips = (long long)value;
+  else if (!strcmp(key, "fit")) option.fit = (int)value;
+  else return -1;
+  option.hold_taps = !(option.write_back & 4) && option.detune == 0.0;
+  return 0;
+}
+
+/* taps written to the zone, the adapted ones detuned from the design when asked */
+static int programmed_tap(int j) {
+  if (option.detune == 0.0 || j == WRC_EQ_CURSOR || j == WRC_EQ_CURSOR - 1) return design.taps[j];
+  return (int)lround(design.taps[j] * (1.0 - option.detune));
+}
 
 static void fail(const char *what) {
   failures++;
@@ -179,16 +220,19 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
   wrc_mi_init(&mi, 64, 32.0);
   if (end_to_end) {
     sample_path = wrc_sp_new(LSB_PER_UNIT);
-    /* the register model's reset banks, so that the model runs with the design's reset values */
-    wrc_regs_model_t *regs = wrc_regs_new();
-    if (!regs) return -1;
-    wrc_settings_reset(&settings);
-    wrc_regs_settings(regs, &settings);
-    wrc_regs_free(regs);
-    for (int j = 0; j < WRC_DM_TAPS; j++) settings.eq_zone[0].taps[j] = design.taps[j];
-    settings.eq_zone[0].g1 = design.g1;
-    settings.eq_zone[0].g2 = design.g2;
-    settings.fr.codeword_length = length;
+    /* the register model takes the same set-up writes, so the model runs with the design's settings */
+    e2e_regs = wrc_regs_new();
+    if (!sample_path || !e2e_regs) return -1;
+    wrc_regs_in_t none;
+    memset(&none, 0, sizeof(none));
+    int addr;
+    int data;
+    for (int index = 0; tgt_config(index, &addr, &data); index++) {
+      wrc_apb_t setup = {1, 1, addr, (uint32_t)data, 15, 0, 0, 0};
+      wrc_apb_t access = {1, 1, addr, (uint32_t)data, 15, 0, 0, 0};
+      wrc_regs_step(e2e_regs, &setup, NULL, &none);
+      wrc_regs_step(e2e_regs, NULL, &access, &none);
+    }
     e2e = calloc((size_t)sectors, sizeof(e2e_track_t));
   }
   verbose = verbosity;
@@ -212,13 +256,28 @@ int tgt_config(int index, int *addr, int *data) {
   for (int j = 0; j < WRC_DM_TAPS; j++) {
     if (index == n++) {
       *addr = (int)(REG_STAGING0 + ZONE_TAP(j));
-      *data = design.taps[j] & 0xfff;
+      *data = programmed_tap(j) & 0xfff;
       return 1;
     }
   }
   if (index == n++) {
     *addr = (int)(REG_STAGING0 + ZONE_TARGET);
     *data = (design.g1 & 0xff) | (design.g2 & 0xff) << 8;
+    return 1;
+  }
+  if (option.write_back && index == n++) {
+    *addr = REG_CTRL;
+    *data = option.write_back;
+    return 1;
+  }
+  if (option.adapt && index == n++) {
+    *addr = REG_EQ_CTRL;
+    *data = option.adapt & 3;
+    return 1;
+  }
+  if (!option.fit && index == n++) {
+    *addr = REG_TR_CTRL;
+    *data = TR_CTRL_NO_FIT;
     return 1;
   }
   if (index == n++) {
@@ -236,13 +295,14 @@ int tgt_config(int index, int *addr, int *data) {
 
 int tgt_taps_match(const svBitVecVal *zone_taps, const svBitVecVal *zone_g1) {
   int ok = 1;
+  if (!option.hold_taps) return 1;
   for (int j = 0; j < WRC_DM_TAPS; j++) {
     int value = 0;
     for (int b = 0; b < 12; b++) {
       int bit = 12 * j + b;
       value |= (int)((zone_taps[bit >> 5] >> (bit & 31)) & 1) << b;
     }
-    if (value != (design.taps[j] & 0xfff)) ok = 0;
+    if (value != (programmed_tap(j) & 0xfff)) ok = 0;
   }
   if ((int)(zone_g1[0] & 0xff) != (design.g1 & 0xff)) ok = 0;
   return ok;
@@ -265,7 +325,22 @@ static void e2e_step(const wrc_channel_cycle_t *in) {
   ports.read_gate = in->gate;
   ports.tag = in->tag;
   ports.zone = in->zone;
+  wrc_regs_settings(e2e_regs, &settings);
   wrc_sp_step(sample_path, in->analog, &ports, &settings, 0, &step);
+  wrc_regs_in_t events;
+  memset(&events, 0, sizeof(events));
+  events.sos_pulse = step.fe.sos_pulse;
+  events.sos_zone = step.fe.sos_zone;
+  events.sos_seq = step.fe.sos_seq;
+  events.res_valid = step.fr.res_valid;
+  events.res_seq = step.fr.res_seq;
+  events.res_code = step.fr.res_code;
+  events.fit_valid = step.tr.fit_valid;
+  events.fit_freq = step.tr.fit_freq;
+  events.fe = step.fe.wb;
+  events.tr = step.tr.wb;
+  events.eq = step.eq.wb;
+  wrc_regs_step(e2e_regs, NULL, NULL, &events);
   const wrc_word_t *w = &step.fr.word;
   if (!w->valid) return;
   if (w->sb & WRC_DET_SB_SOS) {
@@ -367,12 +442,24 @@ void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVa
     int s = sector_of_tag(tag, 0);
     if (s < 0) continue;
     const wrc_sector_t *sec = wrc_channel_sector(channel, s);
-    if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95)
+    if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
       wrc_stat_add(&acq_error, t - nearest);
+      wrc_stat_add(s == 0 ? &acq_first : &acq_learned, t - nearest);
+    }
+    if (nearest == sec->start_bit + 80 && !track[s].bit80_seen) {
+      track[s].bit80_seen = 1;
+      bit80_sectors++;
+      if (fabs(t - nearest) > bit80_worst) bit80_worst = fabs(t - nearest);
+    }
     /* after acquisition every instant must land on the next bit */
     if (nearest > sec->start_bit + 96 && nearest < sec->gate_fall_time) {
       sector_track_t *tr = &track[s];
-      if (tr->bit_last >= 0 && (int64_t)nearest != tr->bit_last + 1) slips++;
+      if (tr->bit_last >= 0 && (int64_t)nearest != tr->bit_last + 1) {
+        slips++;
+        if (tr->slips++ == 0 && verbose)
+          printf("det top: sector %d slips first at media bit %lld, %lld bits into the codeword\n", s,
+                 (long long)nearest, (long long)(nearest - sec->cw_bit));
+      }
       wrc_stat_add(&track_error, t - nearest);
       tr->bit_last = (int64_t)nearest;
     }
@@ -562,6 +649,7 @@ void tgt_beat(long long when, int tdata, int tkeep, int tlast, int tuser) {
     if (bit >= sec->cw_len) continue;
     int llr = (int8_t)((tdata >> (8 * lane)) & 0xff);
     uint8_t decision = llr < 0;
+    if (out_sector < option.ber_from) continue;
     wrc_ber_add(&ber, &sec->cw[bit], &decision, 1);
     wrc_mi_add(&mi, (double)llr, sec->cw[bit]);
   }
@@ -666,6 +754,11 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
   printf("det top: fr-to-llr latency max %.0f cycles\n", fr_latency.max_abs);
   printf("det top: acquisition rms timing error %.4f T (mean %+.4f T) over %llu instants, preamble bits 80 to 95\n",
          wrc_stat_rms(&acq_error), wrc_stat_mean(&acq_error), (unsigned long long)acq_error.count);
+  printf("det top: acquisition rms timing error %.4f T over %llu instants of first reads, %.4f T over %llu instants "
+         "with a learned frequency\n",
+         wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
+         (unsigned long long)acq_learned.count);
+  printf("det top: timing error at preamble bit 80 at most %.4f T over %d sectors\n", bit80_worst, bit80_sectors);
   printf("det top: tracking rms timing error %.4f T (mean %+.4f T) over %llu instants\n",
          wrc_stat_rms(&track_error), wrc_stat_mean(&track_error), (unsigned long long)track_error.count);
   printf("det top: %llu cycle slips after acquisition\n", (unsigned long long)slips);
@@ -679,6 +772,28 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
     fail(text);
   }
   if (expect_overflow && flagged + dropped == 0) fail("the stalled sink caused no overflow");
+  if (option.max_slips >= 0 && (long long)slips > option.max_slips) {
+    snprintf(text, sizeof(text), "%llu cycle slips, at most %lld allowed", (unsigned long long)slips,
+             option.max_slips);
+    fail(text);
+  }
+
+  /* an aborted packet holds at least every bit whose cell ended before the fall */
+  for (int s = 0; s < sectors; s++) {
+    const wrc_sector_t *sec = wrc_channel_sector(channel, s);
+    const sector_track_t *t = &track[s];
+    if (!sec->dropped || sec->drop_bit <= 0 || sec->drop_bit >= sec->cw_len || !t->closed || t->beats_seen == 0)
+      continue;
+    int keep = t->seen[t->beats_seen - 1].tkeep;
+    int bits = 4 * (t->beats_seen - 1) + (keep & 1) + (keep >> 1 & 1) + (keep >> 2 & 1) + (keep >> 3 & 1);
+    if (bits < sec->drop_bit) {
+      snprintf(text, sizeof(text), "sector %d: gate fell at codeword bit %d, packet holds %d bits", s,
+               sec->drop_bit, bits);
+      fail(text);
+    } else if (verbose) {
+      printf("det top: sector %d: gate fell at codeword bit %d, packet holds %d bits\n", s, sec->drop_bit, bits);
+    }
+  }
   if (latency_limit > 0.0) {
     if (latency.count == 0) fail("no latency measured");
     if (latency.max_abs > latency_limit) fail("latency above the limit");
@@ -693,6 +808,9 @@ double tgt_metric(int which) {
     case 2: return wrc_stat_rms(&acq_error);
     case 3: return (double)slips;
     case 4: return latency.max_abs;
+    case 5: return wrc_stat_rms(&acq_first);
+    case 6: return wrc_stat_rms(&acq_learned);
+    case 7: return bit80_worst;
     default: return NAN;
   }
 }

@@ -15,6 +15,10 @@ module tb_targets;
     input int  end_to_end,
     input string drops
   );
+  import "DPI-C" function int tgt_set(
+    input string key,
+    input real   value
+  );
   import "DPI-C" function int tgt_config(
     input  int index,
     output int addr,
@@ -191,6 +195,7 @@ module tb_targets;
   longint timeout_cycles = 0;
   longint cycle_count = 0;
   bit     shown = 1'b0;
+  string  option_names[] = '{"wb", "adapt", "detune", "ber_from", "max_slips", "fit"};
   bit     running = 1'b0;
 
   // adc and sector control
@@ -306,6 +311,12 @@ module tb_targets;
     void'($value$plusargs("drops=%s", drops));
     void'($value$plusargs("expect_missed=%d", expect_missed));
     void'($urandom(seed));
+    foreach (option_names[i]) begin
+      real value;
+      if ($value$plusargs({option_names[i], "=%f"}, value)) begin
+        if (tgt_set(option_names[i], value) != 0) $fatal(1, "option %s refused", option_names[i]);
+      end
+    end
     if (tgt_init(
             seed,
             snr_db,
@@ -342,6 +353,8 @@ module tb_targets;
     repeat (64) @(posedge clk);
     if (tgt_taps_match(dut.zone_taps, dut.zone_g1) == 0)
       $display("det top: the programmed taps and target are not on the zone 0 bus");
+    else if ($test$plusargs("wb") || $test$plusargs("detune"))
+      $display("det top: zone 0 taps not compared, because write-back or a detuned start changes them");
     if (cycle_count >= timeout_cycles)
       $display(
           "det top: timeout after %0d cycles with %0d of %0d packets",

@@ -1,0 +1,73 @@
+# sample-path rework: adaptation, loop-delay, acquisition and flush tests
+
+SPATH_BUILD := $(BUILD)/spath
+# noise-free timing error bound at preamble bit 80, in T, from the timing chapter (Noise bound)
+SPATH_R14_LIMIT := 0.04
+
+# top level on the shared sample-path binary
+TESTS += top_static_fir top_lms_asperity top_zone_targets top_learned_hold
+
+$(eval $(call sp_top_test,top_static_fir,static_fir.case,41,+test=stream +fir_check))
+$(eval $(call sp_top_test,top_lms_asperity,lms_asperity.case,42,+test=stream))
+$(eval $(call sp_top_test,top_zone_targets,zone_targets.case,43,+test=stream))
+$(eval $(call sp_top_test,top_learned_hold,learned_hold.case,44,+test=stream))
+
+# top level on the target binary, with the llr stream against the models
+TESTS += spath_slip_plus spath_slip_minus spath_lms_detuned spath_r15_last_sector spath_r15_abort
+TESTS += spath_r13_acquisition spath_r14_noise_free
+
+.PHONY: test-spath_slip_plus test-spath_slip_minus test-spath_lms_detuned test-spath_r15_last_sector
+.PHONY: test-spath_r15_abort test-spath_r13_acquisition test-spath_r14_noise_free
+
+# $(1) log name, $(2) plusargs
+define spath_run
+	@mkdir -p $(SPATH_BUILD)
+	$(DET_TOP) $(2) $(DET_SIM_RUN) | tee $(SPATH_BUILD)/$(1).log
+	@grep -q '^det top: PASS' $(SPATH_BUILD)/$(1).log
+endef
+
+# tracking loop at the ber 1e-3 point with the lms running: any slip fails
+test-spath_slip_plus: det-top
+	$(call spath_run,slip_plus,+seed=51 +sectors=3 +length=36864 +snr=18.2 +offset=0.003 +phase=0.3 \
+		+wb=6 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
+
+test-spath_slip_minus: det-top
+	$(call spath_run,slip_minus,+seed=52 +sectors=3 +length=36864 +snr=18.2 +offset=-0.003 +phase=0.8 \
+		+wb=6 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
+
+# adapted taps detuned by 30 percent: from the second sector on the ber must be back at the 1e-3 point
+test-spath_lms_detuned: det-top
+	$(call spath_run,lms_detuned,+seed=53 +sectors=3 +length=36864 +snr=18.2 +detune=0.3 +wb=4 +adapt=3 \
+		+ber_from=1 +ber_max=1.3e-3 +e2e=1 +latency=700)
+
+# a read that ends with a complete sector, and one that ends with an abort mid-codeword
+test-spath_r15_last_sector: det-top
+	$(call spath_run,r15_last_sector,+seed=54 +sectors=1 +length=4096 +snr=24 +wb=4 +adapt=3 +e2e=1 +latency=700)
+
+test-spath_r15_abort: det-top
+	$(call spath_run,r15_abort,+seed=55 +sectors=2 +length=4096 +snr=24 +wb=4 +adapt=3 +e2e=1 \
+		+drops=2222 +expect_missed=0 +latency=700)
+
+# acquisition at 24 dB from 4 phases, first read and learned frequency
+test-spath_r13_acquisition: det-top
+	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNR=24 PHASES=4 bash dv/targets/targets.sh acquisition
+
+# noise-free acquisition from 16 phases: the error at preamble bit 80 within the timing chapter's bound
+test-spath_r14_noise_free: det-top
+	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/noise_free PHASES=16 LIMIT=$(SPATH_R14_LIMIT) bash dv/targets/targets.sh noise-free
+
+# targets of the issue, outside make test
+.PHONY: target-acquisition-all target-slip-lms target-ber-lms target-ber-detuned
+
+target-acquisition-all: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_24 SNR=24 bash dv/targets/targets.sh acquisition; \
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_182 SNR=18.2 bash dv/targets/targets.sh acquisition
+
+target-slip-lms: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip SNR=18.2 bash dv/targets/targets.sh slip
+
+target-ber-lms: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_ber_lms ADAPT=lms bash dv/targets/targets.sh ber
+
+target-ber-detuned: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_ber_detuned ADAPT=detuned bash dv/targets/targets.sh ber
