@@ -89,22 +89,22 @@ module wrc_timing (
   localparam SLOT_NEXT = DELAY_WORDS - 2;
   localparam SLOT_AFTER = DELAY_WORDS - 3;
 
-  integer        lane;
-  integer        slot;
+  integer                  lane;
+  integer                  slot;
 
-  wire           step = fe_valid;
+  wire                     step = fe_valid;
 
   // preamble estimator on the arriving words
-  wire                 zps_ref;
-  wire                 fit_ready;
-  wire signed [I_W-1:0] fit_freq;
-  wire                 fit_clamped;
-  wire                 load_ready;
-  wire        [  24:0] load_phi;
-  wire        [   1:0] load_q;
+  wire                     zps_ref;
+  wire                     fit_ready;
+  wire signed [   I_W-1:0] fit_freq;
+  wire                     fit_clamped;
+  wire                     load_ready;
+  wire        [      24:0] load_phi;
+  wire        [       1:0] load_q;
 
-  reg                  fit_reg;
-  reg  signed [I_W-1:0] commit_freq_reg;
+  reg                      fit_reg;
+  reg signed  [   I_W-1:0] commit_freq_reg;
   reg         [FREQ_W-1:0] prog_reg;
   reg         [FREQ_W-1:0] clamp_reg;
 
@@ -131,11 +131,11 @@ module wrc_timing (
   );
 
   // delay line; the coefficients of word k are formed from its neighbours one step before its nco step
-  reg                dl_valid_reg [0:DELAY_WORDS-1];
-  reg                dl_ref_reg   [0:DELAY_WORDS-1];
-  reg [  WORD_W-1:0] dl_data_reg  [0:DELAY_WORDS-1];
-  reg [         3:0] dl_erase_reg [0:DELAY_WORDS-1];
-  reg [WRC_SB_W-1:0] dl_sb_reg    [0:DELAY_WORDS-1];
+  reg                dl_valid_reg[0:DELAY_WORDS-1];
+  reg                dl_ref_reg  [0:DELAY_WORDS-1];
+  reg [  WORD_W-1:0] dl_data_reg [0:DELAY_WORDS-1];
+  reg [         3:0] dl_erase_reg[0:DELAY_WORDS-1];
+  reg [WRC_SB_W-1:0] dl_sb_reg   [0:DELAY_WORDS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -334,11 +334,19 @@ module wrc_timing (
   localparam signed [WINDOW_W-1:0] FREQ_MAX = (1 <<< (FREQ_W - 1)) - 1;
   localparam signed [WINDOW_W-1:0] FREQ_MIN = -(1 <<< (FREQ_W - 1));
 
-  wire signed [WINDOW_W-1:0] learned = $signed({{2{integrator[I_W-1]}}, integrator[I_W-1:I_W-FREQ_W]});
-  wire signed [WINDOW_W-1:0] window_low = $signed({{2{prog_reg[FREQ_W-1]}}, prog_reg}) -
-                                          $signed({2'b00, clamp_reg});
-  wire signed [WINDOW_W-1:0] window_high = $signed({{2{prog_reg[FREQ_W-1]}}, prog_reg}) +
-                                           $signed({2'b00, clamp_reg});
+  wire signed [WINDOW_W-1:0] learned = $signed(
+      {{2{integrator[I_W-1]}}, integrator[I_W-1:I_W-FREQ_W]}
+  );
+  wire signed [WINDOW_W-1:0] window_low = $signed(
+      {{2{prog_reg[FREQ_W-1]}}, prog_reg}
+  ) - $signed(
+      {2'b00, clamp_reg}
+  );
+  wire signed [WINDOW_W-1:0] window_high = $signed(
+      {{2{prog_reg[FREQ_W-1]}}, prog_reg}
+  ) + $signed(
+      {2'b00, clamp_reg}
+  );
   wire signed [WINDOW_W-1:0] learned_windowed = (learned < window_low) ? window_low :
                                                 (learned > window_high) ? window_high : learned;
   wire signed [WINDOW_W-1:0] learned_saturated = (learned_windowed > FREQ_MAX) ? FREQ_MAX :
@@ -388,8 +396,8 @@ module wrc_timing (
     end
   end
 
-  assign st_fit_valid = fit_valid_reg;
-  assign st_fit_freq = fit_status_reg;
+  assign st_fit_valid  = fit_valid_reg;
+  assign st_fit_freq   = fit_status_reg;
   assign evt_fit_clamp = fit_clamp_reg;
 
   // nco
@@ -438,11 +446,11 @@ module wrc_timing (
   // preamble bit phases 0 and 1 are the positive half of the pattern
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_number     = {1'b0, cycle_number} + lane[8:0];
+      lane_number = {1'b0, cycle_number} + lane[8:0];
       use_lanes[lane] = lane_number < {1'b0, acq_bits_reg};
       track_lanes[lane] = (mode == MODE_ACQ || mode == MODE_TRACK) && trk_en_reg && !use_lanes[lane];
-      label_phase     = cycle_q + lane[1:0];
-      labels[lane]    = label_phase < 2'd2;
+      label_phase = cycle_q + lane[1:0];
+      labels[lane] = label_phase < 2'd2;
     end
   end
 

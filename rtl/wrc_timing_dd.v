@@ -88,7 +88,9 @@ module wrc_timing_dd (
   wire signed [TARGET_W-1:0] g2 = $signed(sector_g2);
   wire signed [SQUARE_W-1:0] g1_wide = $signed({{(SQUARE_W - TARGET_W) {g1[TARGET_W-1]}}, g1});
   wire signed [SQUARE_W-1:0] g2_wide = $signed({{(SQUARE_W - TARGET_W) {g2[TARGET_W-1]}}, g2});
-  wire signed [SG_W:0] g2_from_unit = 18'sd64 - $signed({{(SG_W + 1 - TARGET_W) {g2[TARGET_W-1]}}, g2});
+  wire signed [SG_W:0] g2_from_unit = 18'sd64 - $signed(
+      {{(SG_W + 1 - TARGET_W) {g2[TARGET_W-1]}}, g2}
+  );
   wire [SQUARE_W-1:0] g1_square = $unsigned(g1_wide * g1_wide);
   wire [SQUARE_W-1:0] g2_square = $unsigned(g2_wide * g2_wide);
   // (64 - g2)^2 is at most 192^2

@@ -56,7 +56,7 @@ module wrc_timing_loop (
   localparam signed [LE_W-1:0] HELD_MAX = (1 <<< (HELD_W - 1)) - 1;
   localparam signed [LE_W-1:0] HELD_MIN = -(1 <<< (HELD_W - 1));
 
-  integer               lane;
+  integer                   lane;
 
   // acquisition detector against the known pattern; every term is formed in parallel and
   // summed in one tree, with the two's complement carries of the inverted operands counted apart
@@ -196,9 +196,9 @@ module wrc_timing_loop (
       le_acq_reg  <= 1'b0;
     end else if (step) begin
       le_valid_reg <= cycle_valid;
-      le_acq_reg  <= cycle_valid && cycle_acq;
-      track_p_reg <= held_wide(track_p_wide);
-      track_i_reg <= held_wide(track_i_wide);
+      le_acq_reg   <= cycle_valid && cycle_acq;
+      track_p_reg  <= held_wide(track_p_wide);
+      track_i_reg  <= held_wide(track_i_wide);
       if (cycle_valid && cycle_acq) begin
         le_p_reg <= held(acq_p);
         le_i_reg <= held(acq_i);
@@ -244,8 +244,8 @@ module wrc_timing_loop (
   localparam signed [DIFF_W-1:0] DIFF_ZERO = 0;
   wire signed [DIFF_W-1:0] comp = (le_acq_reg && cfg_acq_comp != 3'd0) ? comp_sum : DIFF_ZERO;
   wire signed [DIFF_W-1:0] p_raw = le_p_wide - comp;
-  wire                     p_high = p_raw > P_MAX;
-  wire                     p_low = p_raw < P_MIN;
+  wire p_high = p_raw > P_MAX;
+  wire p_low = p_raw < P_MIN;
   wire signed [HELD_W+1:0] i_wide = $signed({{(HELD_W + 2 - I_W) {i_reg[I_W-1]}}, i_reg});
   wire signed [HELD_W+1:0] le_i_wide = $signed(
       {{2{le_i_reg[HELD_W-1]}}, le_i_reg}
@@ -253,9 +253,9 @@ module wrc_timing_loop (
       {{2{track_i_reg[HELD_W-1]}}, track_i_reg}
   );
   wire signed [HELD_W+1:0] i_raw = i_wide + le_i_wide;
-  wire                     i_high = i_raw > I_MAX;
-  wire                     i_low = i_raw < I_MIN;
-  wire                     hold = !le_valid_reg;
+  wire i_high = i_raw > I_MAX;
+  wire i_low = i_raw < I_MIN;
+  wire hold = !le_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

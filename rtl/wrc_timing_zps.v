@@ -112,19 +112,33 @@ module wrc_timing_zps (
   end
 
   // block values of the 2t bin, erased lanes as zero
-  wire signed [LANE_W-1:0] lane0 = $signed(fe_erase[0] ? {LANE_W{1'b0}} : {{2{fe_data[7]}}, fe_data[7:0]});
-  wire signed [LANE_W-1:0] lane1 = $signed(fe_erase[1] ? {LANE_W{1'b0}} : {{2{fe_data[15]}}, fe_data[15:8]});
-  wire signed [LANE_W-1:0] lane2 = $signed(fe_erase[2] ? {LANE_W{1'b0}} : {{2{fe_data[23]}}, fe_data[23:16]});
-  wire signed [LANE_W-1:0] lane3 = $signed(fe_erase[3] ? {LANE_W{1'b0}} : {{2{fe_data[31]}}, fe_data[31:24]});
+  wire signed [LANE_W-1:0] lane0 = $signed(
+      fe_erase[0] ? {LANE_W{1'b0}} : {{2{fe_data[7]}}, fe_data[7:0]}
+  );
+  wire signed [LANE_W-1:0] lane1 = $signed(
+      fe_erase[1] ? {LANE_W{1'b0}} : {{2{fe_data[15]}}, fe_data[15:8]}
+  );
+  wire signed [LANE_W-1:0] lane2 = $signed(
+      fe_erase[2] ? {LANE_W{1'b0}} : {{2{fe_data[23]}}, fe_data[23:16]}
+  );
+  wire signed [LANE_W-1:0] lane3 = $signed(
+      fe_erase[3] ? {LANE_W{1'b0}} : {{2{fe_data[31]}}, fe_data[31:24]}
+  );
 
   reg signed [SUM_W-1:0] sum_i_reg;
   reg signed [SUM_W-1:0] sum_q_reg;
-  reg                    sum_go_reg;
+  reg sum_go_reg;
 
-  wire signed [SUM_W-1:0] term_i = $signed({{(SUM_W - LANE_W) {lane0[LANE_W-1]}}, lane0}) -
-                                   $signed({{(SUM_W - LANE_W) {lane2[LANE_W-1]}}, lane2});
-  wire signed [SUM_W-1:0] term_q = $signed({{(SUM_W - LANE_W) {lane3[LANE_W-1]}}, lane3}) -
-                                   $signed({{(SUM_W - LANE_W) {lane1[LANE_W-1]}}, lane1});
+  wire signed [SUM_W-1:0] term_i = $signed(
+      {{(SUM_W - LANE_W) {lane0[LANE_W-1]}}, lane0}
+  ) - $signed(
+      {{(SUM_W - LANE_W) {lane2[LANE_W-1]}}, lane2}
+  );
+  wire signed [SUM_W-1:0] term_q = $signed(
+      {{(SUM_W - LANE_W) {lane3[LANE_W-1]}}, lane3}
+  ) - $signed(
+      {{(SUM_W - LANE_W) {lane1[LANE_W-1]}}, lane1}
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,12 +159,12 @@ module wrc_timing_zps (
 
   // cordic pre-rotation: a block as it arrives, scaled by 32, and the sums, scaled by 2, in the
   // step after the last block
-  reg                      pre_valid_reg;
-  reg                      pre_sum_reg;
-  reg        [BLOCK_W-1:0] pre_index_reg;
-  reg signed [   XY_W-1:0] pre_x_reg;
-  reg signed [   XY_W-1:0] pre_y_reg;
-  reg        [ANGLE_W-1:0] pre_z_reg;
+  reg pre_valid_reg;
+  reg pre_sum_reg;
+  reg [BLOCK_W-1:0] pre_index_reg;
+  reg signed [XY_W-1:0] pre_x_reg;
+  reg signed [XY_W-1:0] pre_y_reg;
+  reg [ANGLE_W-1:0] pre_z_reg;
 
   wire signed [XY_W-1:0] block_i_scaled = $signed(
       {{(XY_W - LANE_W - 5) {term_i[LANE_W-1]}}, term_i[LANE_W-1:0], 5'd0}
@@ -158,8 +172,12 @@ module wrc_timing_zps (
   wire signed [XY_W-1:0] block_q_scaled = $signed(
       {{(XY_W - LANE_W - 5) {term_q[LANE_W-1]}}, term_q[LANE_W-1:0], 5'd0}
   );
-  wire signed [XY_W-1:0] sum_i_scaled = $signed({{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0});
-  wire signed [XY_W-1:0] sum_q_scaled = $signed({{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0});
+  wire signed [XY_W-1:0] sum_i_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0}
+  );
+  wire signed [XY_W-1:0] sum_q_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0}
+  );
   wire signed [XY_W-1:0] entry_i = in_window ? block_i_scaled : sum_i_scaled;
   wire signed [XY_W-1:0] entry_q = in_window ? block_q_scaled : sum_q_scaled;
 
@@ -283,7 +301,7 @@ module wrc_timing_zps (
   end
 
   // differences of successive blocks, modulo one turn
-  reg                       delta_valid_reg;
+  reg                      delta_valid_reg;
   reg        [BLOCK_W-1:0] delta_index_reg;
   reg signed [ANGLE_W-1:0] delta_reg;
   reg        [ANGLE_W-1:0] angle_before_reg;
@@ -305,16 +323,18 @@ module wrc_timing_zps (
   end
 
   // weighted sum of the differences
-  reg                          product_valid_reg;
-  reg                          product_first_reg;
-  reg                          product_last_reg;
-  reg signed [  PRODUCT_W-1:0] product_reg;
-  reg signed [        S_W-1:0] slope_sum_reg;
-  reg                          slope_done_reg;
+  reg product_valid_reg;
+  reg product_first_reg;
+  reg product_last_reg;
+  reg signed [PRODUCT_W-1:0] product_reg;
+  reg signed [S_W-1:0] slope_sum_reg;
+  reg slope_done_reg;
 
   wire signed [PRODUCT_W-1:0] delta_wide = $signed({{WEIGHT_W{delta_reg[ANGLE_W-1]}}, delta_reg});
   // the weights are negated, so the sum is -S and the fit needs no negation
-  wire signed [PRODUCT_W-1:0] weight_wide = -$signed({{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)});
+  wire signed [PRODUCT_W-1:0] weight_wide = -$signed(
+      {{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)}
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -334,19 +354,23 @@ module wrc_timing_zps (
         if (product_first_reg)
           slope_sum_reg <= $signed({{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg});
         else
-          slope_sum_reg <= slope_sum_reg + $signed({{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg});
+          slope_sum_reg <= slope_sum_reg + $signed(
+              {{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg}
+          );
       end
     end
   end
 
   // frequency fit, -S * 9473 / 2^12 with 9473 = 2^13 + 2^10 + 2^8 + 1, in two adds
-  reg                          fit_half_valid_reg;
+  reg fit_half_valid_reg;
   reg signed [WIDE_FIT_W-1:0] fit_high_part_reg;
   reg signed [WIDE_FIT_W-1:0] fit_low_part_reg;
-  reg                          fit_raw_valid_reg;
-  reg signed [     FIT_W-1:0] fit_raw_reg;
+  reg fit_raw_valid_reg;
+  reg signed [FIT_W-1:0] fit_raw_reg;
 
-  wire signed [WIDE_FIT_W-1:0] slope_wide = $signed({{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg});
+  wire signed [WIDE_FIT_W-1:0] slope_wide = $signed(
+      {{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg}
+  );
   // the fit of a 28-bit sum fits 30 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [WIDE_FIT_W-1:0] fit_shifted = (fit_high_part_reg + fit_low_part_reg) >>> 12;
@@ -379,8 +403,12 @@ module wrc_timing_zps (
   wire signed [17:0] clamp_wide = $signed({2'b00, sector_clamp});
   wire signed [17:0] window_low = prog_wide - clamp_wide;
   wire signed [17:0] window_high = prog_wide + clamp_wide;
-  wire signed [FIT_W-1:0] low_next = $signed({{(FIT_W - WINDOW_W) {window_low[17]}}, window_low, 8'd0});
-  wire signed [FIT_W-1:0] high_next = $signed({{(FIT_W - WINDOW_W) {window_high[17]}}, window_high, 8'd0});
+  wire signed [FIT_W-1:0] low_next = $signed(
+      {{(FIT_W - WINDOW_W) {window_low[17]}}, window_low, 8'd0}
+  );
+  wire signed [FIT_W-1:0] high_next = $signed(
+      {{(FIT_W - WINDOW_W) {window_high[17]}}, window_high, 8'd0}
+  );
 
   reg signed [FIT_W-1:0] fit_low_reg;
   reg signed [FIT_W-1:0] fit_high_reg;
@@ -410,11 +438,11 @@ module wrc_timing_zps (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [I_W-1:0] fit_saturated = $signed(fit_windowed[I_W-1:0]);
 
-  reg                fit_ready_reg;
-  reg                fit_clamped_reg;
+  reg fit_ready_reg;
+  reg fit_clamped_reg;
   reg signed [I_W-1:0] fit_freq_reg;
   reg signed [I_W-1:0] load_freq_reg;
-  reg                freq_ready_reg;
+  reg freq_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -436,14 +464,14 @@ module wrc_timing_zps (
   end
 
   // phase advance by 3.5 words to the load cycle
-  reg                adv_ready_reg;
-  reg  [ANGLE_W-1:0] adv_reg;
+  reg                       adv_ready_reg;
+  reg         [ANGLE_W-1:0] adv_reg;
 
-  wire signed [I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
-  wire signed [I_W+3:0] advance_wide = freq_wide - (freq_wide <<< 3);
+  wire signed [    I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
+  wire signed [    I_W+3:0] advance_wide = freq_wide - (freq_wide <<< 3);
   // the advance is taken modulo one turn
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [I_W+3:0] advance_shifted = advance_wide >>> 13;
+  wire signed [    I_W+3:0] advance_shifted = advance_wide >>> 13;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -459,12 +487,12 @@ module wrc_timing_zps (
   // first bit instant after lane 0 of the load word: f = (-Zr - 8192) mod 2^14
   wire [ANGLE_W-1:0] angle_load = angle_centre_reg + adv_reg;
   wire [ANGLE_W-1:0] peak = -angle_load;
-  wire [FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
-  wire [1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);
+  wire [ FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
+  wire [        1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);
 
-  reg                  frac_ready_reg;
-  reg     [FRAC_W-1:0] frac_reg;
-  reg     [       1:0] q_reg;
+  reg                frac_ready_reg;
+  reg  [ FRAC_W-1:0] frac_reg;
+  reg  [        1:0] q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -481,10 +509,10 @@ module wrc_timing_zps (
   end
 
   // distance in bits times the step in samples, in two steps
-  reg                    fw_ready_reg;
-  reg signed [   FW_W-1:0] fw_reg;
-  reg     [FRAC_W-1:0] fw_frac_reg;
-  reg     [       1:0] fw_q_reg;
+  reg fw_ready_reg;
+  reg signed [FW_W-1:0] fw_reg;
+  reg [FRAC_W-1:0] fw_frac_reg;
+  reg [1:0] fw_q_reg;
 
   wire signed [FW_W-1:0] frac_signed = $signed({{(FW_W - FRAC_W) {1'b0}}, frac_reg});
   wire signed [FW_W-1:0] step_fraction = $signed(
@@ -510,12 +538,16 @@ module wrc_timing_zps (
   // the phase is positive and below the step, so 25 bits hold it
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FW_W-1:0] fw_shifted = fw_reg >>> FRAC_W;
-  wire signed [PHI_W:0] phi_sum = $signed({2'b00, fw_frac_reg, 10'd0}) + $signed(fw_shifted[PHI_W:0]);
+  wire signed [PHI_W:0] phi_sum = $signed(
+      {2'b00, fw_frac_reg, 10'd0}
+  ) + $signed(
+      fw_shifted[PHI_W:0]
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg              load_ready_reg;
-  reg  [PHI_W-1:0] load_phi_reg;
-  reg  [      1:0] load_q_reg;
+  reg load_ready_reg;
+  reg [PHI_W-1:0] load_phi_reg;
+  reg [1:0] load_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
