@@ -25,7 +25,8 @@ built yet says so, and its test does not exist yet.
      - After the fall the aligner takes a flush of 12 samples and pads the
        last word with erased lanes.
      - ``top_idle_flush``, ``top_boundary_three``, ``top_boundary_five``,
-       ``unit_aligner``
+       ``unit_aligner``, ``fe_aligner_smoke`` (erased padding),
+       ``spath_r15_last_sector``
    * - R2
      - With the line FIFO full at a codeword's last beat, the closing beat is
        dropped too, and the sink sees two codewords merged.
@@ -44,16 +45,20 @@ built yet says so, and its test does not exist yet.
        commits at its own SOS, and the detector bank keeps a table set per
        sector in flight.
      - ``top_random_mix`` (all zones, write-back on), ``top_wb_discard``,
-       ``top_zone_race``, ``det_bank_stream``. The equalizer adaptation is
-       not built, so no test yet runs alternating zones with the LMS on.
+       ``top_zone_race``, ``det_bank_stream``, ``top_zone_targets``
+       (alternating zones with different targets, the LMS and write-back on).
    * - R4
      - A quarter-bit shift of the interpolation phase and the opposite shift
        of the taps leave the equalizer output unchanged, so tracking and the
        LMS share a direction that drifts.
      - high
-     - The tap update will hold the cursor tap and one neighbour, as the
-       equalizer chapter states.
-     - Not built yet: the LMS is not implemented, so no test exists.
+     - The LMS holds the cursor tap and its earlier neighbour (taps 8 and 7)
+       at their committed codes, and the target stays monic.
+     - ``unit_equalizer`` (held taps against the model), ``eqfr_equalizer``
+       (held-tap assertion and the held taps of the write-back record against
+       an independent reference), ``spath_slip_plus`` and ``spath_slip_minus``
+       (LMS and write-back on), and the 200-sector run of
+       ``make target-slip-lms``.
    * - R5
      - A gate fall inside a window overlap leaves two windows open, and the
        second never closes.
@@ -76,8 +81,8 @@ built yet says so, and its test does not exist yet.
      - high
      - Acquisition stays closed to the end of the preamble, independent of
        the aligner.
-     - ``timing_acq`` (16 phases at -0.3 %, 0 and +0.3 %). It meets the
-       target at 35 dB SNR only, which the known-issues list records.
+     - ``spath_r13_acquisition`` and ``make target-acquisition-all``
+       (16 phases at -0.3 %, 0 and +0.3 %).
    * - R8
      - Extrinsic acceptance waits on replay dispatch, which waits on
        m_axis_rllr, so a decoder that sends a whole packet before reading
@@ -101,12 +106,16 @@ built yet says so, and its test does not exist yet.
        ``top_impairments`` injects an asperity without checking a flag.
    * - R11
      - The aligner backlog sits inside the tracking and DC loops, so gains set
-       for the short delay lose their margin at the end of long sectors.
-     - medium
-     - Tracking and DC gains are set for a loop delay of about 48 cycles.
-     - ``timing_slip`` (unit, ideal decisions), ``top_offset_plus``,
-       ``top_offset_minus``. The 200-sector slip run is a target of
-       ``make targets``.
+       for the short delay lose their margin at the end of long sectors, and
+       gains set for the worst case still slip at the BER 1e-3 point.
+     - high
+     - The equalizer, the tentative detector and the loop errors sit ahead of
+       the aligner, so the tracking loop delay is 17 to 19 cycles whatever
+       the backlog, and the timing error is normalized to the sector's
+       target.
+     - ``spath_slip_plus`` and ``spath_slip_minus`` (three 36,864-bit sectors
+       at +0.3 % and -0.3 % at 18.2 dB with the LMS on, any slip fails), and
+       the 200-sector run of ``make target-slip-lms``.
    * - R12
      - Replay window 0 needs the two samples before bit 0, and the slot did
        not hold them.
@@ -151,3 +160,59 @@ built yet says so, and its test does not exist yet.
        copied into the live bank at the next sector start in that zone, and
        it takes priority over write-back.
      - ``top_zone_race``, ``regs_unit``
+
+Review of the sample-path change
+--------------------------------
+
+The move of the equalizer ahead of the aligner and the new preamble
+estimator were reviewed the same way by one reviewer with only the
+requirements and the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - R13
+     - At the BER 1e-3 SNR a least-squares phase and frequency fit over the
+       preamble bits that can still take effect leaves about 0.16 T of phase
+       error over bits 80 to 95, four times the target.
+     - high
+     - A zone starts from its learned frequency word and the estimator
+       measures the phase only, from complex DFT values averaged before one
+       arctangent. The word is learned by write-back only after a sector that
+       found sync without abort or erasure, clamped to 0.3 % of the
+       programmed word. A first read still fits the frequency, and the timing
+       chapter gives the noise bound of both cases.
+     - ``spath_r13_acquisition`` (24 dB, first read and learned frequency),
+       ``make target-acquisition-all`` (18.2 dB and 24 dB, 16 phases),
+       ``top_learned_hold`` (an aborted sector and a sector with an ADC gap
+       leave the learned word unchanged).
+   * - R14
+     - The arctangent of a four-sample DFT wraps, so a block across the wrap
+       puts a step into the fit, and a fitted phase loaded without advancing
+       it is 0.10 to 0.17 T stale at +0.3 %.
+     - medium
+     - The fit uses the angle differences of successive blocks, and the
+       loaded phase is advanced by 3.5 words of the loaded frequency to the
+       cycle in which it takes effect.
+     - ``spath_r14_noise_free`` (16 phases at -0.3 %, 0 and +0.3 % without
+       noise, error at preamble bit 80), ``unit_timing`` (fit, clamp and load
+       against the model).
+   * - R15
+     - With a short Viterbi as tentative detector the 12-sample flush drains
+       only the equalizer's look-ahead, so the last sector of a read never
+       closes and an abort loses its last bits.
+     - high
+     - The tentative detector is a decision-feedback slicer that decides in
+       the cycle of its sample, so it adds no decision depth, and the flush
+       covers the eight-sample look-ahead.
+     - ``spath_r15_last_sector`` (a single sector and no following one must
+       close its packet), ``spath_r15_abort`` (a gate fall at codeword bit
+       2,222 of the last sector: every bit received before the fall is in the
+       packet), ``top_idle_flush``, ``fe_aligner_smoke`` (erased padding with
+       decision 0).

@@ -101,16 +101,18 @@ The testbench compares the design in two ways.
      - purpose
    * - unit
      - each unit model takes the design's own input stream of that unit
-       (``fe_*``, ``tr_*``, ``al_*``, ``eq_*`` and the ADC ports)
+       (the ADC ports and ``dd_*``, ``fe_*`` and ``te_*``, ``tr_*``,
+       ``eq_*``, ``al_*``)
      - localizes a mismatch to one unit
    * - loop
      - the closed-loop model runs from the channel alone, with its own AFE
        and its own feedback from the equalizer
      - end-to-end check of every stream and the AFE codes
 
-Both modes compare every valid word of ``fe_*``, ``tr_*``, ``al_*``,
-``eq_*`` and ``fr_*`` field by field, and the AFE codes in every cycle, from
-the first cycle after the first reset. Sector outcomes are also checked
+Both modes compare every valid word of ``fe_*``, ``tr_*``, ``eq_*``,
+``al_*`` and ``fr_*`` field by field (``tr_track``, ``eq_count`` and the
+decisions included), every ``te_*`` and ``dd_*`` record of the equalizer, and
+the AFE codes in every cycle, from the first cycle after the first reset. Sector outcomes are also checked
 against the channel: a sector with an intact mark must leave the framer as
 ``9 + floor((L + 63) / 4)`` words and as a packet of ``ceil(L / 4)`` beats on
 ``m_axis_llr``, a sector whose gate fell early must end with the abort flag
@@ -143,6 +145,15 @@ the model in the same cycle as the design. The interrupt line is compared
 whenever the unmasked status holds only bits that the model predicts (the
 detector and extrinsic sources are outside the sample path).
 
+A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
+words are delivered with ``adc_valid`` low, which raises the erasure as an
+asperity would) and a register that must read one value from 600 cycles
+after a sector's gate rise to 600 cycles after the next sector's (``hold``,
+at least two reads in the window). With ``+fir_check`` the testbench also
+convolves the design's own ``tr_*`` samples with the taps committed at each
+SOS and compares every ``eq_*`` lane with the result, independent of the
+model's equalizer.
+
 Bound checkers watch the ports.
 
 .. list-table::
@@ -163,6 +174,18 @@ Bound checkers watch the ports.
 
 Unit harnesses run one unit against its model in unit mode with random
 stimulus, resets in mid-traffic and every marker case of its chapter.
+
+The target harness (``dv/targets``) runs ``wrc_top`` on the channel with the
+detector bank and the line LLR stream. It compares every LLR beat with the
+detector model fed by the design's own ``fr_*`` stream and, with ``+e2e=1``,
+with the whole closed-loop model run from the channel alone, including its
+register model, so that write-back between sectors is modelled. It measures
+the timing error of every interpolation instant from ``tr_index`` and
+``tr_mu`` against the channel's true sample times, counts cycle slips after
+preamble bit 96, splits the acquisition error into the first sector of a run
+(a first read, with the frequency fit) and the later ones (a learned
+frequency, through the timing write-back), and checks that an aborted packet
+holds at least every bit whose cell ended before the gate fell.
 
 Tests
 -----
@@ -195,8 +218,8 @@ units outside the sample path.
      - passes
    * - ``unit_frontend``
      - front end: marking, SEQ, gap erasure, DC and asymmetry correction,
-       AGC and DC loops, commit and write-back, freezes, random zone
-       settings, resets
+       AGC and DC loops on preamble errors and on random ``dd_*`` records,
+       commit and write-back, freezes, random zone settings, resets
      - Front end chapter
      - passes
    * - ``unit_timing``
@@ -272,8 +295,8 @@ units outside the sample path.
    * - ``top_boundary_five``, ``top_boundary_three``
      - a sector at +0.3 % (reset settings) and one at -0.3 % (reference
        equalizer written through the registers) whose last codeword bit is
-       in a 5-sample and a 3-sample group on ``tr_*``, measured on the
-       design's own streams
+       in a 5-sample and a 3-sample group on ``eq_*``, where the aligner
+       packs it, measured on the design's own streams
      - 3- and 5-sample cycles at a codeword boundary, design review R1
      - passes
    * - ``top_reset``
@@ -318,27 +341,92 @@ units outside the sample path.
        complete sectors write back, the next sector starts from the record
      - Register banks and write-back, Write-back; design review R3
      - passes
+   * - ``top_static_fir``
+     - adaptation of taps and target enabled and frozen over a 36,864-bit
+       sector: every equalized sample equals the static filter of the
+       committed taps on the design's own ``tr_*`` samples
+     - static-FIR invariant
+     - see Status
+   * - ``top_lms_asperity``
+     - LMS and write-back on, a six-word ADC gap in the middle of a sector
+       and an analog asperity in the next, every stream and record compared
+     - asperity case with the LMS running
+     - see Status
+   * - ``top_zone_targets``
+     - five sectors alternating between a zone with the target
+       1 + 0.875 D + 0.25 D^2 and one with 1 + D, LMS and equalizer
+       write-back on, live banks polled
+     - zone change between sectors with different targets, design review R3
+     - see Status
+   * - ``top_learned_hold``
+     - timing write-back on: a sector that learns the frequency, an aborted
+       sector and a sector with an ADC gap, whose learned word must not change
+       (``hold``), then a normal sector
+     - design review R13
+     - see Status
+   * - ``spath_slip_plus``, ``spath_slip_minus``
+     - three 36,864-bit sectors at +0.3 % and -0.3 % at 18.2 dB with the LMS
+       and write-back on, LLR beats against the detector model, any cycle slip
+       fails
+     - tracking loop, design review R4 and R11
+     - see Status
+   * - ``spath_lms_detuned``
+     - three 36,864-bit sectors at 18.2 dB, every tap but the cursor 30 %
+       below the designed value, LMS and write-back on: raw BER from the
+       second sector on at most 1.3e-3, every beat against the closed-loop
+       model
+     - detuned start corrected within one sector
+     - see Status
+   * - ``spath_r15_last_sector``, ``spath_r15_abort``
+     - a read of one sector with nothing after it, and a read whose last
+       sector's gate falls at codeword bit 2,222: the packet closes, holds
+       every bit received before the fall and matches the model
+     - design review R15
+     - see Status
+   * - ``spath_r13_acquisition``
+     - acquisition at 24 dB from four phases at -0.3 %, 0 and +0.3 %, first
+       read and learned frequency, rms over preamble bits 80 to 95 below
+       0.04 T
+     - design review R13
+     - see Status
+   * - ``spath_r14_noise_free``
+     - noise-free acquisition from 16 phases at -0.3 %, 0 and +0.3 %, error
+       at preamble bit 80 below the timing chapter's bound
+     - design review R14
+     - see Status
 
 Status
 ------
 
-All tests above were run on the wired design. Every internal stream and
-every register transfer matches the model in both modes in every test. All
-pass. The extrinsic input drains and drops every packet, because no sector is
-buffered for replay yet, so ``top_reset`` checks the acceptance of the first
-beat after the release but not its use. The unit harnesses were also run for
-300,000 cycles on three more seeds each, and only the aligner checker fired,
-at a reset one cycle after an overflow drop. Seven top-level tests were run
-on two more testbench seeds, and the random mix on four more sector seeds
-and offsets from -0.3 % to +0.3 %, and all passed.
+All tests above were run on the design with the equalizer ahead of the
+aligner. Every internal stream, every loop-error record and every register
+transfer matches the model in both modes in every top-level test, and every
+LLR beat of the target-harness tests matches the detector model and, where
+``+e2e=1`` is set, the closed-loop model. All pass except
+``spath_lms_detuned``, which is listed in ``dv/known_issues.txt``: with the
+LMS running the tracking loop settles about 0.1 T late, so the raw BER from
+the second sector on is 2.2e-3 at 18.2 dB against the 1.3e-3 that the test
+allows (the results document, Tracking with the LMS). The unit harnesses were
+also run for 300,000 cycles on seeds 101 and 102. All pass except
+``unit_timing`` on seed 102, where the phase load of a sector with
+``zps_skip`` 3 differs from the chapter (0.09 sample) and is open with the
+designer. The held-register check was shown to fail when the ADC gap of
+``top_learned_hold`` is removed, because the sector then writes its
+frequency back. The extrinsic input drains and drops every packet, because no
+sector is buffered for replay yet, so ``top_reset`` checks the acceptance of
+the first beat after the release but not its use.
 
 Open points
 -----------
 
 With the reset equalizer (a pass-through filter and the target ``1 + D``)
 the decision-directed tracking loop drifts on the reference channel, so the
-tests that need a locked loop over a long sector program the reference
-equalizer. The stream comparison does not depend on it. The register model
+tests that need a locked loop over a long sector or a meaningful learned
+frequency program the reference equalizer. The stream comparison does not
+depend on it. The acquisition split of the target harness takes the first
+sector of a run as the first read and the later ones as starting from a
+learned frequency, which holds only with the timing write-back on, as in
+every acquisition run. The register model
 does not predict the detector and extrinsic status sources, the
 LLR-overflow counter or the drop tags, and it does not model noise-statistics
 write-back, so the tests leave that write-back off.

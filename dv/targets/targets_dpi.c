@@ -754,10 +754,11 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
   printf("det top: fr-to-llr latency max %.0f cycles\n", fr_latency.max_abs);
   printf("det top: acquisition rms timing error %.4f T (mean %+.4f T) over %llu instants, preamble bits 80 to 95\n",
          wrc_stat_rms(&acq_error), wrc_stat_mean(&acq_error), (unsigned long long)acq_error.count);
+  /* the later sectors start from a learned frequency when the timing write-back is on */
   printf("det top: acquisition rms timing error %.4f T over %llu instants of first reads, %.4f T over %llu instants "
-         "with a learned frequency\n",
+         "with a learned frequency%s\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
-         (unsigned long long)acq_learned.count);
+         (unsigned long long)acq_learned.count, option.write_back & 2 ? "" : " (none learned, the timing write-back is off)");
   printf("det top: timing error at preamble bit 80 at most %.4f T over %d sectors\n", bit80_worst, bit80_sectors);
   printf("det top: tracking rms timing error %.4f T (mean %+.4f T) over %llu instants\n",
          wrc_stat_rms(&track_error), wrc_stat_mean(&track_error), (unsigned long long)track_error.count);
