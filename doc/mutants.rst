@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate one-line
 faults in the RTL, each with the test that is meant to catch it. They are test
 bugs. ``dv/mutants/apply.py`` writes a fault into a copy of ``rtl/`` in the
 build folder, and the named test runs on that copy. No fault exists in the
@@ -74,7 +74,10 @@ with its tool, the command that repeats the proof and the reason, and
 as ``EQUIVALENT`` only when it has a row in that file.
 
 A change to combinational logic is proved with eqy (``dv/mutants/equiv.sh``),
-which matches the original and the mutated module net by net. A change that
+which matches the original and the mutated module net by net. A change in a
+module that instantiates others is proved with the Yosys equivalence passes
+(``dv/mutants/equiv_lib.sh``), with the named submodules read as black boxes
+that both copies share. A change that
 only shows over time, such as a reset value, is proved with SymbiYosys on a
 miter built by ``dv/mutants/miter.py``. The miter holds two copies of the
 module or unit, one of them mutated, drives both with the same inputs, asserts
@@ -141,6 +144,11 @@ Each proved row, with the reason it cannot change an output:
      - sby, 3-induction on ``wrc_framer``
      - The search passes its stored length on only for words before the
        first SOS, and the track reads the length only on an SOS word.
+   * - M33
+     - Yosys equivalence on ``wrc_equalizer`` with its four submodules as
+       black boxes
+     - The wider zero padding of ``eq_desc`` is cut back to the port's 36
+       bits, so the same bits leave.
 
 Waived mutants
 --------------
@@ -160,10 +168,12 @@ so eqy and a module miter cannot prove it, and a bounded miter on
 Table and last run
 ------------------
 
-The outcomes below are those of the last full run,
-``MUTANT_JOBS=4 bash dv/mutants/run.sh``, which ended with::
-
-   mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
+The rework of the sample path moved the lines of rows M14 to M25, which were
+pointed to their new lines, and removed the line of M26, which left the
+table. Rows M31 to M34 were drawn for the new equalizer files. The outcomes of
+the rows of the sample-path units below come from runs of those rows alone
+(``bash dv/mutants/run.sh`` with the row names), and the other outcomes from
+the last full run before the rework.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
@@ -286,7 +296,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:498``
+     - ``wrc_regs.v:534``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -294,7 +304,7 @@ numbers below are those of the current RTL.
    * - M15
      - regs
      - control
-     - ``wrc_regs_zones.v:386``
+     - ``wrc_regs_zones.v:395``
      - ``if (read_word == zone_field_word(field)) begin``
      - ``if (read_word != zone_field_word(field)) begin``
      - ``test-regs_unit``
@@ -302,7 +312,7 @@ numbers below are those of the current RTL.
    * - M16
      - regs
      - data
-     - ``wrc_regs_zones.v:327``
+     - ``wrc_regs_zones.v:336``
      - ``seq_active_reg <= {SEQS{1'b0}};``
      - ``seq_active_reg <= {SEQS{1'b1}};``
      - ``test-regs_unit``
@@ -310,7 +320,7 @@ numbers below are those of the current RTL.
    * - M17
      - frontend
      - control
-     - ``wrc_frontend_loop.v:489``
+     - ``wrc_frontend_loop.v:377``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -326,7 +336,7 @@ numbers below are those of the current RTL.
    * - M19
      - frontend
      - data
-     - ``wrc_frontend_loop.v:497``
+     - ``wrc_frontend_loop.v:385``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
      - ``test-unit_frontend``
@@ -334,7 +344,7 @@ numbers below are those of the current RTL.
    * - M20
      - frontend
      - data
-     - ``wrc_frontend_loop.v:236``
+     - ``wrc_frontend_loop.v:227``
      - ``pre1_valid_reg <= 1'b0;``
      - ``pre1_valid_reg <= 1'b1;``
      - ``test-unit_frontend``
@@ -342,7 +352,7 @@ numbers below are those of the current RTL.
    * - M21
      - aligner
      - control
-     - ``wrc_aligner.v:142``
+     - ``wrc_aligner.v:151``
      - ``if ({1'b0, pos_reg} >= skip_wide) begin``
      - ``if ({1'b0, pos_reg} > skip_wide) begin``
      - ``test-unit_aligner``
@@ -350,7 +360,7 @@ numbers below are those of the current RTL.
    * - M22
      - aligner
      - control
-     - ``wrc_aligner.v:155``
+     - ``wrc_aligner.v:164``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_aligner``
@@ -358,7 +368,7 @@ numbers below are those of the current RTL.
    * - M23
      - aligner
      - data
-     - ``wrc_aligner.v:239``
+     - ``wrc_aligner.v:248``
      - ``for (j = 0; j < 6; j = j + 1) begin``
      - ``for (j = 0; j <= 6; j = j + 1) begin``
      - ``test-unit_aligner``
@@ -366,7 +376,7 @@ numbers below are those of the current RTL.
    * - M24
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:65``
+     - ``wrc_tentative_slicer.v:68``
      - ``isi[state] = (state[1] ? g1 : -g1) + (state[0] ? g2 : -g2);``
      - ``isi[state] = (state[1] ? g1 : -g1) - (state[0] ? g2 : -g2);``
      - ``test-unit_equalizer``
@@ -374,17 +384,9 @@ numbers below are those of the current RTL.
    * - M25
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:102``
+     - ``wrc_tentative_slicer.v:112``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
-     - ``test-unit_equalizer``
-     - killed
-   * - M26
-     - equalizer
-     - data
-     - ``wrc_equalizer.v:100``
-     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b0}}};``
-     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b1}}};``
      - ``test-unit_equalizer``
      - killed
    * - M27
@@ -419,3 +421,35 @@ numbers below are those of the current RTL.
      - ``length_reg              <= {WRC_CW_LEN_W{1'b1}};``
      - ``test-unit_framer``
      - equivalent
+   * - M31
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:129``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M32
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:217``
+     - ``if (apply && adapt_taps_reg && tap != HELD_LOW && tap != HELD_HIGH) begin``
+     - ``if (apply && adapt_taps_reg && tap == HELD_LOW && tap != HELD_HIGH) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M33
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer.v:278``
+     - ``assign eq_desc  = {{(WRC_DESC_W - TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
+     - ``assign eq_desc  = {{(WRC_DESC_W + TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
+     - ``test-eqfr_equalizer``
+     - equivalent
+   * - M34
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer_error.v:99``
+     - ``level[lane+1] = decisions[lane] ? level[lane+1] + g2 : level[lane+1] - g2;``
+     - ``level[lane+1] = decisions[lane] ? level[lane+1] - g2 : level[lane+1] - g2;``
+     - ``test-eqfr_equalizer``
+     - killed

@@ -440,7 +440,7 @@ field in the live bank.
      - equalizer
    * - ``0x84``
      - EQ_STEP
-     - ``0x00000A0C``
+     - ``0x00000D0E``
      - ``4:0`` TAP (``eq_tap_shift``), ``12:8`` TARGET (``eq_target_shift``)
      - no
    * - ``0xA0 + 4 * c``

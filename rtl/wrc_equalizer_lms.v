@@ -54,8 +54,8 @@ module wrc_equalizer_lms (
   localparam GRADIENT_W = 11;
   localparam TARGET_GRADIENT_W = 4;
   localparam SHIFT_W = 5;
-  localparam HELD_LOW = 7;
-  localparam HELD_HIGH = 8;
+  localparam HELD_FIRST = 7;
+  localparam HELD_LAST = 9;
   localparam signed [TARGET_GRADIENT_W-1:0] ONE = 1;
 
   localparam signed [WORK_W:0] WORK_MAX = (1 <<< (WORK_W - 1)) - 1;
@@ -214,7 +214,7 @@ module wrc_equalizer_lms (
       work_next[tap] = work_reg[tap];
       tap_sum = $signed({work_reg[tap][WORK_W-1], work_reg[tap]}) -
           $signed({step_reg[tap][WORK_W-1], step_reg[tap]});
-      if (apply && adapt_taps_reg && tap != HELD_LOW && tap != HELD_HIGH) begin
+      if (apply && adapt_taps_reg && (tap < HELD_FIRST || tap > HELD_LAST)) begin
         if (tap_sum > WORK_MAX) begin
           work_next[tap] = $signed(WORK_MAX[WORK_W-1:0]);
           limit_next = 1'b1;

@@ -177,8 +177,8 @@ function [REG_W-1:0] zone_field_reset;
         ZF_TRK_KP2: zone_field_reset = 10 * 32 + 13;
         ZF_TRK_KI1: zone_field_reset = 10 * 32 + 18;
         ZF_TRK_KI2: zone_field_reset = 10 * 32 + 20;
-        ZF_EQ_TAP_SHIFT: zone_field_reset = 12;
-        ZF_EQ_TARGET_SHIFT: zone_field_reset = 10;
+        ZF_EQ_TAP_SHIFT: zone_field_reset = 14;
+        ZF_EQ_TARGET_SHIFT: zone_field_reset = 13;
         default: zone_field_reset = 0;
       endcase
   end

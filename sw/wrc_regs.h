@@ -283,7 +283,7 @@
 #define WRC_ZONE_TARGET_G2_MASK             0x0000ff00u
 
 #define WRC_ZONE_EQ_STEP                    0x84u
-#define WRC_ZONE_EQ_STEP_RESET              0x00000a0cu
+#define WRC_ZONE_EQ_STEP_RESET              0x00000d0eu
 #define WRC_ZONE_EQ_STEP_TAP_SHIFT          0
 #define WRC_ZONE_EQ_STEP_TAP_MASK           0x0000001fu
 #define WRC_ZONE_EQ_STEP_TARGET_SHIFT       8

@@ -241,8 +241,9 @@ chapter, and the timing unit the timing error as described in its chapter.
 Adaptation
 ----------
 
-The working set is 14 adapted taps ``W[j]`` (24-bit two's complement, the tap
-code times 4096 plus twelve fraction bits), the two held taps 7 and 8, and the
+The working set is 16 taps ``W[j]`` (24-bit two's complement, the tap code
+times 4096 plus twelve fraction bits), of which 13 adapt and taps 7, 8 and 9
+are held, and the
 target ``G1``, ``G2`` (20-bit two's complement, the code times 4096). The codes
 that the filter, the detector and the loop errors use are ``c[j] = W[j] >>>
 12``, ``g1 = G1 >>> 12`` and ``g2 = G2 >>> 12``.
@@ -258,7 +259,7 @@ where ``x`` are the same input values the filter used. ``S[j]`` fits 11 bits
 and ``T1``, ``T2`` fit 4 bits. The update of the word is
 
 | ``W[j] = sat24(W[j] - ((S[j] * 4096) >>> tap_shift))`` for every ``j``
-  except 7 and 8, when the taps adapt
+  except 7, 8 and 9, when the taps adapt
 | ``G1 = sat20(G1 + ((T1 * 4096) >>> target_shift))`` and
   ``G2 = sat20(G2 + ((T2 * 4096) >>> target_shift))``, when the target adapts
 
@@ -270,11 +271,14 @@ therefore uses every update of the words that were on the ``tr_*`` inputs at
 least nine cycles before it. ``evt_adapt_limit`` is high in cycle ``t + 10``
 when an applied update was clamped by ``sat24`` or ``sat20``.
 
-Taps 7 and 8 stay at their committed codes. A shift of the sampling phase by a
-fraction of a bit, matched by an opposite fractional delay of the taps, leaves
-the output unchanged, so an unconstrained update and the timing loop would
-share a direction that neither restores. Holding the cursor and its neighbour
-pins the filter's delay, and the monic target fixes the gain. Because every
+Taps 7, 8 and 9 (the cursor and both its neighbours) stay at their committed
+codes. A shift of the sampling phase by a fraction of a bit, matched by an
+opposite fractional delay of the taps, leaves the output unchanged, so an
+unconstrained update and the timing loop would share a direction that neither
+restores, and write-back would carry the drift from sector to sector. The
+asymmetry of the main lobe sets the filter's delay. Holding the cursor and one
+neighbour leaves the other neighbour free to move it, so both are held, and
+the monic target fixes the gain. Because every
 usable position needs ``tr_track``, the erasure of any sample in its span, or
 an asperity flagged by the front end, stops the adaptation for that position.
 
@@ -381,14 +385,14 @@ Configuration fields
      - 5
      - no
      - zone
-     - 12
+     - 14
      - no
      - tap step, ``2^-shift`` code per unit of ``S[j]``
    * - ``eq_target_shift``
      - 5
      - no
      - zone
-     - 10
+     - 13
      - no
      - target step, ``2^-shift`` code per unit of ``T1``, ``T2``
    * - ``eq_adapt_taps``
@@ -450,5 +454,6 @@ same count and sideband, and that lanes at and above the count are zero. It
 keeps its own copy of the committed taps and of the last 15 input samples, and
 while the adaptation of the sector is off (both enables latched at 0) or
 ``cfg_eq_freeze`` has been high since the commit, it asserts that every lane of
-every ``eq_*`` word equals the static FIR of the committed taps, and that taps 7
-and 8 of the working set never differ from their committed codes.
+every ``eq_*`` word equals the static FIR of the committed taps. It also
+asserts that taps 7, 8 and 9 of the working set never differ from their
+committed codes.

@@ -239,7 +239,7 @@ module tb_equalizer;
         if (adapt_taps) begin
           for (int j = 0; j < TAPS; j++) begin
             int next;
-            if (j == 7 || j == 8) continue;
+            if (j >= 7 && j <= 9) continue;
             next = work[j] - ((u.gradient[j] * 4096) >>> tap_shift);
             if (next != sat(next, 24)) clamped = 1;
             work[j] = sat(next, 24);

@@ -34,6 +34,7 @@ module tb_regs;
   localparam int A_ABORT_COUNT = 'h128;
   localparam int A_LLR_OVERFLOW_COUNT = 'h12c;
   localparam int A_AL_OVERFLOW_COUNT = 'h130;
+  localparam int A_TR_LAST_FIT = 'h1c0;
   localparam int O_VGA_INIT = 'h00;
   localparam int O_OFFSET_INIT = 'h04;
   localparam int O_DC_FINE = 'h08;
@@ -44,8 +45,10 @@ module tb_regs;
   localparam int O_ACQ_SHIFT = 'h24;
   localparam int O_TRK_KP = 'h28;
   localparam int O_TRK_KI = 'h2c;
+  localparam int O_FREQ_PROG = 'h30;
   localparam int O_TAP0 = 'h40;
   localparam int O_TARGET = 'h80;
+  localparam int O_EQ_STEP = 'h84;
   localparam int O_NP_PRED0 = 'ha0;
   localparam int O_NP_VAR0 = 'hc0;
 
@@ -95,8 +98,11 @@ module tb_regs;
   logic [11:0] cfg_search_window;
   logic [15:0] cfg_codeword_length;
   logic [1:0] cfg_zps_skip;
-  logic cfg_freq_preset;
-  logic cfg_freq_refine;
+  logic cfg_fit_en;
+  logic [15:0] cfg_freq_clamp;
+  logic cfg_eq_adapt_taps;
+  logic cfg_eq_adapt_target;
+  logic cfg_eq_freeze;
   logic cfg_trk_en;
   logic [7:0] cfg_acq_bits;
   logic [4:0] cfg_acq_gear;
@@ -107,6 +113,10 @@ module tb_regs;
   logic [27:0] zone_offset_init;
   logic [63:0] zone_dc_fine;
   logic [63:0] zone_freq_init;
+  logic [3:0] zone_freq_learned;
+  logic [63:0] zone_freq_prog;
+  logic [19:0] zone_eq_tap_shift;
+  logic [19:0] zone_eq_target_shift;
   logic [767:0] zone_taps;
   logic [31:0] zone_g1;
   logic [31:0] zone_g2;
@@ -147,7 +157,9 @@ module tb_regs;
   logic [79:0] wb_ns_p2 = '0;
   logic [55:0] wb_ns_var = '0;
 
-  logic [16:0] evt = '0;
+  logic [25:0] evt = '0;
+  logic st_fit_valid = 1'b0;
+  logic [15:0] st_fit_freq = '0;
   logic [7:0] evt_llr_drop_tag = '0;
   logic [7:0] evt_pool_tag = '0;
 
@@ -169,7 +181,11 @@ module tb_regs;
   localparam int IRQ_SEQ_OVERRUN = 14;
   localparam int IRQ_FREQ_SAT = 15;
   localparam int IRQ_PHASE_SAT = 16;
-  localparam int IRQ_SOURCES = 17;
+  localparam int IRQ_TR_FIT_CLAMP = 23;
+  localparam int IRQ_TR_WB_CLAMP = 24;
+  localparam int IRQ_EQ_ADAPT_LIMIT = 25;
+  localparam int IRQ_SOURCES = 26;
+  localparam logic [31:0] IRQ_ALL = 32'h0381_ffff;
 
   wrc_regs dut (
       .clk                    (clk),
@@ -202,17 +218,22 @@ module tb_regs;
       .cfg_search_window      (cfg_search_window),
       .cfg_codeword_length    (cfg_codeword_length),
       .cfg_zps_skip           (cfg_zps_skip),
-      .cfg_freq_preset        (cfg_freq_preset),
-      .cfg_freq_refine        (cfg_freq_refine),
+      .cfg_fit_en             (cfg_fit_en),
+      .cfg_freq_clamp         (cfg_freq_clamp),
       .cfg_trk_en             (cfg_trk_en),
       .cfg_acq_bits           (cfg_acq_bits),
       .cfg_acq_gear           (cfg_acq_gear),
       .cfg_acq_comp           (cfg_acq_comp),
       .cfg_trk_gear           (cfg_trk_gear),
+      .cfg_eq_adapt_taps      (cfg_eq_adapt_taps),
+      .cfg_eq_adapt_target    (cfg_eq_adapt_target),
+      .cfg_eq_freeze          (cfg_eq_freeze),
       .zone_vga_init          (zone_vga_init),
       .zone_offset_init       (zone_offset_init),
       .zone_dc_fine           (zone_dc_fine),
       .zone_freq_init         (zone_freq_init),
+      .zone_freq_learned      (zone_freq_learned),
+      .zone_freq_prog         (zone_freq_prog),
       .zone_taps              (zone_taps),
       .zone_g1                (zone_g1),
       .zone_g2                (zone_g2),
@@ -233,6 +254,8 @@ module tb_regs;
       .zone_trk_kp2           (zone_trk_kp2),
       .zone_trk_ki1           (zone_trk_ki1),
       .zone_trk_ki2           (zone_trk_ki2),
+      .zone_eq_tap_shift      (zone_eq_tap_shift),
+      .zone_eq_target_shift   (zone_eq_target_shift),
       .wb_fe_valid            (wb_fe_valid),
       .wb_fe_seq              (wb_fe_seq),
       .wb_fe_vga              (wb_fe_vga),
@@ -263,7 +286,12 @@ module tb_regs;
       .evt_pool_exhausted     (evt[IRQ_POOL_EXHAUSTED]),
       .evt_pool_tag           (evt_pool_tag),
       .evt_ext_drop           (evt[IRQ_EXT_DROP]),
-      .evt_ext_length         (evt[IRQ_EXT_LENGTH])
+      .evt_ext_length         (evt[IRQ_EXT_LENGTH]),
+      .evt_fit_clamp          (evt[IRQ_TR_FIT_CLAMP]),
+      .evt_wb_clamp           (evt[IRQ_TR_WB_CLAMP]),
+      .evt_eq_adapt_limit     (evt[IRQ_EQ_ADAPT_LIMIT]),
+      .st_fit_valid           (st_fit_valid),
+      .st_fit_freq            (st_fit_freq)
   );
 
   // expected register contents, by address
@@ -399,8 +427,14 @@ module tb_regs;
                    3'b0,
                    zone_dc_pre_shift[5*z+:5]
                    }, model[live(z, O_LOOP_SHIFT)]);
-      expect_equal($sformatf("%s zone_freq_init %0d", label, z), 32'(zone_freq_init[16*z+:16]),
-                   model[live(z, O_FREQ_INIT)] & 'hffff);
+      expect_equal($sformatf("%s zone_freq_init %0d", label, z), {
+                   15'd0, zone_freq_learned[z], zone_freq_init[16*z+:16]},
+                   model[live(z, O_FREQ_INIT)]);
+      expect_equal($sformatf("%s zone_freq_prog %0d", label, z), 32'(zone_freq_prog[16*z+:16]),
+                   model[live(z, O_FREQ_PROG)]);
+      expect_equal($sformatf("%s zone_eq shifts %0d", label, z), {
+                   19'd0, zone_eq_target_shift[5*z+:5], 3'b0, zone_eq_tap_shift[5*z+:5]},
+                   model[live(z, O_EQ_STEP)]);
       expect_equal($sformatf("%s zone_acq shifts %0d", label, z), {
                    3'b0,
                    zone_acq_ki2[5*z+:5],
@@ -449,8 +483,11 @@ module tb_regs;
     expect_equal({label, " cfg_search_window"}, 32'(cfg_search_window), model['h04c] & 'hfff);
     expect_equal({label, " cfg_codeword_length"}, 32'(cfg_codeword_length), model['h050] & 'hffff);
     expect_equal({label, " timing controls"}, {
-                 25'd0, cfg_trk_en, cfg_freq_refine, cfg_freq_preset, 2'b0, cfg_zps_skip},
+                 25'd0, cfg_trk_en, 1'b0, cfg_fit_en, 2'b0, cfg_zps_skip},
                  model['h030]);
+    expect_equal({label, " cfg_freq_clamp"}, 32'(cfg_freq_clamp), model['h060]);
+    expect_equal({label, " equalizer controls"}, {
+                 29'd0, cfg_eq_freeze, cfg_eq_adapt_target, cfg_eq_adapt_taps}, model['h070]);
     expect_equal({label, " timing acquisition"}, {
                  13'd0, cfg_acq_comp, 3'd0, cfg_acq_gear, cfg_acq_bits}, model['h034]);
     expect_equal({label, " cfg_trk_gear"}, 32'(cfg_trk_gear), model['h038]);
@@ -492,7 +529,7 @@ module tb_regs;
         model[live(zone, O_OFFSET_INIT)] = r.offset;
         model[live(zone, O_DC_FINE)] = r.dc_fine;
       end
-      1: model[live(zone, O_FREQ_INIT)] = r.freq;
+      1: model[live(zone, O_FREQ_INIT)] = {15'd0, 1'b1, r.freq};
       2: begin
         for (int j = 0; j < 16; j++) model[live(zone, O_TAP0+4*j)] = r.taps[12*j+:12];
         model[live(zone, O_TARGET)] = {16'd0, r.g2, r.g1};

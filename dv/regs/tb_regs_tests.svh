@@ -632,7 +632,7 @@ endtask
 // a second record before the first one's result, and a seq restarted without its result
 task automatic test_overrun();
   int errors_at_start = errors;
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   start_sector(0, 1);
   start_sector(1, 2);
   send_record(0, 1, random_record());
@@ -644,7 +644,7 @@ task automatic test_overrun();
   checks++;
   if (!model[A_IRQ_RAW][IRQ_WB_OVERRUN]) fail("model expected a write-back overrun");
 
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   start_sector(3, 4);
   send_record(2, 4, random_record());
   start_sector(3, 4);
@@ -659,9 +659,10 @@ endtask
 task automatic test_interrupts();
   int errors_at_start = errors;
   model_and_write(A_IRQ_MASK, 0);
-  model_and_write(A_IRQ_RAW, 'h1ffff);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
   for (int source = 0; source < IRQ_SOURCES; source++) begin
     int expected_bits;
+    if (!IRQ_ALL[source]) continue;
     // drive the source
     if (source == IRQ_WB_OVERRUN) begin
       start_sector(0, 5);
@@ -708,7 +709,7 @@ task automatic test_interrupts();
     check_read(A_IRQ_STATUS, 1 << source, $sformatf("status of source %0d", source));
     model_and_write(A_IRQ_RAW, 1 << source, 4'h0);
     check_read(A_IRQ_RAW, expected_bits, "raw after a clear with no strobe");
-    model_and_write(A_IRQ_RAW, 'h1ffff);
+    model_and_write(A_IRQ_RAW, IRQ_ALL);
     #4;
     checks++;
     if (irq !== 1'b0) fail($sformatf("irq high after clearing source %0d", source));
@@ -721,7 +722,7 @@ task automatic test_interrupts();
   penable = 0;
   pwrite = 1;
   paddr = A_IRQ_RAW;
-  pwdata = 'h1ffff;
+  pwdata = IRQ_ALL;
   pstrb = 4'hf;
   @(negedge clk);
   penable = 1;
@@ -731,7 +732,7 @@ task automatic test_interrupts();
   penable = 0;
   evt = '0;
   release_time = $time;
-  model_write(A_IRQ_RAW, 'h1ffff, 4'hf);
+  model_write(A_IRQ_RAW, IRQ_ALL, 4'hf);
   model_irq(1 << IRQ_ADC_GAP);
   check_read(A_IRQ_RAW, 1 << IRQ_ADC_GAP, "event racing a clear");
   settle_and_check("interrupts");
@@ -739,6 +740,24 @@ task automatic test_interrupts();
 endtask
 
 // counters and their clear
+// latest first-read frequency fit of the timing unit
+task automatic test_last_fit();
+  int errors_at_start = errors;
+  for (int i = 0; i < 4; i++) begin
+    logic [15:0] value = 16'($urandom);
+    begin_cycle();
+    st_fit_valid = 1;
+    st_fit_freq = value;
+    model[A_TR_LAST_FIT] = {1'b1, 15'd0, value};
+    end_cycle();
+    st_fit_valid = 0;
+    st_fit_freq = 16'($urandom);
+    idle(2);
+    check_read(A_TR_LAST_FIT, model[A_TR_LAST_FIT], "last fit");
+  end
+  $display("test last_fit: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
+endtask
+
 task automatic test_counters();
   int errors_at_start = errors;
   model_and_write(A_COUNT_CLEAR, 'h1f);
@@ -913,6 +932,7 @@ initial begin
   test_overrun();
   test_interrupts();
   test_counters();
+  test_last_fit();
   test_random();
   test_reset_mid_access();
 

@@ -181,11 +181,11 @@ module wrc_equalizer_checker (
   else $error("wrc_equalizer: output %h differs from the static filter %h", eq_data,
               expected_reg[LATENCY-1]);
 
-  // the cursor and its neighbour never adapt
+  // the cursor and its two neighbours never adapt
   a_held_taps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      work_taps[12*7+:24] == committed_reg[12*7+:24])
-  else $error("wrc_equalizer: tap 7 or 8 moved away from its committed code");
+      work_taps[12*7+:36] == committed_reg[12*7+:36])
+  else $error("wrc_equalizer: tap 7, 8 or 9 moved away from its committed code");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_erased_decides_zero :
