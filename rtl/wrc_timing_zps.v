@@ -106,8 +106,8 @@ module wrc_timing_zps (
       if (word_index != INDEX_MAX) index_reg <= word_index + 1'b1;
       else index_reg <= INDEX_MAX;
       // an eos before the last window word leaves the sector without a load
-      if (fe_sos) window_ok_reg <= 1'b1;
-      else if (fe_eos && index_reg <= {4'd0, skip_reg} + LAST_BLOCK) window_ok_reg <= 1'b0;
+      if (fe_sos) window_ok_reg <= !fe_eos;
+      else if (fe_eos && index_reg < {4'd0, skip_reg} + LAST_BLOCK) window_ok_reg <= 1'b0;
     end
   end
 
