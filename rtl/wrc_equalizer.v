@@ -58,6 +58,7 @@ module wrc_equalizer (
   localparam TAP_W = 12;
   localparam TAPS_W = TAPS * TAP_W;
   localparam SHIFT_W = 5;
+  localparam LEVEL_W = 10;
   localparam TARGET_PAIR_W = 2 * WRC_TARGET_W;
   localparam WORD_W = LANES * WRC_EQ_W;
 
@@ -245,7 +246,7 @@ module wrc_equalizer (
   wire [  WRC_COUNT_W-1:0] slice_count;
   wire [       WORD_W-1:0] slice_data;
   wire [        LANES-1:0] slice_dec;
-  wire [TARGET_PAIR_W-1:0] slice_target;
+  wire [  LANES*LEVEL_W-1:0] slice_level;
   wire [       SIDE_W-WRC_COUNT_W-1:0] slice_side;
 
   wrc_tentative_slicer #(
@@ -263,7 +264,7 @@ module wrc_equalizer (
       .m_count       (slice_count),
       .m_data        (slice_data),
       .m_dec         (slice_dec),
-      .m_target      (slice_target),
+      .m_level       (slice_level),
       .m_side        (slice_side),
       .evt_saturation(evt_saturation)
   );
@@ -293,7 +294,7 @@ module wrc_equalizer (
       .s_count        (slice_count),
       .s_data         (slice_data),
       .s_dec          (slice_dec),
-      .s_target       (slice_target),
+      .s_level        (slice_level),
       .s_usable       (slice_side[SIDE_USABLE_LSB+:LANES]),
       .s_seq          (slice_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W]),
       .s_eos          (slice_sb[WRC_SB_EOS]),

@@ -7,7 +7,7 @@ module wrc_equalizer_error (
     input wire [ 2:0] s_count,
     input wire [39:0] s_data,
     input wire [ 4:0] s_dec,
-    input wire [15:0] s_target,
+    input wire [49:0] s_level,
     input wire [ 4:0] s_usable,
     input wire [ 2:0] s_seq,
     input wire        s_eos,
@@ -42,18 +42,6 @@ module wrc_equalizer_error (
   localparam TERM_W = 18;
   localparam TE_W = 24;
   localparam DD_W = 13;
-  localparam TARGET_PAIR_W = 2 * WRC_TARGET_W;
-  localparam signed [LEVEL_W-1:0] LEVEL_ONE = 64;
-
-  wire signed [LEVEL_W-1:0] g1;
-  wire signed [LEVEL_W-1:0] g2;
-
-  assign g1 = $signed(
-      {{(LEVEL_W - WRC_TARGET_W) {s_target[WRC_TARGET_W-1]}}, s_target[0+:WRC_TARGET_W]}
-  );
-  assign g2 = $signed(
-      {{(LEVEL_W - WRC_TARGET_W) {s_target[TARGET_PAIR_W-1]}}, s_target[WRC_TARGET_W+:WRC_TARGET_W]}
-  );
 
   // last position of the previous word
   reg                       prev_dec1_reg;
@@ -94,9 +82,7 @@ module wrc_equalizer_error (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       sample[lane+1] = $signed(s_data[lane*WRC_EQ_W+:WRC_EQ_W]);
       ok[lane+1] = s_usable[lane];
-      level[lane+1] = decisions[lane+2] ? LEVEL_ONE : -LEVEL_ONE;
-      level[lane+1] = decisions[lane+1] ? level[lane+1] + g1 : level[lane+1] - g1;
-      level[lane+1] = decisions[lane] ? level[lane+1] + g2 : level[lane+1] - g2;
+      level[lane+1] = $signed(s_level[lane*LEVEL_W+:LEVEL_W]);
       dec1_next[lane] = decisions[lane+1];
       dec2_next[lane] = decisions[lane];
       sample_wide[lane+1] = $signed(

@@ -15,7 +15,7 @@ module wrc_tentative_slicer #(
     output wire [       2:0] m_count,
     output wire [      39:0] m_data,
     output wire [       4:0] m_dec,
-    output wire [      15:0] m_target,
+    output wire [      49:0] m_level,
     output wire [SIDE_W-1:0] m_side,
 
     output wire evt_saturation
@@ -25,6 +25,8 @@ module wrc_tentative_slicer #(
 
   localparam LANES = WRC_TR_LANES;
   localparam METRIC_W = 11;
+  localparam LEVEL_W = 10;
+  localparam signed [LEVEL_W-1:0] LEVEL_ONE = 64;
   localparam HISTORIES = 4;
   localparam TARGET_PAIR_W = 2 * WRC_TARGET_W;
 
@@ -32,7 +34,7 @@ module wrc_tentative_slicer #(
   reg        [WRC_COUNT_W-1:0] count_reg;
   reg        [LANES*WRC_EQ_W-1:0] data_reg;
   reg        [        LANES-1:0] dec_reg;
-  reg        [TARGET_PAIR_W-1:0] target_reg;
+  reg        [LANES*LEVEL_W-1:0] level_reg;
   reg        [       SIDE_W-1:0] side_reg;
   reg                            saturation_reg;
 
@@ -45,6 +47,8 @@ module wrc_tentative_slicer #(
   reg        [        LANES-1:0] candidate  [0:HISTORIES-1];
   reg        [        LANES-1:0] dec_next;
   reg        [LANES*WRC_EQ_W-1:0] data_next;
+  reg        [LANES*LEVEL_W-1:0] level_next;
+  reg signed [      LEVEL_W-1:0] level;
   reg signed [     METRIC_W-1:0] isi        [0:HISTORIES-1];
   reg signed [     METRIC_W-1:0] metric;
   reg        [     WRC_EQ_W-1:0] sample;
@@ -89,10 +93,14 @@ module wrc_tentative_slicer #(
   always @* begin : p_decide
     integer lane;
 
+    // the ideal level of each lane, twice the target scale, from its decision
+    // and the two before it
     history  = history_reg;
     dec_next = {LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       dec_next[lane] = candidate[history][lane];
+      level = $signed(isi[history][LEVEL_W-1:0]) + (dec_next[lane] ? LEVEL_ONE : -LEVEL_ONE);
+      level_next[lane*LEVEL_W+:LEVEL_W] = $unsigned(level);
       history = {dec_next[lane], history[1]};
     end
 
@@ -127,7 +135,7 @@ module wrc_tentative_slicer #(
       count_reg  <= s_count;
       data_reg   <= data_next;
       dec_reg    <= dec_next & in_word;
-      target_reg <= s_target;
+      level_reg  <= level_next;
       side_reg   <= s_side;
     end
   end
@@ -136,7 +144,7 @@ module wrc_tentative_slicer #(
   assign m_count        = count_reg;
   assign m_data         = data_reg;
   assign m_dec          = dec_reg;
-  assign m_target       = target_reg;
+  assign m_level        = level_reg;
   assign m_side         = side_reg;
   assign evt_saturation = saturation_reg;
 
