@@ -223,9 +223,11 @@ units outside the sample path.
      - Front end chapter
      - passes
    * - ``unit_timing``
-     - timing unit on channel samples at random offset: zero-phase start and
-       refinement, NCO, interpolator, acquisition and tracking loops, gears,
-       freeze, latched globals, write-back, early gate falls, resets
+     - timing unit on channel samples at random offset: estimator, first-read
+       fit with its clamp, phase load, NCO, interpolator, acquisition loop,
+       normalized tracking on random error records, gears, ``tr_track``,
+       learned-frequency record with its clamp and the erasure rule, latched
+       globals, early gate falls, resets
      - Timing recovery chapter
      - passes
    * - ``timing_acq``
@@ -255,16 +257,38 @@ units outside the sample path.
      - Timing recovery chapter (Sector sequence, Frequency fit), design
        review R13
      - passes
+   * - ``eqfr_equalizer``
+     - equalizer against an independent reference of its chapter written in
+       the testbench: filter, rounding, saturation, erasures, tentative
+       detector, ``te_*`` and ``dd_*`` sums, LMS with its update nine cycles
+       later, clamps, freeze, commit, write-back with the same-cycle commit
+       rule, a reset in mid-traffic; random and full-range taps, words of 3,
+       4 and 5 samples, erasure bursts, bubbles
+     - Equalizer chapter, static-FIR invariant (checker), design review R4
+       (held taps in every write-back)
+     - passes
+   * - ``fe_aligner_smoke``, ``eqfr_framer``
+     - aligner against a behavioural model of its chapter on the ``eq_*``
+       input (decisions, erased padding, descriptor by sector), and the framer
+       on the ``al_*`` input
+     - Aligner and Framer chapters
+     - passes
+   * - ``regs_unit``, ``regs_map``
+     - the new register fields, TR_LAST_FIT, LEARNED set by the timing
+       record, interrupts 23 to 25
+     - Registers
+     - passes
    * - ``unit_aligner``
-     - skip, flush, padding, short gates, overflow and drop, sectors without
-       samples, resets
+     - skip, flush, padding, decisions and descriptor, short gates, overflow
+       and drop, sectors without samples, resets
      - Aligner chapter, design review R1
      - passes
    * - ``unit_equalizer``
-     - filter, rounding, saturation event, erasures, slicer, error,
-       descriptor, SOS latching of changed coefficients, write-back,
-       single-word sectors, resets
-     - Equalizer chapter, static-FIR invariant
+     - words of 3, 4 and 5 samples, filter, rounding, saturation, erasures,
+       tentative detector, usable positions, ``te_*`` and ``dd_*`` records,
+       LMS with held taps, small step shifts that reach the limits, enables
+       and freeze toggled, commit and write-back, two-word sectors, resets
+     - Equalizer chapter, design review R4
      - passes
    * - ``unit_framer``
      - both marks at and around their thresholds, window limits, all four
@@ -407,10 +431,9 @@ LLR beat of the target-harness tests matches the detector model and, where
 LMS running the tracking loop settles about 0.1 T late, so the raw BER from
 the second sector on is 2.2e-3 at 18.2 dB against the 1.3e-3 that the test
 allows (the results document, Tracking with the LMS). The unit harnesses were
-also run for 300,000 cycles on seeds 101 and 102. All pass except
-``unit_timing`` on seed 102, where the phase load of a sector with
-``zps_skip`` 3 differs from the chapter (0.09 sample) and is open with the
-designer. The held-register check was shown to fail when the ADC gap of
+also run for 300,000 cycles on seeds 101 and 102. ``unit_timing`` on seed
+102 found a sector whose EOS word was the last word of the estimator window
+and lost its phase load, which the RTL now handles as the chapter states. The held-register check was shown to fail when the ADC gap of
 ``top_learned_hold`` is removed, because the sector then writes its
 frequency back. The extrinsic input drains and drops every packet, because no
 sector is buffered for replay yet, so ``top_reset`` checks the acceptance of
