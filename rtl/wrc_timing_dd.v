@@ -21,7 +21,8 @@ module wrc_timing_dd (
     input wire take,
     input wire take_first,
 
-    // accumulator times the normalized gains, and the shifts that go with them
+    // accumulator times the reciprocal and the gain mantissa, two steps after the take, and the
+    // shifts that go with it
     output reg signed [37:0] product_p_reg,
     output reg signed [37:0] product_i_reg,
     output reg        [ 5:0] shift_p_reg,
@@ -35,8 +36,7 @@ module wrc_timing_dd (
   localparam RT_W = 10;
   localparam GAIN_W = 9;
   localparam MANT_W = 4;
-  localparam SCALED_W = RT_W + MANT_W;
-  localparam PRODUCT_W = SUM_W + SCALED_W;
+  localparam PRODUCT_W = SUM_W + RT_W + MANT_W;
   localparam SHIFT_W = 4;
   localparam TOTAL_SHIFT_W = 6;
   localparam signed [SUM_W:0] SUM_MAX = (1 <<< (SUM_W - 1)) - 1;
@@ -159,44 +159,45 @@ module wrc_timing_dd (
     end
   end
 
-  // normalized gains of the sector, settled three cycles after the commit
-  reg [SCALED_W-1:0] scaled_kp1_reg;
-  reg [SCALED_W-1:0] scaled_kp2_reg;
-  reg [SCALED_W-1:0] scaled_ki1_reg;
-  reg [SCALED_W-1:0] scaled_ki2_reg;
+  // take: the accumulator times the reciprocal, with the gear's mantissas and shifts
+  localparam GAIN_SHIFT_W = GAIN_W - MANT_W;
+  localparam NORM_W = SUM_W + RT_W + 1;
+  localparam signed [NORM_W-1:0] NORM_ZERO = 0;
+  localparam signed [PRODUCT_W-1:0] PRODUCT_ZERO = 0;
 
-  function [SCALED_W-1:0] scaled;
-    input [RT_W-1:0] scale;
-    input [MANT_W-1:0] gain_mantissa;
-    begin
-      scaled = {{MANT_W{1'b0}}, scale} * {{RT_W{1'b0}}, gain_mantissa};
-    end
-  endfunction
+  wire [GAIN_W-1:0] gain_p = take_first ? sector_kp1 : sector_kp2;
+  wire [GAIN_W-1:0] gain_i = take_first ? sector_ki1 : sector_ki2;
+  wire signed [NORM_W-1:0] sum_wide = $signed({{(RT_W + 1) {sum_reg[SUM_W-1]}}, sum_reg});
+  wire signed [NORM_W-1:0] scale_wide = $signed({{(SUM_W + 1) {1'b0}}, scale_reg});
+
+  reg signed [NORM_W-1:0] norm_reg;
+  reg [MANT_W-1:0] mant_p_reg;
+  reg [MANT_W-1:0] mant_i_reg;
+  reg [TOTAL_SHIFT_W-1:0] norm_shift_p_reg;
+  reg [TOTAL_SHIFT_W-1:0] norm_shift_i_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scaled_kp1_reg <= {SCALED_W{1'b0}};
-      scaled_kp2_reg <= {SCALED_W{1'b0}};
-      scaled_ki1_reg <= {SCALED_W{1'b0}};
-      scaled_ki2_reg <= {SCALED_W{1'b0}};
-    end else begin
-      scaled_kp1_reg <= scaled(scale_reg, sector_kp1[GAIN_W-1:GAIN_W-MANT_W]);
-      scaled_kp2_reg <= scaled(scale_reg, sector_kp2[GAIN_W-1:GAIN_W-MANT_W]);
-      scaled_ki1_reg <= scaled(scale_reg, sector_ki1[GAIN_W-1:GAIN_W-MANT_W]);
-      scaled_ki2_reg <= scaled(scale_reg, sector_ki2[GAIN_W-1:GAIN_W-MANT_W]);
+      norm_reg         <= NORM_ZERO;
+      mant_p_reg       <= {MANT_W{1'b0}};
+      mant_i_reg       <= {MANT_W{1'b0}};
+      norm_shift_p_reg <= {TOTAL_SHIFT_W{1'b0}};
+      norm_shift_i_reg <= {TOTAL_SHIFT_W{1'b0}};
+    end else if (step) begin
+      norm_reg         <= take ? sum_wide * scale_wide : NORM_ZERO;
+      mant_p_reg       <= gain_p[GAIN_W-1:GAIN_SHIFT_W];
+      mant_i_reg       <= gain_i[GAIN_W-1:GAIN_SHIFT_W];
+      norm_shift_p_reg <= {2'b00, shift_reg} + {1'b0, gain_p[GAIN_SHIFT_W-1:0]};
+      norm_shift_i_reg <= {2'b00, shift_reg} + {1'b0, gain_i[GAIN_SHIFT_W-1:0]};
     end
   end
 
-  // take: one multiply for the normalization and the gain
-  localparam GAIN_SHIFT_W = GAIN_W - MANT_W;
-  wire [GAIN_SHIFT_W-1:0] gain_p = take_first ? sector_kp1[GAIN_SHIFT_W-1:0] : sector_kp2[GAIN_SHIFT_W-1:0];
-  wire [GAIN_SHIFT_W-1:0] gain_i = take_first ? sector_ki1[GAIN_SHIFT_W-1:0] : sector_ki2[GAIN_SHIFT_W-1:0];
-  wire [SCALED_W-1:0] scaled_p = take_first ? scaled_kp1_reg : scaled_kp2_reg;
-  wire [SCALED_W-1:0] scaled_i = take_first ? scaled_ki1_reg : scaled_ki2_reg;
-  localparam signed [PRODUCT_W-1:0] PRODUCT_ZERO = 0;
-  wire signed [PRODUCT_W-1:0] sum_wide = $signed({{SCALED_W{sum_reg[SUM_W-1]}}, sum_reg});
-  wire signed [PRODUCT_W-1:0] scaled_p_wide = $signed({{SUM_W{1'b0}}, scaled_p});
-  wire signed [PRODUCT_W-1:0] scaled_i_wide = $signed({{SUM_W{1'b0}}, scaled_i});
+  // gain mantissas in the step after the take
+  wire signed [PRODUCT_W-1:0] norm_wide = $signed(
+      {{(PRODUCT_W - NORM_W) {norm_reg[NORM_W-1]}}, norm_reg}
+  );
+  wire signed [PRODUCT_W-1:0] mant_p_wide = $signed({{(PRODUCT_W - MANT_W) {1'b0}}, mant_p_reg});
+  wire signed [PRODUCT_W-1:0] mant_i_wide = $signed({{(PRODUCT_W - MANT_W) {1'b0}}, mant_i_reg});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -205,10 +206,10 @@ module wrc_timing_dd (
       shift_p_reg   <= {TOTAL_SHIFT_W{1'b0}};
       shift_i_reg   <= {TOTAL_SHIFT_W{1'b0}};
     end else if (step) begin
-      product_p_reg <= take ? sum_wide * scaled_p_wide : PRODUCT_ZERO;
-      product_i_reg <= take ? sum_wide * scaled_i_wide : PRODUCT_ZERO;
-      shift_p_reg   <= {2'b00, shift_reg} + {1'b0, gain_p};
-      shift_i_reg   <= {2'b00, shift_reg} + {1'b0, gain_i};
+      product_p_reg <= norm_wide * mant_p_wide;
+      product_i_reg <= norm_wide * mant_i_wide;
+      shift_p_reg   <= norm_shift_p_reg;
+      shift_i_reg   <= norm_shift_i_reg;
     end
   end
 

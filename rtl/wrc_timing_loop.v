@@ -3,7 +3,7 @@ module wrc_timing_loop (
     input wire rst_n,
     input wire step,
 
-    // tracking take of the nco step of cycle j times the normalized gains, in the step of j + 1
+    // tracking take of the nco step of cycle j times the normalized gains, in the step of j + 2
     input wire signed [37:0] track_product_p,
     input wire signed [37:0] track_product_i,
     input wire        [ 5:0] track_shift_p,

@@ -514,20 +514,21 @@ Each take of ``H`` in the NCO step of cycle ``j`` gives the loop errors
 
 where each gain field is ``{m, s}`` with a 4-bit mantissa ``m`` (0 gives a
 zero error) and a 5-bit shift ``s``. The product fits 50 bits. The errors are
-formed in the step after the take, and they are zero unless cycle ``j`` is a
-tracking cycle. The fields are ``trk_kp1`` and ``trk_ki1`` while fewer than
+formed in the second step after the take (the product with ``RT[m]`` in the
+step of the take, the mantissa in the next), and they are zero unless cycle
+``j`` is a tracking cycle. The fields are ``trk_kp1`` and ``trk_ki1`` while fewer than
 ``cfg_trk_gear`` tracking cycles of the sector came before cycle ``j``, and
 ``trk_kp2`` and ``trk_ki2`` after. The loop filter uses them in the NCO step of
-cycle ``j + 2``.
+cycle ``j + 3``.
 
 With ``fe_valid`` high in every cycle the ``tr_*`` word of cycle ``k`` leaves
 in the cycle after ``T(k + 27)``, the equalizer's record of the matching
 ``eq_*`` word arrives eight cycles later and is taken in the NCO step of cycle
-``k + 13``, and its correction reaches ``p[k + 16]`` and ``I[k + 17]``. The
+``k + 13``, and its correction reaches ``p[k + 17]`` and ``I[k + 18]``. The
 record of a word holds the samples of the word two words earlier at four
 samples a word (the equalizer's eight-sample look-ahead), so the delay from
 the NCO step that places an instant to the first instant that its correction
-moves is 18 cycles, 17 to 19 with 3 or 5 samples a word. It does not depend on
+moves is 19 cycles, 18 to 20 with 3 or 5 samples a word. It does not depend on
 the aligner backlog. A gap in ``fe_valid`` shortens it in steps, because the
 record waits in ``H`` for the next step.
 
@@ -552,7 +553,7 @@ per cycle, with ``D`` the delay of the previous section.
      - ``Kp``
      - ``Ki``
      - crossover (rad/cycle)
-     - phase margin at ``D`` = 18
+     - phase margin at ``D`` = 19
      - phase margin at ``D`` = 24
    * - first (``cfg_trk_gear`` = 512 cycles)
      - ``{15, 13}``
@@ -560,7 +561,7 @@ per cycle, with ``D`` the delay of the previous section.
      - 0.033
      - 1.7e-4
      - 0.034
-     - 47 degrees
+     - 46 degrees
      - 36 degrees
    * - second
      - ``{10, 13}``
@@ -568,7 +569,7 @@ per cycle, with ``D`` the delay of the previous section.
      - 0.022
      - 4.4e-5
      - 0.022
-     - 63 degrees
+     - 61 degrees
      - 55 degrees
 
 The first gear pulls in the residual frequency error of a first read, which
@@ -581,8 +582,8 @@ Loop filter
 
 In the NCO step of cycle ``m`` the loop filter takes
 
-| ``LE_p = LEa_p(m - 5) + LEt_p(m - 2)``
-| ``LE_i = LEa_i(m - 5) + LEt_i(m - 2)``
+| ``LE_p = LEa_p(m - 5) + LEt_p(m - 3)``
+| ``LE_i = LEa_i(m - 5) + LEt_i(m - 3)``
 
 where each term is zero unless its cycle was an acquisition or a tracking
 cycle respectively (at most one of them is nonzero), and sets the correction
