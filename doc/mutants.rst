@@ -170,7 +170,9 @@ Table and last run
 
 The rework of the sample path moved the lines of rows M14 to M25, which were
 pointed to their new lines, and removed the line of M26, which left the
-table. Rows M31 to M34 were drawn for the new equalizer files. The outcomes of
+table. Rows M31 to M34, M40 and M41 were drawn for the new equalizer files,
+and M32 and M34 left again when the held taps and the level stage changed
+their lines. The outcomes of
 the rows of the sample-path units below come from runs of those rows alone
 (``bash dv/mutants/run.sh`` with the row names), and the other outcomes from
 the last full run before the rework.
@@ -376,7 +378,7 @@ numbers below are those of the current RTL.
    * - M24
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:68``
+     - ``wrc_tentative_slicer.v:72``
      - ``isi[state] = (state[1] ? g1 : -g1) + (state[0] ? g2 : -g2);``
      - ``isi[state] = (state[1] ? g1 : -g1) - (state[0] ? g2 : -g2);``
      - ``test-unit_equalizer``
@@ -384,7 +386,7 @@ numbers below are those of the current RTL.
    * - M25
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:112``
+     - ``wrc_tentative_slicer.v:120``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_equalizer``
@@ -429,27 +431,27 @@ numbers below are those of the current RTL.
      - ``if (rst_n) begin``
      - ``test-eqfr_equalizer``
      - killed
-   * - M32
-     - equalizer-lms
-     - control
-     - ``wrc_equalizer_lms.v:217``
-     - ``if (apply && adapt_taps_reg && tap != HELD_LOW && tap != HELD_HIGH) begin``
-     - ``if (apply && adapt_taps_reg && tap == HELD_LOW && tap != HELD_HIGH) begin``
-     - ``test-eqfr_equalizer``
-     - killed
    * - M33
      - equalizer-lms
      - data
-     - ``wrc_equalizer.v:278``
+     - ``wrc_equalizer.v:279``
      - ``assign eq_desc  = {{(WRC_DESC_W - TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
      - ``assign eq_desc  = {{(WRC_DESC_W + TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
      - ``test-eqfr_equalizer``
      - equivalent
-   * - M34
+   * - M40
      - equalizer-lms
-     - data
-     - ``wrc_equalizer_error.v:99``
-     - ``level[lane+1] = decisions[lane] ? level[lane+1] + g2 : level[lane+1] - g2;``
-     - ``level[lane+1] = decisions[lane] ? level[lane+1] - g2 : level[lane+1] - g2;``
+     - control
+     - ``wrc_equalizer.v:142``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M41
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer.v:195``
+     - ``if (zone == zone_index[WRC_ZONE_W-1:0]) begin``
+     - ``if (zone != zone_index[WRC_ZONE_W-1:0]) begin``
      - ``test-eqfr_equalizer``
      - killed

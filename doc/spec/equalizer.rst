@@ -308,6 +308,13 @@ inputs before or in the EOS word's update cycle, the earlier sector writes back
 nothing. The register block applies the record only after a
 sector that found sync without abort, and only when CTRL.WB_EQ is set.
 
+The held taps stop the drift within a sector, but not across sectors: with the
+equalizer's write-back on, the small change that each sector leaves in the
+adapted taps builds up over tens of sectors of one zone until the timing loop
+no longer holds the phase. Software should therefore leave CTRL.WB_EQ at 0 and
+let each sector adapt from its zone's programmed taps, until a constraint that
+also holds across sectors replaces this one.
+
 With adaptation off or frozen the working set holds the committed codes, so
 the filter equals the static FIR of the committed taps bit for bit. Committing
 a written-back record gives back the same codes, because the fraction bits
