@@ -128,14 +128,24 @@ module wrc_timing_dd (
     end
   end
 
-  // per-sector constants, settled two cycles after the commit
+  // per-sector constants, settled three cycles after the commit
+  reg [SQUARE_W-1:0] g1_square_reg;
+  reg [SQUARE_W-1:0] g2_square_reg;
+  reg [SG_W-1:0] g2_rest_square_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      gain_reg  <= 17'd4096;
-      scale_reg <= {RT_W{1'b0}};
-      shift_reg <= 4'd6;
+      g1_square_reg      <= {SQUARE_W{1'b0}};
+      g2_square_reg      <= {SQUARE_W{1'b0}};
+      g2_rest_square_reg <= {SG_W{1'b0}};
+      gain_reg           <= 17'd4096;
+      scale_reg          <= {RT_W{1'b0}};
+      shift_reg          <= 4'd6;
     end else begin
-      gain_reg  <= 17'd4096 + {g1_square, 1'b0} + g2_rest_square + {1'b0, g2_square};
+      g1_square_reg <= g1_square;
+      g2_square_reg <= g2_square;
+      g2_rest_square_reg <= g2_rest_square;
+      gain_reg <= 17'd4096 + {g1_square_reg, 1'b0} + g2_rest_square_reg + {1'b0, g2_square_reg};
       scale_reg <= reciprocal(mantissa);
       shift_reg <= shift;
     end
