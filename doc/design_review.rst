@@ -52,13 +52,16 @@ built yet says so, and its test does not exist yet.
        of the taps leave the equalizer output unchanged, so tracking and the
        LMS share a direction that drifts.
      - high
-     - The LMS holds the cursor tap and its earlier neighbour (taps 8 and 7)
-       at their committed codes, and the target stays monic.
+     - The LMS holds the cursor tap and both its neighbours (taps 7, 8 and 9)
+       at their committed codes, and the target stays monic. This stops the
+       drift within a sector but not across sectors, so the equalizer
+       chapter leaves the equalizer write-back (CTRL.WB_EQ) off.
      - ``unit_equalizer`` (held taps against the model), ``eqfr_equalizer``
        (held-tap assertion and the held taps of the write-back record against
        an independent reference), ``spath_slip_plus`` and ``spath_slip_minus``
-       (LMS and write-back on), and the 200-sector run of
-       ``make target-slip-lms``.
+       (LMS on, timing write-back on), and the 200-sector run of
+       ``make target-slip-lms``. The drift across sectors with the equalizer
+       write-back on is measured in the results document.
    * - R5
      - A gate fall inside a window overlap leaves two windows open, and the
        second never closes.
@@ -110,7 +113,7 @@ built yet says so, and its test does not exist yet.
        gains set for the worst case still slip at the BER 1e-3 point.
      - high
      - The equalizer, the tentative detector and the loop errors sit ahead of
-       the aligner, so the tracking loop delay is 17 to 19 cycles whatever
+       the aligner, so the tracking loop delay is 18 to 20 cycles whatever
        the backlog, and the timing error is normalized to the sector's
        target.
      - ``spath_slip_plus`` and ``spath_slip_minus`` (three 36,864-bit sectors

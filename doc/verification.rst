@@ -390,15 +390,15 @@ units outside the sample path.
      - see Status
    * - ``spath_slip_plus``, ``spath_slip_minus``
      - three 36,864-bit sectors at +0.3 % and -0.3 % at 18.2 dB with the LMS
-       and write-back on, LLR beats against the detector model, any cycle slip
-       fails
+       on taps and target and the timing write-back on, LLR beats against the
+       detector model, any cycle slip fails
      - tracking loop, design review R4 and R11
      - see Status
    * - ``spath_lms_detuned``
-     - three 36,864-bit sectors at 18.2 dB, every tap but the cursor 30 %
-       below the designed value, LMS and write-back on: raw BER from the
-       second sector on at most 1.3e-3, every beat against the closed-loop
-       model
+     - three 36,864-bit sectors at 18.2 dB, each starting from the designed
+       taps with every adapted tap 30 % smaller (taps 7 to 9 are held), the
+       LMS on taps and target: raw BER over the three sectors at most 1.3e-3,
+       every beat against the closed-loop model
      - detuned start corrected within one sector
      - see Status
    * - ``spath_r15_last_sector``, ``spath_r15_abort``

@@ -29,16 +29,16 @@ endef
 # tracking loop at the ber 1e-3 point with the lms running: any slip fails
 test-spath_slip_plus: det-top
 	$(call spath_run,slip_plus,+seed=51 +sectors=3 +length=36864 +snr=18.2 +offset=0.003 +phase=0.3 \
-		+wb=6 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
+		+wb=2 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
 
 test-spath_slip_minus: det-top
 	$(call spath_run,slip_minus,+seed=52 +sectors=3 +length=36864 +snr=18.2 +offset=-0.003 +phase=0.8 \
-		+wb=6 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
+		+wb=2 +adapt=3 +max_slips=0 +expect_all=0 +latency=700)
 
-# adapted taps detuned by 30 percent: from the second sector on the ber must be back at the 1e-3 point
+# every sector starts from adapted taps detuned by 30 percent and must still read at the 1e-3 point
 test-spath_lms_detuned: det-top
-	$(call spath_run,lms_detuned,+seed=53 +sectors=3 +length=36864 +snr=18.2 +detune=0.3 +wb=4 +adapt=3 \
-		+ber_from=1 +ber_max=1.3e-3 +e2e=1 +latency=700)
+	$(call spath_run,lms_detuned,+seed=53 +sectors=3 +length=36864 +snr=18.2 +detune=0.3 +adapt=3 \
+		+ber_max=1.3e-3 +e2e=1 +latency=700)
 
 # a read that ends with a complete sector, and one that ends with an abort mid-codeword
 test-spath_r15_last_sector: det-top

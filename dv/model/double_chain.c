@@ -242,8 +242,8 @@ void wrc_dchain_defaults(wrc_dchain_cfg_t *cfg) {
   cfg->al_skip = 64;
   cfg->taps[8] = 1024;
   cfg->g1 = 64;
-  cfg->tap_shift = 12;
-  cfg->target_shift = 10;
+  cfg->tap_shift = 14;
+  cfg->target_shift = 13;
   cfg->primary_mark = 0xA3C59E0Fu;
   cfg->alternate_mark = 0x4D2BF1C6u;
   cfg->primary_threshold = 3;
@@ -637,13 +637,13 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   ch->h_taken[slot] = ch->h_acc;
   ch->h_acc = 0.0;
 
-  /* loop filter: acquisition error of cycle m - 5 and tracking error of m - 2 set p[m + 1] and I[m + 2] */
+  /* loop filter: acquisition error of cycle m - 5 and tracking error of m - 3 set p[m + 1] and I[m + 2] */
   double lep;
   double lei;
   double tep;
   double tei;
   loop_error(ch, m - 5, &lep, &lei);
-  tracking_error(ch, m - 2, &tep, &tei);
+  tracking_error(ch, m - 3, &tep, &tei);
   lep += tep;
   lei += tei;
   double comp = 0.0;
@@ -802,7 +802,7 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
     if (!commit && same) {
       if (cfg->adapt_taps) {
         for (int j = 0; j < WRC_DM_TAPS; j++) {
-          if (j == 7 || j == 8) continue;
+          if (j >= 7 && j <= 9) continue;
           ch->work_taps[j] -= due->sum_taps[j] * pow2(-cfg->tap_shift);
         }
       }

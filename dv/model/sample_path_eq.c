@@ -60,8 +60,8 @@ void wrc_eq_set_reset_values(wrc_eq_set_t *set) {
   set->taps[WRC_EQ_CURSOR] = 1024;
   set->g1 = 64;
   set->g2 = 0;
-  set->tap_shift = 12;
-  set->target_shift = 10;
+  set->tap_shift = 14;
+  set->target_shift = 13;
 }
 
 wrc_eq_model_t *wrc_eq_new(void) {
@@ -145,7 +145,7 @@ void wrc_eq_codes(const wrc_eq_model_t *m, wrc_eq_set_t *set) {
 static void apply_update(wrc_eq_model_t *m, const eq_slot_t *slot, int *clamped) {
   if (m->adapt_taps) {
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
-      if (j == WRC_EQ_CURSOR || j == WRC_EQ_CURSOR - 1) {
+      if (j >= WRC_EQ_CURSOR - 1 && j <= WRC_EQ_CURSOR + 1) {
         continue;
       }
       int64_t step = floor_shift((int64_t)slot->sum_taps[j] * 4096, m->tap_shift);

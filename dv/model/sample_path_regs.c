@@ -79,7 +79,7 @@ static const reg_entry_t bank_table[] = {
     {0x78, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x7c, WRC_ACCESS_RW, 0x00000000u, 0x00000fffu},
     {0x80, WRC_ACCESS_RW, 0x00000040u, 0x0000ffffu}, /* TARGET */
-    {0x84, WRC_ACCESS_RW, 0x00000a0cu, 0x00001f1fu}, /* EQ_STEP */
+    {0x84, WRC_ACCESS_RW, 0x00000d0eu, 0x00001f1fu}, /* EQ_STEP */
     {0xa0, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu}, /* NP_PRED0 to NP_PRED7 follow */
     {0xa4, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},
     {0xa8, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},

@@ -337,7 +337,7 @@ static void loop_filter(wrc_tr_model_t *m, int64_t k) {
   int freq_sat = 0;
   int64_t trk_p;
   int64_t trk_i;
-  tracking_error(m, k - 2, &trk_p, &trk_i);
+  tracking_error(m, k - 3, &trk_p, &trk_i);
   int64_t le_p = m->le_p[(k - 5) & TR_MASK] + trk_p;
   int64_t le_i = m->le_i[(k - 5) & TR_MASK] + trk_i;
   int64_t comp = 0;

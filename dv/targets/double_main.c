@@ -163,10 +163,10 @@ int main(int argc, char **argv) {
   printf("double model: taps");
   for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", cfg.taps[j]);
   printf(", target g1 %d g2 %d\n", cfg.g1, cfg.g2);
-  /* the same detuned start as the rtl runs: the adapted taps scaled down, the held taps 7 and 8 kept */
+  /* the same detuned start as the rtl runs: the adapted taps scaled down, the held taps 7 to 9 kept */
   if (detune != 0.0) {
     for (int j = 0; j < WRC_DM_TAPS; j++)
-      if (j != 7 && j != 8) cfg.taps[j] = (int)lround(cfg.taps[j] * (1.0 - detune));
+      if (j < 7 || j > 9) cfg.taps[j] = (int)lround(cfg.taps[j] * (1.0 - detune));
   }
   cfg.adapt_taps = adapt & 1;
   cfg.adapt_target = (adapt >> 1) & 1;

@@ -23,11 +23,12 @@ field() {
   grep -m1 "$2" "$1" | sed "s/.*$2 *\([-+0-9.e]*\).*/\1/"
 }
 
-# equalizer adaptation of a run: static taps, the lms from the zone's taps, or from detuned taps
+# equalizer adaptation of a run: static taps, the lms from the zone's taps, or from detuned taps,
+# each sector from the programmed taps (the equalizer chapter leaves its write-back off)
 case ${ADAPT:-static} in
 static) adapt=""; dadapt="" ;;
-lms) adapt="+wb=4 +adapt=3 +expect_all=0"; dadapt="-adapt 3 -wb 4" ;;
-detuned) adapt="+wb=4 +adapt=3 +detune=0.3 +ber_from=1 +expect_all=0"; dadapt="-adapt 3 -wb 4 -detune 0.3 -ber-from 1" ;;
+lms) adapt="+adapt=3 +expect_all=0"; dadapt="-adapt 3" ;;
+detuned) adapt="+adapt=3 +detune=0.3 +expect_all=0"; dadapt="-adapt 3 -detune 0.3" ;;
 *) echo "targets: FAIL, unknown ADAPT ${ADAPT}"; exit 1 ;;
 esac
 
@@ -142,7 +143,7 @@ slip)
   for offset in 0.003 -0.003; do
     log=$out/slip_$offset.log
     "$rtl" +seed=31 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
-      +expect_all=0 ${ADAPT_SLIP:-+wb=6 +adapt=3} $run > "$log" 2>&1
+      +expect_all=0 ${ADAPT_SLIP:-+wb=2 +adapt=3} $run > "$log" 2>&1
     slips=$(grep -m1 "cycle slips" "$log" | sed 's/det top: \([0-9]*\) cycle slips.*/\1/')
     packets=$(grep -m1 "complete packets" "$log" | sed 's/.* \([0-9]*\) complete packets.*/\1/')
     nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')

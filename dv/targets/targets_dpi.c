@@ -147,7 +147,7 @@ int tgt_set(const char *key, double value) {
 
 /* taps written to the zone, the adapted ones detuned from the design when asked */
 static int programmed_tap(int j) {
-  if (option.detune == 0.0 || j == WRC_EQ_CURSOR || j == WRC_EQ_CURSOR - 1) return design.taps[j];
+  if (option.detune == 0.0 || (j >= WRC_EQ_CURSOR - 1 && j <= WRC_EQ_CURSOR + 1)) return design.taps[j];
   return (int)lround(design.taps[j] * (1.0 - option.detune));
 }
 
