@@ -157,13 +157,14 @@ At most two rows can be waived, each with a reason in
 ``dv/mutants/waived.tsv``, and only where neither a test nor a proof could be
 made. One row is waived.
 
-M08 makes the CORDIC of the zero-phase start emit a window A angle from the
-reset state. The sector's own window A replaces it (about word
-``first_a + 9``) before the preset, the refinement or the load point reads
-it (word ``first_b + 12`` at the earliest), so no output of ``wrc_timing``
-changes and no test of the unit can catch it. The module alone does differ,
-so eqy and a module miter cannot prove it, and a bounded miter on
-``wrc_timing`` reached 18 cycles in the time, short of one sector.
+M08 makes the CORDIC of the preamble estimator carry one entry from the
+reset state. The entry has block index 0, so it only sets the angle of the
+previous block, which the sector's own block 0 overwrites before any
+difference is formed, and a difference of index 0 never reaches the weighted
+sum. No output of ``wrc_timing`` changes and no test of the unit can catch
+it. No proof was attempted on the reworked estimator. The earlier bounded
+miter on ``wrc_timing`` reached 18 cycles in the time, short of one
+sector.
 
 Table and last run
 ------------------
@@ -172,7 +173,10 @@ The rework of the sample path moved the lines of rows M14 to M25, which were
 pointed to their new lines, and removed the line of M26, which left the
 table. Rows M31 to M34, M40 and M41 were drawn for the new equalizer files,
 and M32 and M34 left again when the held taps and the level stage changed
-their lines. The outcomes of
+their lines. The rows of the reworked timing files were pointed to their new
+lines (M05, M06, M08), and M36 to M39 were drawn for them. A row M35 drawn
+with them did not build (the draw turned an assignment into a comparison)
+and left the table. The outcomes of
 the rows of the sample-path units below come from runs of those rows alone
 (``bash dv/mutants/run.sh`` with the row names), and the other outcomes from
 the last full run before the rework.
@@ -226,7 +230,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:199``
+     - ``wrc_timing_zps.v:230``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -234,7 +238,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:214``
+     - ``wrc_timing_zps.v:245``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -250,7 +254,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:158``
+     - ``wrc_timing_zps.v:186``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -439,6 +443,38 @@ numbers below are those of the current RTL.
      - ``assign eq_desc  = {{(WRC_DESC_W + TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
      - ``test-eqfr_equalizer``
      - equivalent
+   * - M36
+     - timing-estimator
+     - data
+     - ``wrc_timing_zps.v:349``
+     - ``product_first_reg <= delta_index_reg == 5'd1;``
+     - ``product_first_reg <= delta_index_reg != 5'd1;``
+     - ``test-timing_acq``
+     - killed
+   * - M37
+     - timing-tracking
+     - control
+     - ``wrc_timing_dd.v:137``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-timing_slip``
+     - killed
+   * - M38
+     - timing-tracking
+     - data
+     - ``wrc_timing.v:554``
+     - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] < tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
+     - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] <= tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
+     - ``test-timing_slip``
+     - killed
+   * - M39
+     - timing-estimator
+     - control
+     - ``wrc_timing_zps.v:498``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-timing_acq``
+     - killed
    * - M40
      - equalizer-lms
      - control
