@@ -177,9 +177,12 @@ their lines. The rows of the reworked timing files were pointed to their new
 lines (M05, M06, M08), and M36 to M39 were drawn for them. A row M35 drawn
 with them did not build (the draw turned an assignment into a comparison)
 and left the table. The outcomes of
-the rows of the sample-path units below come from runs of those rows alone
-(``bash dv/mutants/run.sh`` with the row names), and the other outcomes from
-the last full run before the rework.
+rows M17, M22, M24, M25, M31, M40 and M41 come from runs of those rows alone
+(``bash dv/mutants/run.sh`` with the row names), and those of M19, M20, M21
+and M33 from their proofs rerun on the reworked RTL. Rows M14 to M16 and M23,
+whose lines only moved, keep the outcome of the last full run before the
+rework, because their reruns did not finish in time. The other rows keep that
+outcome too.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
