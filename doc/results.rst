@@ -12,11 +12,13 @@ Set-up
 ------
 
 The double-precision model (``dv/model/double_*.c``) follows the chapters of
-the front end, timing recovery, aligner, equalizer, framer, detector bank and
+the front end, timing recovery, equalizer, aligner, framer, detector bank and
 NP-SOVA engine step by step and cycle by cycle, with every rounding,
-truncation, saturation and lookup table removed. The ZPS angles come from
-``atan2`` instead of the CORDIC, the interpolation phase is not truncated to
-1/256 sample and the SOVA metrics and reliabilities are real numbers. The AFE
+truncation, saturation and lookup table removed. The preamble angles come
+from ``atan2`` instead of the CORDIC, the interpolation phase is not
+truncated to 1/256 sample, the tracking error is divided by the target's
+``Sg`` instead of the table, the LMS keeps its taps and target as real
+numbers and the SOVA metrics and reliabilities are real numbers. The AFE
 interface stays as it is: both sides quantize to 6-bit ADC codes and drive
 7-bit VGA and offset codes, each through its own loops.
 
@@ -29,16 +31,21 @@ interface stays as it is: both sides quantize to 6-bit ADC codes and drive
      - 0 1 -1 5 -7 6 35 -222 540 305 24 -32 9 -2 1 -1
    * - GPR target
      - g1 = 54, g2 = 18 (six fraction bits)
-   * - other fields
-     - reset values, adaptation and write-back off
+   * - timing, front end and framer fields
+     - reset values (first-read fit on, learned frequency clear, tracking
+       gains of the timing chapter)
+   * - adaptation
+     - as stated for each run: fixed taps, the LMS on taps and target
+       (EQ_CTRL 3) with equalizer write-back, or the LMS from adapted taps
+       detuned by 30 % (taps 7 and 8 keep their designed values)
    * - AFE scale
      - 24 ADC LSB per saturation level, so that VGA code 64 is close to the
        AGC target
    * - codewords
-     - 36,864 bits unless stated, 64-bit gaps, tags 0 up
+     - 36,864 bits unless stated, 64-bit gaps, tags 0 up, all in zone 0
    * - seeds
-     - channel 11 (accuracy), 21 to 36 (acquisition) and 31 (slips),
-       Verilator initial state 7
+     - channel 11 (accuracy), 21 to 36 (acquisition), 31 (slips) and 41 to
+       56 (noise-free acquisition), Verilator initial state 7
 
 The taps and target are a least-squares fit to the channel sampled at the
 bit centres with the noise of 18 dB (``dv/model/double_design.c``), scaled to
@@ -57,31 +64,49 @@ Results
      - measured
      - make target
      - status
-   * - first-pass raw BER
+   * - first-pass raw BER, fixed taps
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - BER 1e-3 at 18.178 dB, model at 18.169 dB, gap 0.008 dB (2.03 x 10^6 bits a point)
+     - BER 1e-3 at 18.182 dB, model at 18.174 dB, gap 0.008 dB (2.03 x 10^6 bits a point)
      - ``target-ber``
      - met
+   * - first-pass raw BER, LMS from the zone's taps
+     - within 0.25 dB SNR of the double model at BER 1e-3
+     - model: BER 1e-3 at 18.186 dB (18.174 dB with fixed taps); RTL runs not finished
+     - ``target-ber-lms``
+     - not measured on the RTL
+   * - first-pass raw BER, LMS from detuned taps in every sector
+     - within 0.25 dB SNR of the double model at BER 1e-3
+     - not measured over 55 sectors; three sectors at 18.2 dB in ``test-spath_lms_detuned``
+     - ``target-ber-detuned``
+     - not measured
    * - LLR mutual information
      - within 0.01 bit/bit of the double model at that point
-     - 0.9953 against 0.9956 at 18.169 dB, gap 0.0003 bit/bit
+     - fixed taps: 0.9954 against 0.9957 at 18.174 dB, gap 0.0003 bit/bit
      - ``target-ber``
-     - met
-   * - acquisition
+     - met with fixed taps, not measured with the LMS
+   * - acquisition, first read
      - rms timing error below 4% of T over preamble bits 80 to 95, any phase,
        up to 0.3% offset
-     - 0.071 T at 18 dB (worst run 0.128 T), 0.037 T at 24 dB (worst run 0.065 T)
-     - ``target-acquisition``
-     - not met
+     - 0.0306 T at 18.2 dB (worst run 0.070 T), 0.0158 T at 24 dB (worst
+       run 0.033 T); computed bound 0.041 T and 0.021 T
+     - ``target-acquisition-all``
+     - met over all runs at both points; at 18.2 dB 8 of 48 single runs are
+       above 0.04 T
+   * - acquisition, learned frequency
+     - as above
+     - 0.0267 T at 18.2 dB (worst run 0.048 T), 0.0145 T at 24 dB (worst
+       run 0.026 T); computed bound 0.021 T and 0.011 T
+     - ``target-acquisition-all``
+     - met over all runs at both points; at 18.2 dB 5 of 48 single runs are
+       above 0.04 T
    * - cycle slips
      - none in 200 sectors at +0.3% and -0.3% with 36,864-bit codewords
-     - none at 20 dB, 12,980 and 287 slip events at 18.5 dB, 16,910 and 515
-       at 18 dB (+0.3% and -0.3%)
-     - ``target-slip``
-     - met at 20 dB, not met at 18.5 dB
+     - not measured on the current design (runs not finished)
+     - ``target-slip-lms``
+     - not measured
    * - ADC-to-LLR latency
      - at most 700 cycles
-     - at most 332 cycles
+     - at most 373 cycles
      - ``target-ber``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
@@ -100,9 +125,11 @@ it. The mutual information is the plug-in estimate from the joint histogram of
 bit and LLR: the 63 integer LLR values for the RTL, 2,048 bins over plus or
 minus 40 nats for the model. With that many bins the estimate of the model
 reads up to about 0.001 bit/bit high (measured on Gaussian LLRs in
-``test-det_metrics``), which works against the RTL in the comparison.
+``test-det_metrics``), which works against the RTL in the comparison. Every
+LLR beat of these runs equals the detector model fed with the design's own
+``fr_*`` stream.
 
-.. list-table:: target-ber, seed 11, 55 codewords a point
+.. list-table:: target-ber, fixed taps, seed 11, 55 codewords a point
    :header-rows: 1
 
    * - SNR (dB)
@@ -111,154 +138,147 @@ reads up to about 0.001 bit/bit high (measured on Gaussian LLRs in
      - RTL MI (bit/bit)
      - model MI (bit/bit)
    * - 17
-     - 3.63e-3
-     - 3.55e-3
-     - 0.9844
-     - 0.9851
+     - 3.01e-2
+     - 2.13e-2
+     - 0.8163
+     - 0.8648
    * - 18
-     - 1.26e-3
      - 1.25e-3
+     - 1.24e-3
      - 0.9945
      - 0.9948
    * - 18.5
-     - 6.55e-4
-     - 6.50e-4
+     - 6.73e-4
+     - 6.64e-4
      - 0.9970
      - 0.9973
    * - 19
-     - 3.45e-4
-     - 3.52e-4
-     - 0.9985
-     - 0.9986
+     - 3.53e-4
+     - 3.48e-4
+     - 0.9984
+     - 0.9987
    * - 20
-     - 7.64e-5
-     - 7.64e-5
+     - 7.99e-5
+     - 7.30e-5
      - 0.9997
      - 0.9998
 
-The sweep runs without frequency offset. With the tracking gains at their
-reset values no codeword of the sweep slips, so the BER is set by the
-detector at every point. A slip costs about half of the codeword's bits from
-the slip on, so at offsets where slips remain (see below) the BER of a single
-run depends mostly on where the slips fall.
+The sweep runs without frequency offset, and every sector is a first read
+because the timing write-back is off. At 17 dB the tracking loop loses lock:
+the RTL counts 345 slip events in the 55 sectors and the model 339, so the
+BER there is set by the slips. From 18 dB on no sector slips, and the BER is
+set by the detector.
 
-Acquisition and slips
----------------------
+With the LMS on taps and target and every sector starting from the programmed
+taps, the double-precision model (``double_main -adapt 3``, seed 11, 55
+codewords a point) reads 1.27e-3 at 18 dB and 6.65e-4 at 18.5 dB, so its BER
+1e-3 point is at 18.186 dB, 0.012 dB above the fixed-tap model. The RTL runs
+of ``target-ber-lms`` were not finished.
+
+
+Acquisition
+-----------
 
 The interpolation instants are read from ``tr_index`` and ``tr_mu`` inside
 ``wrc_top``, and the true time of each instant is the channel's time of the
 sample position it names. The timing error of an instant is its time minus
 the nearest bit centre. The acquisition figure is the rms over the instants
-nearest preamble bits 80 to 95, from 16 initial phases at -0.3%, 0 and +0.3%
-offset, four sectors each. A cycle slip is counted when an instant after
-preamble bit 96 lands on any bit other than the one after the previous
-instant's bit.
+nearest preamble bits 80 to 95. Each run reads four 512-bit sectors from one
+of 16 initial phases at -0.3 %, 0 or +0.3 % with the timing write-back on
+(CTRL.WB_TR). The first sector is a first read, which fits the frequency from
+the preamble, and the other three start from the frequency that the previous
+sector wrote back. The worst run is the largest rms of a single run over its
+16 (first read) or 48 (learned frequency) instants. The 18.2 dB point is the
+SNR at which the fixed-tap design reaches BER 1e-3.
 
-.. list-table:: target-acquisition, 16 phases and four sectors for each offset
+.. list-table:: target-acquisition-all, rms timing error in T (worst single run)
    :header-rows: 1
 
-   * - offset
-     - rms at 18 dB (T)
-     - worst run at 18 dB (T)
-     - rms at 24 dB (T)
-     - worst run at 24 dB (T)
-   * - -0.3%
-     - 0.075
-     - 0.128
-     - 0.040
-     - 0.065
-   * - 0
-     - 0.069
-     - 0.103
-     - 0.036
-     - 0.052
-   * - +0.3%
-     - 0.068
-     - 0.097
-     - 0.037
-     - 0.056
-
-The double-precision model (``double_main`` on the same 48 conditions) gives
-0.071 T at 18 dB (worst run 0.130 T) and 0.037 T at 24 dB (worst run
-0.065 T), so the acquisition loop of the timing chapter, and not its
-fixed-point form, misses the target. No setting of the acquisition fields
-meets it in the model. A search over 768 combinations of ``freq_preset``,
-``freq_refine``, ``zps_skip``, ``acq_comp``, ``acq_kp1``, ``acq_kp2``,
-``acq_ki2`` and ``acq_gear`` at 18 dB found at best 0.062 T (worst run
-0.106 T), and the same settings give 0.043 T (worst run 0.070 T) at 24 dB,
-which is worse than the reset values there. The acquisition fields therefore
-keep their reset values. The error falls with the noise (0.021 T at 30 dB and
-0.014 T at 40 dB in the model) and is set mainly by the noise of the
-frequency estimate of the zero-phase start, which the loop must still correct
-in the last steps of the preamble. The 24 dB runs used
-``SNR=24 OUT=build/det/targets_24``.
-
-.. list-table:: target-slip, 200 sectors of 36,864 bits, seed 31
-   :header-rows: 1
-
-   * - SNR (dB)
+   * - SNR
      - offset
-     - slip events
-     - raw BER
-     - tracking rms error (T)
-   * - 18
-     - +0.3%
-     - 16,910
-     - 3.0e-1
-     - 0.218
-   * - 18
+     - first read, RTL
+     - first read, model
+     - learned frequency, RTL
+     - learned frequency, model
+   * - 18.2 dB
      - -0.3%
-     - 515
-     - 1.1e-2
-     - 0.043
-   * - 18.5
-     - +0.3%
-     - 12,980
-     - 2.4e-1
-     - 0.192
-   * - 18.5
-     - -0.3%
-     - 287
-     - 7.2e-3
-     - 0.035
-   * - 20
-     - +0.3%
+     - 0.0326 (0.070)
+     - 0.0318
+     - 0.0221 (0.034)
+     - 0.0219
+   * - 18.2 dB
      - 0
-     - 4.5e-4
-     - 0.026
-   * - 20
+     - 0.0278 (0.065)
+     - 0.0278
+     - 0.0298 (0.048)
+     - 0.0218
+   * - 18.2 dB
+     - +0.3%
+     - 0.0311 (0.064)
+     - 0.0315
+     - 0.0277 (0.048)
+     - 0.0257
+   * - 24 dB
      - -0.3%
+     - 0.0152 (0.033)
+     - 0.0146
+     - 0.0125 (0.016)
+     - 0.0120
+   * - 24 dB
      - 0
-     - 4.3e-4
-     - 0.024
+     - 0.0160 (0.033)
+     - 0.0157
+     - 0.0162 (0.025)
+     - 0.0114
+   * - 24 dB
+     - +0.3%
+     - 0.0163 (0.027)
+     - 0.0166
+     - 0.0144 (0.026)
+     - 0.0137
 
-The runs used ``SNR=20 OUT=build/det/targets_20``,
-``SNR=18.5 OUT=build/det/targets_185`` and ``SNR=18 OUT=build/det/targets_18``.
-No sector missed its sync mark in any slip run. At 18.5 dB and 18 dB and
-+0.3% the loop lost lock in a large share of the sectors, and the aligner
-overflow and abort status bits were raised.
+The first reads agree with the model and stay below the timing chapter's
+bound (0.041 T at 18.17 dB, 0.021 T at 24 dB). With a learned frequency the
+RTL is above the chapter's bound (0.021 T and 0.011 T) and above the model at
+zero offset. A sector that writes its frequency back has run its tracking
+loop, which settles late when the equalizer adapts (see Tracking with the
+LMS below), and the next sector's estimator starts from that word. The
+figures over all runs meet the target at both points, but single runs at
+18.2 dB reach 0.070 T (first read) and 0.048 T (learned frequency), so the
+target is not met from every initial phase at the BER 1e-3 point.
 
-The tracking gains were chosen on the double-precision model at 18, 18.5 and
-20 dB. With the earlier reset values (``{8, 10}``, ``{8, 12}``, ``{8, 16}``,
-``{8, 19}``) the RTL counted 398 and 217 slip events at 20 dB and 3,518 and
-1,689 at 18 dB, so the new values are worse at 18 dB and +0.3% and better in
-the other three measured cases. Over both offsets the model counts no slip
-event at 20 dB with the new values (1,372 with the earlier ones), and 300 at
-18.5 dB (5,004 with the earlier ones). Raising both first-gear gains removes
-the slips at 20 dB, but raising only the integral gain does not (``{8, 10}``
-with ``{8, 15}`` gives 2,000 to 4,000 slip events in the model at 20 dB), and
-with a first-gear proportional gain of ``{8, 8}`` the loop loses lock in
-almost every sector at 18 dB.
-``trk_gear`` values of 128, 1,024, 2,048 and 4,095 all slip more at 18.5 dB
-than the reset value of 512, and none of the combinations tried slipped less
-than the reset values at 18.5 dB, so the slip target is met only from about
-20 dB on with the loop as specified.
+Without noise (``make test-spath_r14_noise_free``, 16 phases at -0.3 %, 0
+and +0.3 %, three 512-bit sectors each, first read and learned frequency) the
+timing error at preamble bit 80 is at most 0.0195 T, against the timing
+chapter's bound of 0.04 T.
 
-The margin to oscillation is small. The timing unit testbench, whose tracking
-stand-in has a fixed 40-cycle delay from ``tr_*`` to ``eq_*`` and a target
-with ``g1 = g2 = 0``, slips at 20 dB with the reset first-gear gain
-``{8, 9}`` and with every first-gear proportional gain tried above
-``{12, 10}``. Its ``timing_slip`` run still sets the earlier gains itself.
+Slips
+-----
+
+A cycle slip is counted when an instant after preamble bit 96 lands on any
+bit other than the one after the previous instant's bit. The slip runs read
+200 sectors of 36,864 bits at 18.2 dB with the LMS on taps and target and the
+timing write-back on (CTRL 2).
+
+The 200-sector runs of ``make target-slip-lms`` on the current design were not
+finished.
+
+Adaptation
+----------
+
+The LMS adapts the taps (taps 7, 8 and 9 held) and the target with the reset
+step shifts (14 and 13). As the equalizer chapter advises, the equalizer
+write-back is off, so every sector starts from the zone's programmed taps.
+Every LLR beat of the adapted runs with ``+e2e=1`` equals the bit-exact model
+run from the channel alone.
+
+An earlier revision of the equalizer held only taps 7 and 8 with larger
+steps. In the runs on it the instants settled about 0.10 T late once the taps
+adapted (-0.025 T with the target alone), the BER at 18.2 dB doubled within a
+sector, and with the equalizer write-back on the drift built up from sector
+to sector until the loop slipped (8,404 slip events and 72 sectors without sync
+in 200 sectors at +0.3 %). That led to the third held tap, the smaller steps
+and the advice to leave the write-back off.
 
 Latency
 -------
@@ -267,14 +287,22 @@ The latency of a bit runs from the first ADC cycle that delivers a sample
 inside the bit's cell to the cycle in which its LLR beat is first presented on
 ``m_axis_llr``, with a sink that is always ready. The detector bank's share,
 from the ``fr_*`` word to the beat, is at most 209 cycles in every run, which
-is the figure of its chapter.
+is the figure of its chapter. The equalizer now sits ahead of the aligner and
+the timing unit's delay line grew from 12 to 24 words, so the front of the
+path is longer than before.
 
 What was not run
 ----------------
 
-The replay target needs the replay path, which is not built. The
-requirements give no SNR for the acquisition and slip targets, so the
-acquisition was run at 18 dB, next to the BER 1e-3 point, and at 24 dB, and
-the slips at 18.5 dB and 20 dB. The BER, mutual information and slip figures
-use one seed each, and no run used the adaptation of the equalizer or the
-noise statistics, which are not built either.
+The fixed-tap BER sweep, the acquisition runs and the noise-free runs were
+made on the revision before the tracking error moved one step later (a loop
+delay of 17 to 19 cycles instead of 18 to 20) and before the equalizer's
+third held tap, which does not take part in runs with fixed taps. They were
+not repeated on the final revision. The 200-sector slip runs and the RTL
+sweeps with the LMS were started on the final revision but did not finish in
+time. The replay target needs the replay path, which is not built. The
+requirements give no SNR for the acquisition and slip targets, so both were
+run at 18.2 dB, the BER 1e-3 point of the fixed-tap design, and the
+acquisition also at 24 dB. The BER, mutual information and slip figures use
+one seed each. The noise statistics are not built, so no run adapts the
+detector's predictors and variances.
