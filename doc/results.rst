@@ -76,9 +76,9 @@ Results
      - not measured on the RTL
    * - first-pass raw BER, LMS from detuned taps in every sector
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - not measured over 55 sectors; three sectors at 18.2 dB in ``test-spath_lms_detuned``
-     - ``target-ber-detuned``
-     - not measured
+     - not measured over 55 sectors; 9.8e-4 over three sectors at 18.2 dB
+     - ``test-spath_lms_detuned``
+     - not measured at the 2 x 10^6 bits a point
    * - LLR mutual information
      - within 0.01 bit/bit of the double model at that point
      - fixed taps: 0.9954 against 0.9957 at 18.174 dB, gap 0.0003 bit/bit
@@ -271,6 +271,30 @@ step shifts (14 and 13). As the equalizer chapter advises, the equalizer
 write-back is off, so every sector starts from the zone's programmed taps.
 Every LLR beat of the adapted runs with ``+e2e=1`` equals the bit-exact model
 run from the channel alone.
+
+.. list-table:: three sectors of 36,864 bits at 18.2 dB with the LMS on, current revision
+   :header-rows: 1
+
+   * - run
+     - raw BER
+     - tracking error, mean (T)
+     - tracking error, rms (T)
+     - slips
+   * - every sector from taps detuned by 30 %, zero offset
+       (``test-spath_lms_detuned``)
+     - 9.8e-4
+     - -0.009
+     - 0.028
+     - 0
+   * - from the designed taps, +0.3 %, timing write-back on
+       (``test-spath_slip_plus``)
+     - 3.0e-3
+     - -0.018
+     - 0.031
+     - 0
+
+From taps detuned by 30 % the LMS reaches the fixed-tap BER within each
+sector, which is what the detuned start asks for.
 
 An earlier revision of the equalizer held only taps 7 and 8 with larger
 steps. In the runs on it the instants settled about 0.10 T late once the taps

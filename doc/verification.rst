@@ -426,14 +426,14 @@ All tests above were run on the design with the equalizer ahead of the
 aligner. Every internal stream, every loop-error record and every register
 transfer matches the model in both modes in every top-level test, and every
 LLR beat of the target-harness tests matches the detector model and, where
-``+e2e=1`` is set, the closed-loop model. All pass except
-``spath_lms_detuned``, which is listed in ``dv/known_issues.txt``: with the
-LMS running the tracking loop settles about 0.1 T late, so the raw BER from
-the second sector on is 2.2e-3 at 18.2 dB against the 1.3e-3 that the test
-allows (the results document, Tracking with the LMS). The unit harnesses were
-also run for 300,000 cycles on seeds 101 and 102. ``unit_timing`` on seed
-102 found a sector whose EOS word was the last word of the estimator window
-and lost its phase load, which the RTL now handles as the chapter states. The held-register check was shown to fail when the ADC gap of
+``+e2e=1`` is set, the closed-loop model. All pass. The unit harnesses of
+the equalizer and the timing unit, ``spath_lms_detuned`` and
+``spath_slip_plus`` were run on the final revision, the other tests on the
+revision before the equalizer's third held tap and the later tracking error.
+The unit harnesses were also run for 300,000 cycles on seeds 101 and 102.
+``unit_timing`` on seed 102 found a sector whose EOS word was the last word
+of the estimator window and lost its phase load, which the RTL now handles as
+the chapter states. The held-register check was shown to fail when the ADC gap of
 ``top_learned_hold`` is removed, because the sector then writes its
 frequency back. The extrinsic input drains and drops every packet, because no
 sector is buffered for replay yet, so ``top_reset`` checks the acceptance of
