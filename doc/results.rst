@@ -94,7 +94,7 @@ Results
        above 0.04 T
    * - acquisition, learned frequency
      - as above
-     - 0.0267 T at 18.2 dB (worst run 0.048 T), 0.0145 T at 24 dB (worst
+     - 0.0268 T at 18.2 dB (worst run 0.049 T), 0.0145 T at 24 dB (worst
        run 0.026 T); computed bound 0.021 T and 0.011 T
      - ``target-acquisition-all``
      - met over all runs at both points; at 18.2 dB 5 of 48 single runs are
@@ -204,7 +204,7 @@ SNR at which the fixed-tap design reaches BER 1e-3.
      - -0.3%
      - 0.0326 (0.070)
      - 0.0318
-     - 0.0221 (0.034)
+     - 0.0222 (0.034)
      - 0.0219
    * - 18.2 dB
      - 0
@@ -216,13 +216,13 @@ SNR at which the fixed-tap design reaches BER 1e-3.
      - +0.3%
      - 0.0311 (0.064)
      - 0.0315
-     - 0.0277 (0.048)
+     - 0.0277 (0.049)
      - 0.0257
    * - 24 dB
      - -0.3%
      - 0.0152 (0.033)
      - 0.0146
-     - 0.0125 (0.016)
+     - 0.0126 (0.016)
      - 0.0120
    * - 24 dB
      - 0
@@ -238,14 +238,13 @@ SNR at which the fixed-tap design reaches BER 1e-3.
      - 0.0137
 
 The first reads agree with the model and stay below the timing chapter's
-bound (0.041 T at 18.17 dB, 0.021 T at 24 dB). With a learned frequency the
-RTL is above the chapter's bound (0.021 T and 0.011 T) and above the model at
-zero offset. A sector that writes its frequency back has run its tracking
-loop, which settles late when the equalizer adapts (see Tracking with the
-LMS below), and the next sector's estimator starts from that word. The
-figures over all runs meet the target at both points, but single runs at
-18.2 dB reach 0.070 T (first read) and 0.048 T (learned frequency), so the
-target is not met from every initial phase at the BER 1e-3 point.
+bound (0.041 T at 18.17 dB, 0.021 T at 24 dB). With a learned frequency both
+the RTL and the model are above the chapter's bound (0.021 T and 0.011 T),
+and the RTL is above the model at zero offset at 18.2 dB. The runs do not
+show why. The figures over all runs meet the target at both points, but
+single runs at 18.2 dB reach 0.070 T (first read) and 0.049 T (learned
+frequency), so the target is not met from every initial phase at the BER
+1e-3 point.
 
 Without noise (``make test-spath_r14_noise_free``, 16 phases at -0.3 %, 0
 and +0.3 %, three 512-bit sectors each, first read and learned frequency) the
@@ -318,11 +317,13 @@ path is longer than before.
 What was not run
 ----------------
 
-The fixed-tap BER sweep, the acquisition runs and the noise-free runs were
-made on the revision before the tracking error moved one step later (a loop
-delay of 17 to 19 cycles instead of 18 to 20) and before the equalizer's
-third held tap, which does not take part in runs with fixed taps. They were
-not repeated on the final revision. The 200-sector slip runs and the RTL
+The fixed-tap BER sweep and the noise-free runs were made on the revision
+before the tracking error moved one step later (a loop delay of 17 to 19
+cycles instead of 18 to 20) and before the equalizer's third held tap, which
+does not take part in runs with fixed taps. They were not repeated on the
+final revision. The acquisition runs were repeated on it, and the table above
+holds those figures, which differ from the earlier revision's by at most
+0.001 T. The 200-sector slip runs and the RTL
 sweeps with the LMS were started on the final revision but did not finish in
 time. The replay target needs the replay path, which is not built. The
 requirements give no SNR for the acquisition and slip targets, so both were
