@@ -71,9 +71,10 @@ Results
      - met
    * - first-pass raw BER, LMS from the zone's taps
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - model: BER 1e-3 at 18.186 dB (18.174 dB with fixed taps); RTL runs not finished
+     - BER 1e-3 at 18.164 dB, model at 18.186 dB, the RTL 0.022 dB better
+       (two points, 18 and 18.5 dB, 2.03 x 10^6 bits each)
      - ``target-ber-lms``
-     - not measured on the RTL
+     - met
    * - first-pass raw BER, LMS from detuned taps in every sector
      - within 0.25 dB SNR of the double model at BER 1e-3
      - not measured over 55 sectors; 9.8e-4 over three sectors at 18.2 dB
@@ -81,9 +82,10 @@ Results
      - not measured at the 2 x 10^6 bits a point
    * - LLR mutual information
      - within 0.01 bit/bit of the double model at that point
-     - fixed taps: 0.9954 against 0.9957 at 18.174 dB, gap 0.0003 bit/bit
-     - ``target-ber``
-     - met with fixed taps, not measured with the LMS
+     - fixed taps: 0.9954 against 0.9957 at 18.174 dB, gap 0.0003 bit/bit;
+       LMS: 0.9956 against 0.9956 at 18.186 dB, gap 0.0001 bit/bit
+     - ``target-ber``, ``target-ber-lms``
+     - met
    * - acquisition, first read
      - rms timing error below 4% of T over preamble bits 80 to 95, any phase,
        up to 0.3% offset
@@ -106,8 +108,9 @@ Results
      - not measured
    * - ADC-to-LLR latency
      - at most 700 cycles
-     - at most 373 cycles
-     - ``target-ber``, ``test-det_top_llr``
+     - at most 373 cycles (fixed taps), 347 cycles (LMS runs of the final
+       revision)
+     - ``target-ber``, ``target-ber-lms``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
      - one-iteration replay under continuous reading
@@ -169,11 +172,30 @@ the RTL counts 345 slip events in the 55 sectors and the model 339, so the
 BER there is set by the slips. From 18 dB on no sector slips, and the BER is
 set by the detector.
 
-With the LMS on taps and target and every sector starting from the programmed
-taps, the double-precision model (``double_main -adapt 3``, seed 11, 55
-codewords a point) reads 1.27e-3 at 18 dB and 6.65e-4 at 18.5 dB, so its BER
-1e-3 point is at 18.186 dB, 0.012 dB above the fixed-tap model. The RTL runs
-of ``target-ber-lms`` were not finished.
+.. list-table:: target-ber-lms, LMS on taps and target from the programmed taps in every sector, seed 11, 55 codewords a point, final revision
+   :header-rows: 1
+
+   * - SNR (dB)
+     - RTL raw BER
+     - model raw BER
+     - RTL MI (bit/bit)
+     - model MI (bit/bit)
+   * - 18
+     - 1.22e-3
+     - 1.27e-3
+     - 0.9947
+     - 0.9947
+   * - 18.5
+     - 6.67e-4
+     - 6.65e-4
+     - 0.9970
+     - 0.9972
+
+The LMS runs cover only the two points that bracket BER 1e-3, because the
+full sweep did not fit the time left; no sector lost sync or slipped. The
+BER 1e-3 point is at 18.164 dB for the RTL and 18.186 dB for the model,
+against 18.182 dB and 18.174 dB with fixed taps, so the adaptation from the
+designed taps neither gains nor loses measurably at this point.
 
 
 Acquisition
