@@ -103,14 +103,15 @@ Results
        above 0.04 T
    * - cycle slips
      - none in 200 sectors at +0.3% and -0.3% with 36,864-bit codewords
-     - not measured on the current design (runs not finished)
+     - none at +0.3% and none at -0.3% in 200 sectors at 18.2 dB with the
+       LMS running, every sector found
      - ``target-slip-lms``
-     - not measured
+     - met
    * - ADC-to-LLR latency
      - at most 700 cycles
-     - at most 373 cycles (fixed taps), 347 cycles (LMS runs of the final
+     - at most 373 cycles (fixed taps), 378 cycles (slip runs of the final
        revision)
-     - ``target-ber``, ``target-ber-lms``, ``test-det_top_llr``
+     - ``target-ber``, ``target-slip-lms``, ``test-det_top_llr``
      - met
    * - replay within 1.8 sector times
      - one-iteration replay under continuous reading
@@ -281,8 +282,31 @@ bit other than the one after the previous instant's bit. The slip runs read
 200 sectors of 36,864 bits at 18.2 dB with the LMS on taps and target and the
 timing write-back on (CTRL 2).
 
-The 200-sector runs of ``make target-slip-lms`` on the current design were not
-finished.
+.. list-table:: target-slip-lms, 200 sectors of 36,864 bits at 18.2 dB, seed 31, final revision
+   :header-rows: 1
+
+   * - offset
+     - slip events
+     - sectors found
+     - raw BER
+     - tracking error, mean (T)
+     - tracking error, rms (T)
+   * - +0.3%
+     - 0
+     - 200
+     - 2.99e-3
+     - -0.016
+     - 0.030
+   * - -0.3%
+     - 0
+     - 200
+     - 2.92e-3
+     - -0.016
+     - 0.030
+
+At plus or minus 0.3 % the raw BER is about three times that at zero offset
+(9.8e-4 in the three-sector runs of the same SNR). The BER target is measured
+at zero offset only.
 
 Adaptation
 ----------
@@ -339,15 +363,15 @@ path is longer than before.
 What was not run
 ----------------
 
-The fixed-tap BER sweep and the noise-free runs were made on the revision
-before the tracking error moved one step later (a loop delay of 17 to 19
-cycles instead of 18 to 20) and before the equalizer's third held tap, which
-does not take part in runs with fixed taps. They were not repeated on the
-final revision. The acquisition runs were repeated on it, and the table above
-holds those figures, which differ from the earlier revision's by at most
-0.001 T. The 200-sector slip runs and the RTL
-sweeps with the LMS were started on the final revision but did not finish in
-time. The replay target needs the replay path, which is not built. The
+The fixed-tap BER sweep was made on the revision before the tracking error
+moved one step later (a loop delay of 17 to 19 cycles instead of 18 to 20)
+and before the equalizer's third held tap, which does not take part in runs
+with fixed taps, and it was not repeated on the final revision. The
+acquisition and noise-free runs were repeated on it, and the figures above
+are those, which differ from the earlier revision's by at most 0.001 T. The
+RTL sweep with the LMS covers only the two SNR points that bracket BER 1e-3,
+and the detuned start was measured over three sectors, not over 2 x 10^6
+bits a point. The replay target needs the replay path, which is not built. The
 requirements give no SNR for the acquisition and slip targets, so both were
 run at 18.2 dB, the BER 1e-3 point of the fixed-tap design, and the
 acquisition also at 24 dB. The BER, mutual information and slip figures use
