@@ -35,9 +35,10 @@ interface stays as it is: both sides quantize to 6-bit ADC codes and drive
      - reset values (first-read fit on, learned frequency clear, tracking
        gains of the timing chapter)
    * - adaptation
-     - as stated for each run: fixed taps, the LMS on taps and target
-       (EQ_CTRL 3) with equalizer write-back, or the LMS from adapted taps
-       detuned by 30 % (taps 7 and 8 keep their designed values)
+     - as stated for each run: fixed taps, or the LMS on taps and target
+       (EQ_CTRL 3) without the equalizer write-back, from the designed taps or
+       from adapted taps detuned by 30 % (taps 7, 8 and 9 keep their designed
+       values)
    * - AFE scale
      - 24 ADC LSB per saturation level, so that VGA code 64 is close to the
        AGC target
