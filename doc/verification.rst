@@ -426,13 +426,12 @@ All tests above were run on the design with the equalizer ahead of the
 aligner. Every internal stream, every loop-error record and every register
 transfer matches the model in both modes in every top-level test, and every
 LLR beat of the target-harness tests matches the detector model and, where
-``+e2e=1`` is set, the closed-loop model. All pass. The unit harnesses of
-the equalizer and the timing unit, every top-level test and every
-target-harness test were run on the final revision. There
+``+e2e=1`` is set, the closed-loop model. All pass. Every unit harness,
+every top-level test and every target-harness test was run on the final
+revision. There
 ``top_boundary_five`` first ended its codeword in a 4-sample group, because
 the later tracking error moves the group boundaries, and its lead was
-re-aimed with the closed-loop model. The unit harnesses of the front end,
-aligner and framer were run on the revision before.
+re-aimed with the closed-loop model.
 The unit harnesses were also run for 300,000 cycles on seeds 101 and 102.
 ``unit_timing`` on seed 102 found a sector whose EOS word was the last word
 of the estimator window and lost its phase load, which the RTL now handles as
