@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 40 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate one-line
 faults in the RTL, each with the test that is meant to catch it. They are test
 bugs. ``dv/mutants/apply.py`` writes a fault into a copy of ``rtl/`` in the
 build folder, and the named test runs on that copy. No fault exists in the
@@ -83,7 +83,10 @@ with its tool, the command that repeats the proof and the reason, and
 as ``EQUIVALENT`` only when it has a row in that file.
 
 A change to combinational logic is proved with eqy (``dv/mutants/equiv.sh``),
-which matches the original and the mutated module net by net. A change that
+which matches the original and the mutated module net by net. A change in a
+module that instantiates others is proved with the Yosys equivalence passes
+(``dv/mutants/equiv_lib.sh``), with the named submodules read as black boxes
+that both copies share. A change that
 only shows over time, such as a reset value, is proved with SymbiYosys on a
 miter built by ``dv/mutants/miter.py``. The miter holds two copies of the
 module or unit, one of them mutated, drives both with the same inputs, asserts
@@ -172,6 +175,11 @@ Each proved row, with the reason it cannot change an output:
      - ``open_set`` is compared only while ``open_valid`` is high, and
        ``open_valid`` rises only in the cycle after a dispatch, which loads
        ``open_set``.
+   * - M33
+     - Yosys equivalence on ``wrc_equalizer`` with its four submodules as
+       black boxes
+     - The wider zero padding of ``eq_desc`` is cut back to the port's 36
+       bits, so the same bits leave.
 
 Waived mutants
 --------------
@@ -180,13 +188,14 @@ At most two rows can be waived, each with a reason in
 ``dv/mutants/waived.tsv``, and only where neither a test nor a proof could be
 made. Two rows are waived.
 
-M08 makes the CORDIC of the zero-phase start emit a window A angle from the
-reset state. The sector's own window A replaces it (about word
-``first_a + 9``) before the preset, the refinement or the load point reads
-it (word ``first_b + 12`` at the earliest), so no output of ``wrc_timing``
-changes and no test of the unit can catch it. The module alone does differ,
-so eqy and a module miter cannot prove it, and a bounded miter on
-``wrc_timing`` reached 18 cycles in the time, short of one sector.
+M08 makes the CORDIC of the preamble estimator carry one entry from the
+reset state. The entry has block index 0, so it only sets the angle of the
+previous block, which the sector's own block 0 overwrites before any
+difference is formed, and a difference of index 0 never reaches the weighted
+sum. No output of ``wrc_timing`` changes and no test of the unit can catch
+it. No proof was attempted on the reworked estimator. The earlier bounded
+miter on ``wrc_timing`` reached 18 cycles in the time, short of one
+sector.
 
 M51 changes the saturation test of the variance update from ``>`` to
 ``>=``. A sum equal to the saturation value gives that value through either
@@ -197,10 +206,20 @@ not feed, and was not pursued further.
 Table and last run
 ------------------
 
-The outcomes below are those of the last full run,
-``MUTANT_JOBS=4 bash dv/mutants/run.sh``, which ended with::
-
-   mutants: 21 killed, 8 equivalent, 1 waived, 0 survived, 0 not built or gone
+The rework of the sample path moved the lines of rows M14 to M25, which were
+pointed to their new lines, and removed the line of M26, which left the
+table. Rows M31 to M34, M40 and M41 were drawn for the new equalizer files,
+and M32 and M34 left again when the held taps and the level stage changed
+their lines. The rows of the reworked timing files were pointed to their new
+lines (M05, M06, M08), and M36 to M39 were drawn for them. A row M35 drawn
+with them did not build (the draw turned an assignment into a comparison)
+and left the table. The outcomes of
+rows M17, M22, M24, M25, M31, M40 and M41 come from runs of those rows alone
+(``bash dv/mutants/run.sh`` with the row names), and those of M19, M20, M21
+and M33 from their proofs rerun on the reworked RTL. Rows M14 to M16 and M23,
+whose lines only moved, keep the outcome of the last full run before the
+rework, because their reruns did not finish in time. The other rows keep that
+outcome too.
 
 Rows M51 to M57 were added later and were run one at a time with
 ``bash dv/mutants/run.sh`` on the RTL of their landing. M52, M55, M56 and M57
@@ -260,7 +279,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:199``
+     - ``wrc_timing_zps.v:230``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -268,7 +287,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:214``
+     - ``wrc_timing_zps.v:245``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -284,7 +303,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:158``
+     - ``wrc_timing_zps.v:186``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -332,7 +351,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:593``
+     - ``wrc_regs.v:534``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -340,7 +359,7 @@ numbers below are those of the current RTL.
    * - M15
      - regs
      - control
-     - ``wrc_regs_zones.v:386``
+     - ``wrc_regs_zones.v:395``
      - ``if (read_word == zone_field_word(field)) begin``
      - ``if (read_word != zone_field_word(field)) begin``
      - ``test-regs_unit``
@@ -348,7 +367,7 @@ numbers below are those of the current RTL.
    * - M16
      - regs
      - data
-     - ``wrc_regs_zones.v:327``
+     - ``wrc_regs_zones.v:336``
      - ``seq_active_reg <= {SEQS{1'b0}};``
      - ``seq_active_reg <= {SEQS{1'b1}};``
      - ``test-regs_unit``
@@ -356,7 +375,7 @@ numbers below are those of the current RTL.
    * - M17
      - frontend
      - control
-     - ``wrc_frontend_loop.v:490``
+     - ``wrc_frontend_loop.v:377``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -372,7 +391,7 @@ numbers below are those of the current RTL.
    * - M19
      - frontend
      - data
-     - ``wrc_frontend_loop.v:498``
+     - ``wrc_frontend_loop.v:385``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
      - ``test-unit_frontend``
@@ -380,7 +399,7 @@ numbers below are those of the current RTL.
    * - M20
      - frontend
      - data
-     - ``wrc_frontend_loop.v:237``
+     - ``wrc_frontend_loop.v:227``
      - ``pre1_valid_reg <= 1'b0;``
      - ``pre1_valid_reg <= 1'b1;``
      - ``test-unit_frontend``
@@ -388,7 +407,7 @@ numbers below are those of the current RTL.
    * - M21
      - aligner
      - control
-     - ``wrc_aligner.v:142``
+     - ``wrc_aligner.v:151``
      - ``if ({1'b0, pos_reg} >= skip_wide) begin``
      - ``if ({1'b0, pos_reg} > skip_wide) begin``
      - ``test-unit_aligner``
@@ -396,7 +415,7 @@ numbers below are those of the current RTL.
    * - M22
      - aligner
      - control
-     - ``wrc_aligner.v:155``
+     - ``wrc_aligner.v:164``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_aligner``
@@ -404,7 +423,7 @@ numbers below are those of the current RTL.
    * - M23
      - aligner
      - data
-     - ``wrc_aligner.v:239``
+     - ``wrc_aligner.v:248``
      - ``for (j = 0; j < 6; j = j + 1) begin``
      - ``for (j = 0; j <= 6; j = j + 1) begin``
      - ``test-unit_aligner``
@@ -412,7 +431,7 @@ numbers below are those of the current RTL.
    * - M24
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:65``
+     - ``wrc_tentative_slicer.v:72``
      - ``isi[state] = (state[1] ? g1 : -g1) + (state[0] ? g2 : -g2);``
      - ``isi[state] = (state[1] ? g1 : -g1) - (state[0] ? g2 : -g2);``
      - ``test-unit_equalizer``
@@ -420,17 +439,9 @@ numbers below are those of the current RTL.
    * - M25
      - equalizer
      - control
-     - ``wrc_tentative_slicer.v:102``
+     - ``wrc_tentative_slicer.v:120``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
-     - ``test-unit_equalizer``
-     - killed
-   * - M26
-     - equalizer
-     - data
-     - ``wrc_equalizer.v:100``
-     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b0}}};``
-     - ``line_data_next  = {masked_data, {(LINE_KEEP * WRC_EQ_W) {1'b1}}};``
      - ``test-unit_equalizer``
      - killed
    * - M27
@@ -593,3 +604,67 @@ numbers below are those of the current RTL.
      - ``open_set <= {SET_W{1'b1}};``
      - ``test-top_replay_basic``
      - equivalent
+   * - M31
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:129``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M33
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer.v:279``
+     - ``assign eq_desc  = {{(WRC_DESC_W - TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
+     - ``assign eq_desc  = {{(WRC_DESC_W + TARGET_PAIR_W) {1'b0}}, slice_side[SIDE_DESC_LSB+:TARGET_PAIR_W]};``
+     - ``test-eqfr_equalizer``
+     - equivalent
+   * - M36
+     - timing-estimator
+     - data
+     - ``wrc_timing_zps.v:349``
+     - ``product_first_reg <= delta_index_reg == 5'd1;``
+     - ``product_first_reg <= delta_index_reg != 5'd1;``
+     - ``test-timing_acq``
+     - killed
+   * - M37
+     - timing-tracking
+     - control
+     - ``wrc_timing_dd.v:137``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-timing_slip``
+     - killed
+   * - M38
+     - timing-tracking
+     - data
+     - ``wrc_timing.v:554``
+     - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] < tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
+     - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] <= tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
+     - ``test-timing_slip``
+     - killed
+   * - M39
+     - timing-estimator
+     - control
+     - ``wrc_timing_zps.v:498``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-timing_acq``
+     - killed
+   * - M40
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer.v:142``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M41
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer.v:195``
+     - ``if (zone == zone_index[WRC_ZONE_W-1:0]) begin``
+     - ``if (zone != zone_index[WRC_ZONE_W-1:0]) begin``
+     - ``test-eqfr_equalizer``
+     - killed

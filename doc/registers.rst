@@ -130,13 +130,13 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x030``
      - TR_CTRL
      - RW
-     - ``0x00000071``
-     - ``1:0`` ZPS_SKIP (``zps_skip``), ``4`` FREQ_PRESET (``freq_preset``),
-       ``5`` FREQ_REFINE (``freq_refine``), ``6`` TRK_EN (``trk_en``)
+     - ``0x00000051``
+     - ``1:0`` ZPS_SKIP (``zps_skip``), ``4`` FIT_EN (``fit_en``), ``6`` TRK_EN
+       (``trk_en``)
    * - ``0x034``
      - TR_ACQ
      - RW
-     - ``0x00020A5E``
+     - ``0x0000045E``
      - ``7:0`` BITS (``acq_bits``), ``12:8`` GEAR (``acq_gear``),
        ``18:16`` COMP (``acq_comp``)
    * - ``0x038``
@@ -170,6 +170,17 @@ parentheses is the ``cfg_`` port it drives.
      - RW
      - ``0x00009000``
      - ``15:0`` LENGTH (``codeword_length``)
+   * - ``0x060``
+     - TR_FREQ_CLAMP
+     - RW
+     - ``0x00000C4A``
+     - ``15:0`` CLAMP (``freq_clamp``)
+   * - ``0x070``
+     - EQ_CTRL
+     - RW
+     - ``0x00000000``
+     - ``0`` ADAPT_TAPS (``eq_adapt_taps``), ``1`` ADAPT_TARGET
+       (``eq_adapt_target``), ``2`` FREEZE (``eq_freeze``)
    * - ``0x080``
      - NS_CTRL
      - RW
@@ -207,17 +218,17 @@ Status registers
      - IRQ_RAW
      - W1C
      - ``0x00000000``
-     - ``22:0`` one bit per source
+     - ``25:0`` one bit per source
    * - ``0x104``
      - IRQ_MASK
      - RW
      - ``0x00000000``
-     - ``22:0`` one bit per source
+     - ``25:0`` one bit per source
    * - ``0x108``
      - IRQ_STATUS
      - RO
      - ``0x00000000``
-     - ``22:0`` IRQ_RAW and IRQ_MASK
+     - ``25:0`` IRQ_RAW and IRQ_MASK
    * - ``0x10C``
      - LAST_RESULT
      - RO
@@ -355,6 +366,11 @@ Status registers
      - RO
      - ``0x00000000``
      - ``23:0`` MSE
+   * - ``0x1C0``
+     - TR_LAST_FIT
+     - RO
+     - ``0x00000000``
+     - ``15:0`` FREQ, ``31`` VALID
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
 occurs, and the bit stays set until software writes 1 to it. An event in the
@@ -441,9 +457,22 @@ and it is low from the first clock edge of a reset until the release.
    * - 22
      - NS_DISCARD
      - the noise statistics discarded the statistics of an aborted sector
+   * - 23
+     - TR_FIT_CLAMP
+     - a first-read frequency fit was clamped to FREQ_PROG plus or minus
+       TR_FREQ_CLAMP
+   * - 24
+     - TR_WB_CLAMP
+     - a learned-frequency write-back record was clamped the same way
+   * - 25
+     - EQ_ADAPT_LIMIT
+     - an equalizer LMS update was clamped at the range of a tap or target
+       code
 
 LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
-set by the first result after reset. DROP_TAGS keeps the tag of the latest
+set by the first result after reset. TR_LAST_FIT holds the frequency word of
+the latest first-read fit of the timing unit, after the clamp, and VALID is set
+by the first fit after reset. DROP_TAGS keeps the tag of the latest
 codeword dropped whole and of the latest sector dropped by the detector bank.
 
 RP_SLOTS shows the slot table of the sample buffer (interface
@@ -532,23 +561,28 @@ field in the live bank.
    * - ``0x20``
      - FREQ_INIT
      - ``0x00000000``
-     - ``15:0`` FREQ (``freq_init``)
+     - ``15:0`` FREQ (``freq_init``), ``16`` LEARNED (``freq_learned``)
      - timing recovery
    * - ``0x24``
      - ACQ_SHIFT
-     - ``0x00000403``
+     - ``0x00000706``
      - ``4:0`` KP1 (``acq_kp1``), ``12:8`` KP2 (``acq_kp2``), ``20:16`` KI1
        (``acq_ki1``), ``28:24`` KI2 (``acq_ki2``)
      - no
    * - ``0x28``
      - TRK_KP
-     - ``0x010B0109``
+     - ``0x014D01ED``
      - ``8:0`` KP1 (``trk_kp1``), ``24:16`` KP2 (``trk_kp2``)
      - no
    * - ``0x2C``
      - TRK_KI
-     - ``0x0113010F``
+     - ``0x01540152``
      - ``8:0`` KI1 (``trk_ki1``), ``24:16`` KI2 (``trk_ki2``)
+     - no
+   * - ``0x30``
+     - FREQ_PROG
+     - ``0x00000000``
+     - ``15:0`` PROG (``freq_prog``)
      - no
    * - ``0x40 + 4 * j``
      - TAP\ ``j``, ``j`` = 0 to 15
@@ -560,6 +594,11 @@ field in the live bank.
      - ``0x00000040``
      - ``7:0`` G1 (``g1``), ``15:8`` G2 (``g2``)
      - equalizer
+   * - ``0x84``
+     - EQ_STEP
+     - ``0x00000D0E``
+     - ``4:0`` TAP (``eq_tap_shift``), ``12:8`` TARGET (``eq_target_shift``)
+     - no
    * - ``0xA0 + 4 * c``
      - NP_PRED\ ``c``, ``c`` = 0 to 7
      - ``0x00000000``
@@ -572,6 +611,11 @@ field in the live bank.
      - ``8 * i + 6 : 8 * i`` VAR (``np_var``, pattern ``4k + i``),
        ``i`` = 0 to 3
      - noise statistics
+
+The register block sets FREQ_INIT.LEARNED to 1 in a live bank whenever it
+applies a timing-recovery record to that zone, in the same cycle as FREQ. A
+copy of the staging bank copies the staging bit, so software writes 0 for a
+zone whose frequency is not known and 1 to declare FREQ learned.
 
 Signed fields are stored as two's complement in their own width. A field
 written with a wider value keeps its low bits, and it reads back without sign

@@ -104,16 +104,18 @@ The testbench compares the design in two ways.
      - purpose
    * - unit
      - each unit model takes the design's own input stream of that unit
-       (``fe_*``, ``tr_*``, ``al_*``, ``eq_*`` and the ADC ports)
+       (the ADC ports and ``dd_*``, ``fe_*`` and ``te_*``, ``tr_*``,
+       ``eq_*``, ``al_*``)
      - localizes a mismatch to one unit
    * - loop
      - the closed-loop model runs from the channel alone, with its own AFE
        and its own feedback from the equalizer
      - end-to-end check of every stream and the AFE codes
 
-Both modes compare every valid word of ``fe_*``, ``tr_*``, ``al_*``,
-``eq_*`` and ``fr_*`` field by field, and the AFE codes in every cycle, from
-the first cycle after the first reset. Sector outcomes are also checked
+Both modes compare every valid word of ``fe_*``, ``tr_*``, ``eq_*``,
+``al_*`` and ``fr_*`` field by field (``tr_track``, ``eq_count`` and the
+decisions included), every ``te_*`` and ``dd_*`` record of the equalizer, and
+the AFE codes in every cycle, from the first cycle after the first reset. Sector outcomes are also checked
 against the channel: a sector with an intact mark must leave the framer as
 ``9 + floor((L + 63) / 4)`` words and as a packet of ``ceil(L / 4)`` beats on
 ``m_axis_llr``, a sector whose gate fell early must end with the abort flag
@@ -196,6 +198,15 @@ the model in the same cycle as the design. The interrupt line is compared
 whenever the unmasked status holds only bits that the model predicts (the
 detector and extrinsic sources are outside the sample path).
 
+A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
+words are delivered with ``adc_valid`` low, which raises the erasure as an
+asperity would) and a register that must read one value from 600 cycles
+after a sector's gate rise to 600 cycles after the next sector's (``hold``,
+at least two reads in the window). With ``+fir_check`` the testbench also
+convolves the design's own ``tr_*`` samples with the taps committed at each
+SOS and compares every ``eq_*`` lane with the result, independent of the
+model's equalizer.
+
 Bound checkers watch the ports.
 
 .. list-table::
@@ -216,6 +227,18 @@ Bound checkers watch the ports.
 
 Unit harnesses run one unit against its model in unit mode with random
 stimulus, resets in mid-traffic and every marker case of its chapter.
+
+The target harness (``dv/targets``) runs ``wrc_top`` on the channel with the
+detector bank and the line LLR stream. It compares every LLR beat with the
+detector model fed by the design's own ``fr_*`` stream and, with ``+e2e=1``,
+with the whole closed-loop model run from the channel alone, including its
+register model, so that write-back between sectors is modelled. It measures
+the timing error of every interpolation instant from ``tr_index`` and
+``tr_mu`` against the channel's true sample times, counts cycle slips after
+preamble bit 96, splits the acquisition error into the first sector of a run
+(a first read, with the frequency fit) and the later ones (a learned
+frequency, through the timing write-back), and checks that an aborted packet
+holds at least every bit whose cell ended before the gate fell.
 
 Tests
 -----
@@ -248,26 +271,77 @@ units outside the sample path.
      - passes
    * - ``unit_frontend``
      - front end: marking, SEQ, gap erasure, DC and asymmetry correction,
-       AGC and DC loops, commit and write-back, freezes, random zone
-       settings, resets
+       AGC and DC loops on preamble errors and on random ``dd_*`` records,
+       commit and write-back, freezes, random zone settings, resets
      - Front end chapter
      - passes
    * - ``unit_timing``
-     - timing unit on channel samples at random offset: zero-phase start and
-       refinement, NCO, interpolator, acquisition and tracking loops, gears,
-       freeze, latched globals, write-back, early gate falls, resets
+     - timing unit on channel samples at random offset: estimator, first-read
+       fit with its clamp, phase load, NCO, interpolator, acquisition loop,
+       normalized tracking on random error records, gears, ``tr_track``,
+       learned-frequency record with its clamp and the erasure rule, latched
+       globals, early gate falls, resets
      - Timing recovery chapter
      - passes
+   * - ``timing_acq``
+     - timing unit and equalizer on the channel at 30 dB, 16 phases at
+       -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over
+       preamble bits 80 to 95 below 0.04 T over the runs, a fit reported for
+       every first read, no slip to the end of the preamble
+     - Timing recovery chapter (Preamble estimator), design review R7, R13
+     - passes
+   * - ``timing_acq_clean``
+     - the same without noise: every run below 0.04 T, the chapter's
+       noise-free bound at preamble bit 80
+     - design review R14
+     - passes
+   * - ``timing_slip``
+     - timing unit closed through the equalizer's own decisions and errors,
+       reset gains, ten sectors of 36,864 bits at each of -0.3 % and +0.3 %,
+       18.17 dB, a first read and then the written-back frequency, 1 % gaps
+       in ``fe_valid``, gate drops in the preamble and a reset in mid-sector:
+       no slip from preamble bit 88 to the sector end
+     - Timing recovery chapter (Tracking loop), design review R11
+     - passes
+   * - ``timing_learn``
+     - four sectors at +0.2 %: the first-read fit and the learned word near
+       the true word, no record from a sector with an ADC gap, records
+       clamped to the window with the event
+     - Timing recovery chapter (Sector sequence, Frequency fit), design
+       review R13
+     - passes
+   * - ``eqfr_equalizer``
+     - equalizer against an independent reference of its chapter written in
+       the testbench: filter, rounding, saturation, erasures, tentative
+       detector, ``te_*`` and ``dd_*`` sums, LMS with its update nine cycles
+       later, clamps, freeze, commit, write-back with the same-cycle commit
+       rule, a reset in mid-traffic; random and full-range taps, words of 3,
+       4 and 5 samples, erasure bursts, bubbles
+     - Equalizer chapter, static-FIR invariant (checker), design review R4
+       (held taps in every write-back)
+     - passes
+   * - ``fe_aligner_smoke``, ``eqfr_framer``
+     - aligner against a behavioural model of its chapter on the ``eq_*``
+       input (decisions, erased padding, descriptor by sector), and the framer
+       on the ``al_*`` input
+     - Aligner and Framer chapters
+     - passes
+   * - ``regs_unit``, ``regs_map``
+     - the new register fields, TR_LAST_FIT, LEARNED set by the timing
+       record, interrupts 23 to 25
+     - Registers
+     - passes
    * - ``unit_aligner``
-     - skip, flush, padding, short gates, overflow and drop, sectors without
-       samples, resets
+     - skip, flush, padding, decisions and descriptor, short gates, overflow
+       and drop, sectors without samples, resets
      - Aligner chapter, design review R1
      - passes
    * - ``unit_equalizer``
-     - filter, rounding, saturation event, erasures, slicer, error,
-       descriptor, SOS latching of changed coefficients, write-back,
-       single-word sectors, resets
-     - Equalizer chapter, static-FIR invariant
+     - words of 3, 4 and 5 samples, filter, rounding, saturation, erasures,
+       tentative detector, usable positions, ``te_*`` and ``dd_*`` records,
+       LMS with held taps, small step shifts that reach the limits, enables
+       and freeze toggled, commit and write-back, two-word sectors, resets
+     - Equalizer chapter, design review R4
      - passes
    * - ``unit_framer``
      - both marks at and around their thresholds, window limits, all four
@@ -298,8 +372,8 @@ units outside the sample path.
    * - ``top_boundary_five``, ``top_boundary_three``
      - a sector at +0.3 % (reset settings) and one at -0.3 % (reference
        equalizer written through the registers) whose last codeword bit is
-       in a 5-sample and a 3-sample group on ``tr_*``, measured on the
-       design's own streams
+       in a 5-sample and a 3-sample group on ``eq_*``, where the aligner
+       packs it, measured on the design's own streams
      - 3- and 5-sample cycles at a codeword boundary, design review R1
      - passes
    * - ``top_reset``
@@ -345,6 +419,59 @@ units outside the sample path.
        complete sectors write back, the next sector starts from the record
      - Register banks and write-back, Write-back; design review R3
      - passes
+   * - ``top_static_fir``
+     - adaptation of taps and target enabled and frozen over a 36,864-bit
+       sector: every equalized sample equals the static filter of the
+       committed taps on the design's own ``tr_*`` samples
+     - static-FIR invariant
+     - see Status
+   * - ``top_lms_asperity``
+     - LMS and write-back on, a six-word ADC gap in the middle of a sector
+       and an analog asperity in the next, every stream and record compared
+     - asperity case with the LMS running
+     - see Status
+   * - ``top_zone_targets``
+     - five sectors alternating between a zone with the target
+       1 + 0.875 D + 0.25 D^2 and one with 1 + D, LMS and equalizer
+       write-back on, live banks polled
+     - zone change between sectors with different targets, design review R3
+     - see Status
+   * - ``top_learned_hold``
+     - timing write-back on: a sector that learns the frequency, an aborted
+       sector and a sector with an ADC gap, whose learned word must not change
+       (``hold``), then a normal sector
+     - design review R13
+     - see Status
+   * - ``spath_slip_plus``, ``spath_slip_minus``
+     - three 36,864-bit sectors at +0.3 % and -0.3 % at 18.2 dB with the LMS
+       on taps and target and the timing write-back on, LLR beats against the
+       detector model, any cycle slip fails
+     - tracking loop, design review R4 and R11
+     - see Status
+   * - ``spath_lms_detuned``
+     - three 36,864-bit sectors at 18.2 dB, each starting from the designed
+       taps with every adapted tap 30 % smaller (taps 7 to 9 are held), the
+       LMS on taps and target: raw BER over the three sectors at most 1.3e-3,
+       every beat against the closed-loop model
+     - detuned start corrected within one sector
+     - see Status
+   * - ``spath_r15_last_sector``, ``spath_r15_abort``
+     - a read of one sector with nothing after it, and a read whose last
+       sector's gate falls at codeword bit 2,222: the packet closes, holds
+       every bit received before the fall and matches the model
+     - design review R15
+     - see Status
+   * - ``spath_r13_acquisition``
+     - acquisition at 24 dB from four phases at -0.3 %, 0 and +0.3 %, first
+       read and learned frequency, rms over preamble bits 80 to 95 below
+       0.04 T
+     - design review R13
+     - see Status
+   * - ``spath_r14_noise_free``
+     - noise-free acquisition from 16 phases at -0.3 %, 0 and +0.3 %, error
+       at preamble bit 80 below the timing chapter's bound
+     - design review R14
+     - see Status
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
@@ -638,13 +765,22 @@ that a case polls.
 Status
 ------
 
-All tests above were run on the wired design. Every internal stream and
-every register transfer matches the model in both modes in every test. All
-pass. The unit harnesses were also run for
-300,000 cycles on three more seeds each, and only the aligner checker fired,
-at a reset one cycle after an overflow drop. Seven top-level tests were run
-on two more testbench seeds, and the random mix on four more sector seeds
-and offsets from -0.3 % to +0.3 %, and all passed.
+All tests above were run on the design with the equalizer ahead of the
+aligner. Every internal stream, every loop-error record and every register
+transfer matches the model in both modes in every top-level test, and every
+LLR beat of the target-harness tests matches the detector model and, where
+``+e2e=1`` is set, the closed-loop model. All pass. Every unit harness,
+every top-level test and every target-harness test was run on the final
+revision. There
+``top_boundary_five`` first ended its codeword in a 4-sample group, because
+the later tracking error moves the group boundaries, and its lead was
+re-aimed with the closed-loop model.
+The unit harnesses were also run for 300,000 cycles on seeds 101 and 102.
+``unit_timing`` on seed 102 found a sector whose EOS word was the last word
+of the estimator window and lost its phase load, which the RTL now handles as
+the chapter states. The held-register check was shown to fail when the ADC gap of
+``top_learned_hold`` is removed, because the sector then writes its
+frequency back.
 
 The tests of the noise feature were run on the design of the branch with
 the noise statistics and the asperity detector wired, each directly from the
@@ -670,8 +806,12 @@ Open points
 
 With the reset equalizer (a pass-through filter and the target ``1 + D``)
 the decision-directed tracking loop drifts on the reference channel, so the
-tests that need a locked loop over a long sector program the reference
-equalizer. The stream comparison does not depend on it. The register model
+tests that need a locked loop over a long sector or a meaningful learned
+frequency program the reference equalizer. The stream comparison does not
+depend on it. The acquisition split of the target harness takes the first
+sector of a run as the first read and the later ones as starting from a
+learned frequency, which holds only with the timing write-back on, as in
+every acquisition run. The register model
 does not predict the detector and extrinsic status sources, the
 LLR-overflow counter or the drop tags. The noise-statistics model in the
 top-level testbench is timed by the design's ``ns_*`` beats, because the

@@ -39,8 +39,8 @@ module wrc_regs (
     output wire [11:0] cfg_search_window,
     output wire [15:0] cfg_codeword_length,
     output wire [ 1:0] cfg_zps_skip,
-    output wire        cfg_freq_preset,
-    output wire        cfg_freq_refine,
+    output wire        cfg_fit_en,
+    output wire [15:0] cfg_freq_clamp,
     output wire        cfg_trk_en,
     output wire [ 7:0] cfg_acq_bits,
     output wire [ 4:0] cfg_acq_gear,
@@ -52,12 +52,17 @@ module wrc_regs (
     output wire        cfg_ta_en,
     output wire [ 8:0] cfg_ta_threshold,
     output wire [ 9:0] cfg_ta_hangover,
+    output wire        cfg_eq_adapt_taps,
+    output wire        cfg_eq_adapt_target,
+    output wire        cfg_eq_freeze,
 
     // zone settings, four zones side by side
     output wire [ 27:0] zone_vga_init,
     output wire [ 27:0] zone_offset_init,
     output wire [ 63:0] zone_dc_fine,
     output wire [ 63:0] zone_freq_init,
+    output wire [  3:0] zone_freq_learned,
+    output wire [ 63:0] zone_freq_prog,
     output wire [767:0] zone_taps,
     output wire [ 31:0] zone_g1,
     output wire [ 31:0] zone_g2,
@@ -78,6 +83,8 @@ module wrc_regs (
     output wire [ 35:0] zone_trk_kp2,
     output wire [ 35:0] zone_trk_ki1,
     output wire [ 35:0] zone_trk_ki2,
+    output wire [ 19:0] zone_eq_tap_shift,
+    output wire [ 19:0] zone_eq_target_shift,
 
     // write-back records
     input wire         wb_fe_valid,
@@ -136,7 +143,14 @@ module wrc_regs (
     input wire [ 2:0] rp_slot_locked,
     input wire [ 2:0] rp_slot_reserved,
     input wire [ 5:0] rp_slot_age,
-    input wire [23:0] rp_slot_tag
+    input wire [23:0] rp_slot_tag,
+    input wire       evt_fit_clamp,
+    input wire       evt_wb_clamp,
+    input wire       evt_eq_adapt_limit,
+
+    // timing recovery fit status
+    input wire        st_fit_valid,
+    input wire [15:0] st_fit_freq
 );
 
   `include "wrc_regs_global_fields.vh"
@@ -176,6 +190,7 @@ module wrc_regs (
   localparam [5:0] WORD_RP_COUNT_CLEAR = 6'd19;
   localparam [5:0] WORD_RP_COUNT_FIRST = 6'd20;
   localparam [5:0] WORD_RP_COUNT_LAST = 6'd23;
+  localparam [5:0] WORD_TR_LAST_FIT = 6'd48;
 
   // interrupt sources
   localparam IRQ_SECTOR = 0;
@@ -201,8 +216,11 @@ module wrc_regs (
   localparam IRQ_TA = 20;
   localparam IRQ_NS_DONE = 21;
   localparam IRQ_NS_DISCARD = 22;
-  localparam IRQ_BITS = 23;
-  localparam [IRQ_BITS-1:0] IRQ_DEFINED = 23'h7f_ffff;
+  localparam IRQ_TR_FIT_CLAMP = 23;
+  localparam IRQ_TR_WB_CLAMP = 24;
+  localparam IRQ_EQ_ADAPT_LIMIT = 25;
+  localparam IRQ_BITS = 26;
+  localparam [IRQ_BITS-1:0] IRQ_DEFINED = 26'h3ff_ffff;
 
   // counters
   localparam COUNT_SECTOR = 0;
@@ -290,7 +308,7 @@ module wrc_regs (
   wire global_ro = (word == WORD_ID) || (word == WORD_ZONE_GEN);
   wire global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
   wire status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||
-      (word == WORD_DROP_TAGS) ||
+      (word == WORD_DROP_TAGS) || (word == WORD_TR_LAST_FIT) ||
       ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) ||
       (word == WORD_NS_SNR) || (word == WORD_NS_BITS) || (word == WORD_TA_COUNT) ||
       ((word >= WORD_NS_MSE_FIRST) && (word <= WORD_NS_MSE_LAST)) ||
@@ -354,8 +372,8 @@ module wrc_regs (
   assign cfg_search_window = global_reg[global_field_lsb(GF_SEARCH_WINDOW)+:12];
   assign cfg_codeword_length = global_reg[global_field_lsb(GF_CODEWORD_LENGTH)+:16];
   assign cfg_zps_skip = global_reg[global_field_lsb(GF_ZPS_SKIP)+:2];
-  assign cfg_freq_preset = global_reg[global_field_lsb(GF_FREQ_PRESET)];
-  assign cfg_freq_refine = global_reg[global_field_lsb(GF_FREQ_REFINE)];
+  assign cfg_fit_en = global_reg[global_field_lsb(GF_FIT_EN)];
+  assign cfg_freq_clamp = global_reg[global_field_lsb(GF_FREQ_CLAMP)+:16];
   assign cfg_trk_en = global_reg[global_field_lsb(GF_TRK_EN)];
   assign cfg_acq_bits = global_reg[global_field_lsb(GF_ACQ_BITS)+:8];
   assign cfg_acq_gear = global_reg[global_field_lsb(GF_ACQ_GEAR)+:5];
@@ -367,6 +385,9 @@ module wrc_regs (
   assign cfg_ta_en = global_reg[global_field_lsb(GF_TA_EN)];
   assign cfg_ta_threshold = global_reg[global_field_lsb(GF_TA_THRESHOLD)+:9];
   assign cfg_ta_hangover = global_reg[global_field_lsb(GF_TA_HANGOVER)+:10];
+  assign cfg_eq_adapt_taps = global_reg[global_field_lsb(GF_EQ_ADAPT_TAPS)];
+  assign cfg_eq_adapt_target = global_reg[global_field_lsb(GF_EQ_ADAPT_TARGET)];
+  assign cfg_eq_freeze = global_reg[global_field_lsb(GF_EQ_FREEZE)];
 
   wire [WB_UNITS-1:0] wb_enable = global_reg[global_field_lsb(GF_WB_ENABLE)+:WB_UNITS];
   wire [ZONES-1:0] update_request =
@@ -424,6 +445,8 @@ module wrc_regs (
       .zone_offset_init  (zone_offset_init),
       .zone_dc_fine      (zone_dc_fine),
       .zone_freq_init    (zone_freq_init),
+      .zone_freq_learned (zone_freq_learned),
+      .zone_freq_prog    (zone_freq_prog),
       .zone_taps         (zone_taps),
       .zone_g1           (zone_g1),
       .zone_g2           (zone_g2),
@@ -444,6 +467,8 @@ module wrc_regs (
       .zone_trk_kp2      (zone_trk_kp2),
       .zone_trk_ki1      (zone_trk_ki1),
       .zone_trk_ki2      (zone_trk_ki2),
+      .zone_eq_tap_shift (zone_eq_tap_shift),
+      .zone_eq_target_shift(zone_eq_target_shift),
       .evt_wb_overrun    (evt_wb_overrun),
       .evt_seq_overrun   (evt_seq_overrun)
   );
@@ -459,6 +484,7 @@ module wrc_regs (
   reg [7:0] ext_drop_tag_reg;
   reg [7:0] ext_length_tag_reg;
   reg [7:0] replay_tag_reg;
+  reg [16:0] last_fit_reg;
 
   always @(*) begin
     events = {IRQ_BITS{1'b0}};
@@ -485,6 +511,9 @@ module wrc_regs (
     events[IRQ_REPLAY_DONE] = evt_replay_done;
     events[IRQ_SLOT_LOST] = evt_slot_lost;
     events[IRQ_NOT_REPLAYABLE] = |evt_not_replayable;
+    events[IRQ_TR_FIT_CLAMP] = evt_fit_clamp;
+    events[IRQ_TR_WB_CLAMP] = evt_wb_clamp;
+    events[IRQ_EQ_ADAPT_LIMIT] = evt_eq_adapt_limit;
   end
 
   wire status_write = write_now && in_status;
@@ -510,6 +539,7 @@ module wrc_regs (
       ext_drop_tag_reg <= 8'd0;
       ext_length_tag_reg <= 8'd0;
       replay_tag_reg <= 8'd0;
+      last_fit_reg <= 17'd0;
     end else begin
       if (evt_ext_drop) begin
         ext_drop_tag_reg <= evt_ext_drop_tag;
@@ -531,6 +561,9 @@ module wrc_regs (
       end
       if (evt_pool_exhausted) begin
         pool_tag_reg <= evt_pool_tag;
+      end
+      if (st_fit_valid) begin
+        last_fit_reg <= {1'b1, st_fit_freq};
       end
     end
   end
@@ -663,6 +696,7 @@ module wrc_regs (
       WORD_RP_SLOTS: status_rdata = rp_slots_word;
       WORD_RP_SLOT_TAGS: status_rdata[23:0] = rp_slot_tag;
       WORD_RP_EXT_TAGS: status_rdata[23:0] = {replay_tag_reg, ext_length_tag_reg, ext_drop_tag_reg};
+      WORD_TR_LAST_FIT: status_rdata = {last_fit_reg[16], 15'd0, last_fit_reg[15:0]};
       default: begin
         if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin
           status_rdata = count_reg[word[2:0]];

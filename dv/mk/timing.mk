@@ -4,11 +4,12 @@ TIMING_BUILD := $(BUILD)/timing
 TIMING_C_SRC := dv/timing/tb_timing_dpi.c dv/model/channel.c dv/model/afe.c
 TIMING_LIB := $(TIMING_BUILD)/libtb_timing.a
 TIMING_SIM := $(TIMING_BUILD)/tb/tb_timing
-TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f 2>/dev/null)) $(RTL_DIR)/checkers/wrc_timing_checker.sv
+TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f $(RTL_DIR)/equalizer.f 2>/dev/null)) \
+	$(RTL_DIR)/checkers/wrc_timing_checker.sv
 
-TESTS += timing_acq timing_slip
+TESTS += timing_acq timing_acq_clean timing_slip timing_learn
 
-.PHONY: test-timing_acq test-timing_slip
+.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn
 
 # the channel model is plain c, built by gcc and linked into the simulation
 $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
@@ -19,20 +20,33 @@ $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
 	@rm -f $@
 	ar rcs $@ $(TIMING_BUILD)/obj/*.o
 
-$(TIMING_SIM): $(TIMING_LIB) $(RTL_DIR)/timing.f $(RTL_DIR)/timing_sim.f $(TIMING_RTL) dv/timing/tb_timing.sv
+# the equalizer closes the tracking loop with the design's own decisions
+$(TIMING_SIM): $(TIMING_LIB) $(RTL_DIR)/timing.f $(RTL_DIR)/timing_sim.f $(RTL_DIR)/equalizer.f $(TIMING_RTL) dv/timing/tb_timing.sv
 	@mkdir -p $(TIMING_BUILD)/tb
 	@rm -f $@
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME --top-module tb_timing \
-		-F $(RTL_DIR)/timing.f -F $(RTL_DIR)/timing_sim.f dv/timing/tb_timing.sv $(abspath $(TIMING_LIB)) \
+		-F $(RTL_DIR)/timing.f -F $(RTL_DIR)/timing_sim.f -F $(RTL_DIR)/equalizer.f -F $(RTL_DIR)/equalizer_sim.f \
+		dv/timing/tb_timing.sv $(abspath $(TIMING_LIB)) \
 		-LDFLAGS -lm --Mdir $(TIMING_BUILD)/tb -o tb_timing >$(TIMING_BUILD)/tb.build.log 2>&1 \
 		|| { tail -n 30 $(TIMING_BUILD)/tb.build.log; echo "FAIL timing: build"; exit 1; }
 
 test-timing_acq: $(TIMING_SIM)
-	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=35 +phases=16 \
+	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=30 +phases=16 \
 		| tee $(TIMING_BUILD)/acq.log
 	@grep -q '^PASS tb_timing acq' $(TIMING_BUILD)/acq.log
 
 test-timing_slip: $(TIMING_SIM)
-	$(TIMING_SIM) +verilator+seed+6 +verilator+rand+reset+2 +test=slip +snr=20 +sectors=10 +gaps=1 +freeze=5 +eq_delay=40 +memory=1 +reset_at=32000 +drop=-120 \
+	$(TIMING_SIM) +verilator+seed+6 +verilator+rand+reset+2 +test=slip +snr=18.17 +sectors=10 +gaps=1 +memory=1 +reset_at=32000 +drop=-120 \
 		| tee $(TIMING_BUILD)/slip.log
 	@grep -q '^PASS tb_timing slip' $(TIMING_BUILD)/slip.log
+
+# without noise every run must stay below the bound of the chapter
+test-timing_acq_clean: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+7 +verilator+rand+reset+2 +test=acq +snr=0 +phases=16 +per_run=1 \
+		| tee $(TIMING_BUILD)/acq_clean.log
+	@grep -q '^PASS tb_timing acq' $(TIMING_BUILD)/acq_clean.log
+
+test-timing_learn: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+8 +verilator+rand+reset+2 +test=learn +snr=30 \
+		| tee $(TIMING_BUILD)/learn.log
+	@grep -q '^PASS tb_timing learn' $(TIMING_BUILD)/learn.log

@@ -779,6 +779,24 @@ task automatic test_noise_status();
 endtask
 
 // counters and their clear
+// latest first-read frequency fit of the timing unit
+task automatic test_last_fit();
+  int errors_at_start = errors;
+  for (int i = 0; i < 4; i++) begin
+    logic [15:0] value = 16'($urandom);
+    begin_cycle();
+    st_fit_valid = 1;
+    st_fit_freq = value;
+    model[A_TR_LAST_FIT] = {1'b1, 15'd0, value};
+    end_cycle();
+    st_fit_valid = 0;
+    st_fit_freq = 16'($urandom);
+    idle(2);
+    check_read(A_TR_LAST_FIT, model[A_TR_LAST_FIT], "last fit");
+  end
+  $display("test last_fit: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
+endtask
+
 task automatic test_counters();
   int errors_at_start = errors;
   model_and_write(A_COUNT_CLEAR, 'h1f);
@@ -987,6 +1005,7 @@ initial begin
   test_interrupts();
   test_counters();
   test_noise_status();
+  test_last_fit();
   test_random();
   test_reset_mid_access();
 
