@@ -351,7 +351,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:534``
+     - ``wrc_regs.v:701``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -375,7 +375,7 @@ numbers below are those of the current RTL.
    * - M17
      - frontend
      - control
-     - ``wrc_frontend_loop.v:377``
+     - ``wrc_frontend_loop.v:378``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -383,7 +383,7 @@ numbers below are those of the current RTL.
    * - M18
      - frontend
      - control
-     - ``wrc_frontend.v:355``
+     - ``wrc_frontend.v:350``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -391,7 +391,7 @@ numbers below are those of the current RTL.
    * - M19
      - frontend
      - data
-     - ``wrc_frontend_loop.v:385``
+     - ``wrc_frontend_loop.v:386``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
      - ``test-unit_frontend``
@@ -399,7 +399,7 @@ numbers below are those of the current RTL.
    * - M20
      - frontend
      - data
-     - ``wrc_frontend_loop.v:227``
+     - ``wrc_frontend_loop.v:228``
      - ``pre1_valid_reg <= 1'b0;``
      - ``pre1_valid_reg <= 1'b1;``
      - ``test-unit_frontend``

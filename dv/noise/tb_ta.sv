@@ -17,7 +17,6 @@ module tb_ta;
   logic         cfg_ta_en = 0;
   logic [  8:0] cfg_ta_threshold = 9'd320;
   logic [  9:0] cfg_ta_hangover = 10'd64;
-  logic [ 31:0] eq_data = '0;
 
   wire  [  6:0] afe_vga_code;
   wire  [  6:0] afe_offset_code;
@@ -50,11 +49,10 @@ module tb_ta;
       .fe_data           (fe_data),
       .fe_erase          (fe_erase),
       .fe_sb             (fe_sb),
-      .eq_valid          (1'b0),
-      .eq_data           (eq_data),
-      .eq_dec            (4'd0),
-      .eq_sb             (22'd0),
-      .eq_desc           (36'd0),
+      .dd_valid          (1'b0),
+      .dd_seq            (3'd0),
+      .dd_dc_error       (13'd0),
+      .dd_agc_error      (13'd0),
       .cfg_dc_freeze     (1'b0),
       .cfg_agc_freeze    (1'b0),
       .cfg_pre_words     (8'd255),
