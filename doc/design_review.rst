@@ -162,8 +162,10 @@ built yet says so, and its test does not exist yet.
      - medium
      - A sample adds no channel metric when it or either of its two history
        samples is erased. Noise statistics must follow the same rule.
-     - ``sova_engine``, ``det_sova_engine`` (erased runs). Noise statistics
-       is not built yet.
+     - ``sova_engine``, ``det_sova_engine`` (erased runs),
+       ``noise_unit_stats`` (erased samples against the testbench's
+       reference) and ``top_ta_mid_sector`` (erased bits left out of the
+       noise statistics against the model).
    * - C4
      - A sector start in the middle of a multi-register coefficient update
        commits half of the old set and half of the new one.

@@ -8,8 +8,8 @@ Watershed-RDC
    spec/overview
    spec/frontend
    spec/timing
-   spec/aligner
    spec/equalizer
+   spec/aligner
    spec/framer
    spec/sample_buffer
    spec/detector

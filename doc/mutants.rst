@@ -32,8 +32,8 @@ Rows are drawn once. A later draw only appends rows, and a row leaves the table
 only if it does not build or its line is gone. Loop headers have been excluded
 since the draw of M24 to M30. M01 and M23, which change a loop bound, were
 drawn before that and stay in the table. The rows of the noise statistics and
-the asperity detector are numbered from M51, a range kept for them across
-branches. M53 left the table because it did not build. Its line assigns to a
+the asperity detector are numbered from M51, and those of the sample buffer,
+the extrinsic input and the replay windows from M61. M53 left the table because it did not build. Its line assigns to a
 part select with a cast in the index, which the assignment pattern of the draw
 does not recognize, so the nonblocking assignment itself was changed. M57 was
 drawn after it.
@@ -222,7 +222,7 @@ rework, because their reruns did not finish in time. The other rows keep that
 outcome too.
 
 Rows M51 to M57 were added later and were run one at a time with
-``bash dv/mutants/run.sh`` on the RTL of their landing. M52, M55, M56 and M57
+``bash dv/mutants/run.sh`` on the RTL before the units were merged. M52, M55, M56 and M57
 were killed, M54 survived its test and is proved equivalent, M51 survived and
 is waived, and M53 did not build.
 

@@ -93,15 +93,15 @@ Results
      - 0.0306 T at 18.2 dB (worst run 0.070 T), 0.0158 T at 24 dB (worst
        run 0.033 T); computed bound 0.041 T and 0.021 T
      - ``target-acquisition-all``
-     - met over all runs at both points; at 18.2 dB 8 of 48 single runs are
-       above 0.04 T
+     - not met at 18.2 dB, where 8 of 48 single runs are above 0.04 T
+       although the rms over all runs is below it; met at 24 dB
    * - acquisition, learned frequency
      - as above
      - 0.0268 T at 18.2 dB (worst run 0.049 T), 0.0145 T at 24 dB (worst
        run 0.026 T); computed bound 0.021 T and 0.011 T
      - ``target-acquisition-all``
-     - met over all runs at both points; at 18.2 dB 5 of 48 single runs are
-       above 0.04 T
+     - not met at 18.2 dB, where 5 of 48 single runs are above 0.04 T
+       although the rms over all runs is below it; met at 24 dB
    * - cycle slips
      - none in 200 sectors at +0.3% and -0.3% with 36,864-bit codewords
      - none at +0.3% and none at -0.3% in 200 sectors at 18.2 dB with the
@@ -450,6 +450,13 @@ described in the verification plan.
 
 Synthesis and timing
 --------------------
+
+The synthesis runs below were made on the RTL before the reworked sample path
+(equalizer ahead of the aligner, new timing loop), the replay path and the
+noise statistics were merged. They were not repeated on the merged design, so
+the figures of the front end, timing unit, equalizer, aligner, register block
+and extrinsic input describe the earlier versions of those units, and the
+sample buffer, the replay windows and the noise statistics have no figures.
 
 ``make synth`` runs the synthesis of the OpenROAD flow on ASAP7 (Yosys with
 the slang front end, RVT cells, the fake SRAM and register-file macros from
