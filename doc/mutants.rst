@@ -227,8 +227,15 @@ were killed, M54 survived its test and is proved equivalent, M51 survived and
 is waived, and M53 did not build.
 
 Rows M61 to M70 came later and were run one at a time
-(``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above), not
-as part of that full run. Their outcomes are in the table.
+(``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above).
+
+After the sample-path rework, the replay path and the noise statistics were
+merged, the lines of every row were pointed to the merged RTL, and ``make
+mutants`` ran the whole table of 53 rows in a clean ``.ci/run``: 38 were
+killed by their tests, 13 survived and are proved equivalent, and 2 survived
+and are waived. No row survived unexplained, none failed to build and no
+line was gone. The proofs themselves were not rerun on the merged RTL
+(``make mutant-proofs``).
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.

@@ -610,10 +610,14 @@ parallel, and ``make mutants`` runs the rows in parallel with one compile job
 each (Verification, Running the tests). A clean ``bash .ci/run`` with the
 earlier serial runner took 24 minutes on an 8-core machine.
 
-The new runners have not been timed on an idle machine, so the CI time on 8
-and on 2 cores is not measured yet. The commands that measure it are
-``/usr/bin/time -v bash .ci/run`` and ``taskset -c 0,1 /usr/bin/time -v bash
-.ci/run`` on a clean clone. The only runs so far were made on a machine shared
+A clean ``bash .ci/run`` of the merged design, on a fresh clone with an empty
+``HOME`` on an otherwise idle 8-core machine, took 1,396 s (23 minutes): lint
+and elab, 90 tests in ``make test`` (89 passed and the listed known failure)
+in about 15 minutes, and the 53 mutant rows in about 9. The ten minutes that
+CI aims at are not met, and compiling the simulation models dominates. The
+time on 2 cores is not measured. The command that measures it is ``taskset -c
+0,1 /usr/bin/time -v bash .ci/run`` on a clean clone. The runs described next
+were made before the merge, with the test runner alone, on a machine shared
 with other jobs at a load average of 20 to 44 on 8 cores. There,
 ``make test TEST_JOBS=2 JOBS=2`` took about 75 minutes for its first 17 tests, and
 two tests (``bank_detector`` and ``regs_unit``) reached the 1,800 s time-out
