@@ -234,8 +234,9 @@ merged, the lines of every row were pointed to the merged RTL, and ``make
 mutants`` ran the whole table of 53 rows in a clean ``.ci/run``: 38 were
 killed by their tests, 13 survived and are proved equivalent, and 2 survived
 and are waived. No row survived unexplained, none failed to build and no
-line was gone. The proofs themselves were not rerun on the merged RTL
-(``make mutant-proofs``).
+line was gone. The proofs themselves were not rerun on the merged RTL. A
+run of ``make mutant-proofs`` was started and stopped unfinished, because
+the first proof (M01, eqy) alone took more than 9 minutes.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.

@@ -117,7 +117,7 @@ Figures come from the make target named beside them. The results document
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,869 cycles over 8 replays | `make target-replay` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | not measured on this revision: on the RTL before the reworked sample path, replay and noise statistics were merged, the front end, timing, equalizer, aligner, framer, registers and the engine's survivor unit met it (worst 2.0 ps, a port path of the front end); the whole engine and the detector bank did not finish | `make synth` |
 | unit and top-level tests | all pass | 89 passed, 0 failed; `top_ns_converge` fails and is listed as a known issue | `make test` |
-| planted faults | each caught or proved equivalent, at most two waived | 53 rows: 38 killed, 13 proved equivalent, 2 waived (`doc/mutants.rst`) | `make mutants`, `make mutant-proofs` |
+| planted faults | each caught or proved equivalent, at most two waived | 53 rows: 38 killed, 13 survived and listed as proved equivalent (proofs not yet rerun on this revision), 2 waived (`doc/mutants.rst`) | `make mutants`, `make mutant-proofs` |
 
 ## Known issues
 
