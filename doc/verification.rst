@@ -747,6 +747,11 @@ Replay tests
        time from the first extrinsic transfer to the last replay beat must
        stay within 16,718 cycles
      - replay target, short form
+   * - ``top_pool_pinned_set``
+     - a sector in zone 0 whose line windows have drained long before the
+       next sector starts in zone 1 with other noise-predictor fields, then
+       a replay of the first sector, which must use its own table set
+     - table sets kept with the slots (Table pool)
 
 ``make target-replay`` runs 16 sectors of the reference format back to back
 and replays every other one, with a decoder and consumers that never stall,

@@ -378,6 +378,8 @@ module wrc_detector_bank (
       .ref_done_valid  (done_valid),
       .ref_done_set    (done_set),
       .set_ready       (set_ready),
+      .start_grant     (start_grant),
+      .start_set       (start_set),
       .table_read      (table_read),
       .table_set       (table_set),
       .table_data      (table_data)

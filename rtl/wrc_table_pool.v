@@ -37,15 +37,19 @@ module wrc_table_pool #(
     input wire [ENGINES*SET_W-1:0] ref_done_set,
 
     // reads at window start
-    output wire [   SETS-1:0] set_ready,
-    input  wire               table_read,
-    input  wire [  SET_W-1:0] table_set,
-    output wire [TABLE_W-1:0] table_data
+    output wire [         SETS-1:0] set_ready,
+    input  wire [      ENGINES-1:0] start_grant,
+    input  wire [ENGINES*SET_W-1:0] start_set,
+    input  wire                     table_read,
+    input  wire [        SET_W-1:0] table_set,
+    output wire [      TABLE_W-1:0] table_data
 );
 
   localparam REF_W = 4;
   localparam COEF_W = 80;
   localparam VAR_W = 56;
+  localparam HALF_W = TABLE_W / 2;
+  localparam WORD_ADDR_W = SET_W + 1;
 
   reg     [      SETS-1:0] used_reg;
   reg     [      SETS-1:0] open_reg;
@@ -53,6 +57,7 @@ module wrc_table_pool #(
   reg     [      SETS-1:0] pinned_reg;
   reg     [SETS*REF_W-1:0] refs_reg;
   reg     [     SET_W-1:0] deriving_set_reg;
+  reg                      write_high_reg;
 
   wire                     derive_done;
   wire    [   TABLE_W-1:0] derived;
@@ -109,7 +114,9 @@ module wrc_table_pool #(
       pinned_reg <= {SETS{1'b0}};
       refs_reg <= {(SETS * REF_W) {1'b0}};
       deriving_set_reg <= {SET_W{1'b0}};
+      write_high_reg <= 1'b0;
     end else begin
+      write_high_reg <= derive_done;
       refs_reg <= refs_next;
       for (slot = 0; slot < SETS; slot = slot + 1) begin
         if (close_valid & (close_set == slot[SET_W-1:0])) begin
@@ -176,20 +183,51 @@ module wrc_table_pool #(
       .table_set(derived)
   );
 
+  // set storage, two words a set
+  reg     [WORD_ADDR_W-1:0] read_addr;
+  reg     [      SET_W-1:0] granted_set;
+  integer                   requester;
+  always @(*) begin
+    granted_set = {SET_W{1'b0}};
+    for (requester = 0; requester < ENGINES; requester = requester + 1) begin
+      if (start_grant[requester]) begin
+        granted_set = start_set[requester*SET_W+:SET_W];
+      end
+    end
+    if (table_read) begin
+      read_addr = {table_set, 1'b1};
+    end else begin
+      read_addr = {granted_set, 1'b0};
+    end
+  end
+
+  wire ram_write = derive_done | write_high_reg;
+  wire [HALF_W-1:0] ram_write_data = write_high_reg ? derived[TABLE_W-1:HALF_W] :
+      derived[HALF_W-1:0];
+  wire [HALF_W-1:0] ram_read_data;
+  reg [HALF_W-1:0] low_half_reg;
+
   wrc_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(TABLE_W)
+      .DEPTH(2 * SETS),
+      .WIDTH(HALF_W)
   ) u_sets (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (derive_done),
-      .wr_addr(deriving_set_reg),
-      .wr_data(derived),
-      .rd_en  (table_read),
-      .rd_addr(table_set),
-      .rd_data(table_data)
+      .wr_en  (ram_write),
+      .wr_addr({deriving_set_reg, write_high_reg}),
+      .wr_data(ram_write_data),
+      .rd_en  (table_read | (|start_grant)),
+      .rd_addr(read_addr),
+      .rd_data(ram_read_data)
   );
 
-  assign set_ready = ready_reg;
+  // low half read in the grant cycle, held for the cycle of the high half
+  always @(posedge clk) begin
+    low_half_reg <= ram_read_data;
+  end
+
+  // the read port is busy with the high half in the cycle after a grant
+  assign set_ready  = ready_reg & {SETS{!table_read}};
+  assign table_data = {ram_read_data, low_half_reg};
 
 endmodule

@@ -270,9 +270,10 @@ An engine starts its next window in the cycle after the previous window's last
 pair when that window is ready. The engine's ``in_tag`` carries the set index,
 the erasure flags of the pair, a mark on the pair that holds the window's last
 data bit and the context, so nothing else has to be delayed to match the
-engine. The table sets are read from one port, so at most one engine starts a
-window in any cycle and the lowest-numbered engine wins. An engine that loses
-waits one cycle.
+engine. The table sets are read from one port that is busy for two cycles with
+each start (Table storage), so no engine starts a window in the cycle after a
+start, at most one engine starts in any other cycle, and the lowest-numbered
+engine wins. An engine that loses waits until the port is free again.
 
 Replay windows
 --------------
@@ -355,9 +356,9 @@ Every sector gets its own table set when its SOS word reaches the bank. The
 zone is taken from the SOS word's ZONE field, the noise-predictor fields of
 that zone are latched from ``zone_np_*`` and the target from ``fr_desc``. The
 one ``wrc_sova_tables`` derives a set in 37 cycles, fewer than the 56 cycles
-between codeword starts, and the set is written into the pool in the cycle of
-``done``. Windows carry the index of their set, and an engine reads the set in
-the cycle before its first pair.
+between codeword starts, and the set is written into the pool's storage in the
+cycle of ``done`` and the cycle after. Windows carry the index of their set,
+and the set reaches the engine with the window's first pair.
 
 A set is freed once its sector's last word has arrived, the last line window
 that uses it has left the engine (``out_last``) and no slot pins it. The pool holds 16 sets,
@@ -379,6 +380,62 @@ enough for the following worst case.
 Sets are not shared between sectors of the same zone. Software can commit a
 new zone bank at every sector start and write-back changes it after every
 complete sector, so sharing would lower the typical use but not the bound.
+
+Table storage
+~~~~~~~~~~~~~
+
+The sets are kept in a ``wrc_ram_1r1w`` of 32 words of 576 bits, which maps to
+13 fakeregfile_32x46 macros. Word ``2k`` holds bits ``575 : 0`` of set ``k``
+(the eight pattern fields and the levels of branches 0 to 7) and word
+``2k + 1`` holds bits ``1151 : 576``. Cycles are counted from the cycle ``g``
+in which the scheduler grants an engine its window start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - write port
+     - read port
+     - engine
+   * - ``done`` of the derivation
+     - low half of the new set
+     -
+     -
+   * - ``done + 1``
+     - high half, the set is ready from this cycle
+     -
+     -
+   * - ``g``
+     -
+     - low half of the granted window's set
+     -
+   * - ``g + 1``
+     -
+     - high half, the low half is registered
+     - ``in_first`` pair is read from the input store
+   * - ``g + 2``
+     -
+     -
+     - ``in_first`` with ``in_table``, the high half from the RAM and the low
+       half from its register
+
+A window is granted only when its set is ready, and a set is ready from the
+cycle after ``done``. Each half is therefore read at least one cycle after it
+was written, and both halves are out of the RAM in the cycle in which the
+engine samples ``in_table``.
+Because the high half takes the read port in cycle ``g + 1``, every set is
+reported not ready in that cycle, and no window is granted in it. Both reads
+happen within the two cycles that the start already takes between the grant
+and the first pair, so the first pair of a window enters the engine at the
+same time as with a single-word read, and the latencies below hold. A start
+waits one cycle longer only when another engine was granted in the cycle
+before.
+
+A set is read in no more than two words because the start of a window is known
+only in its grant cycle, which for a queued window is the cycle of the
+previous window's last pair. A deeper RAM (three fakeregfile_128x64 need six or
+more words a set) would have to read the set before the grant, which takes a
+copy of the next set in every engine.
 
 If no set is free at a sector's SOS word, or the previous sector's set is
 still being derived, the sector is dropped. It opens no windows and gives no
@@ -560,4 +617,9 @@ never reads a word that has not been written, that every engine receives a
 pair on every cycle of an open window, that every line window finds a half and
 starts within 320 cycles of its first sample, that at most one window starts
 in a cycle, that no buffer holds more than two reserved windows, and that the
-table pool never has every set in use.
+table pool never has every set in use. For the table storage they assert that
+a window is granted only on a set in use whose derivation has finished, that
+the high half is read in the cycle after the grant, from the granted set and
+with no grant in that cycle, that no half is read in the cycle in which it is
+written, and that the high half is written from the same finished derivation
+as the low half.
