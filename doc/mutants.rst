@@ -39,8 +39,13 @@ does not recognize, so the nonblocking assignment itself was changed. M57 was
 drawn after it.
 
 Rows M61 to M70 were drawn for the sample buffer, the extrinsic input and the
-replay windows. Row numbers are given out in blocks, so the numbering has
-gaps.
+replay windows, and rows M81 to M84 for the table pool after its storage was
+narrowed (``draw.py --unit table_pool --test det_bank_spacing --count 4
+rtl/wrc_table_pool.v``, renumbered into their block). The draw takes its
+candidates from the whole file, so these four rows fall on the set bookkeeping
+and none on the new read and write path of the storage. M82 was pointed to
+``top_pool_pinned_set``, because the bank tests drive no pins. Row numbers are
+given out in blocks, so the numbering has gaps.
 
 Running
 -------
@@ -106,6 +111,9 @@ assertions are proved along with the outputs. Note the following limits:
   it repeats the state.
 * A bounded proof covers every input sequence of the stated number of cycles
   after reset and no more.
+* An output named with ``--invariant`` is compared only while its condition
+  holds. Such a proof covers the unit only in a context that ignores the
+  output otherwise, and the row states why its context does.
 
 Each proved row, with the reason it cannot change an output:
 
@@ -175,6 +183,14 @@ Each proved row, with the reason it cannot change an output:
      - ``open_set`` is compared only while ``open_valid`` is high, and
        ``open_valid`` rises only in the cycle after a dispatch, which loads
        ``open_set``.
+   * - M81
+     - sby, 2-induction on ``wrc_table_pool`` with the derivation and the RAM
+       cut out
+     - A set's ready bit and its ``set_ready`` output are compared only while
+       the set is in use, and the take that puts a set in use clears the ready
+       bit in both copies. The lanes read ``set_ready`` only for the set of a
+       placed window, which holds a reference or a pin, and the pool's checker
+       asserts in every test that a granted set is in use.
    * - M33
      - Yosys equivalence on ``wrc_equalizer`` with its four submodules as
        black boxes
@@ -228,6 +244,14 @@ is waived, and M53 did not build.
 
 Rows M61 to M70 came later and were run one at a time
 (``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above).
+
+Rows M81 to M84 were run one at a time on the narrowed table pool (``bash
+dv/mutants/run.sh M82 M83 M84``). M82 was killed by the lane checker's start
+bound, because the replay window of the first sector waited on a set that had
+been freed and taken again. M83 and M84 were killed by the pool checker, which
+saw every set in use. M81 survives its test and is proved equivalent
+(``python3 dv/mutants/miter.py M81``, listed above). ``make mutants`` was not
+run on the whole table with these rows.
 
 After the sample-path rework, the replay path and the noise statistics were
 merged, the lines of every row were pointed to the merged RTL, and ``make
@@ -675,4 +699,36 @@ numbers below are those of the current RTL.
      - ``if (zone == zone_index[WRC_ZONE_W-1:0]) begin``
      - ``if (zone != zone_index[WRC_ZONE_W-1:0]) begin``
      - ``test-eqfr_equalizer``
+     - killed
+   * - M81
+     - table_pool
+     - control
+     - ``wrc_table_pool.v:134``
+     - ``ready_reg[slot] <= 1'b0;``
+     - ``ready_reg[slot] <= 1'b1;``
+     - ``test-det_bank_spacing``
+     - equivalent
+   * - M82
+     - table_pool
+     - control
+     - ``wrc_table_pool.v:128``
+     - ``if (pin_valid & (pin_set == slot[SET_W-1:0])) begin``
+     - ``if (pin_valid & (pin_set != slot[SET_W-1:0])) begin``
+     - ``test-top_pool_pinned_set``
+     - killed
+   * - M83
+     - table_pool
+     - data
+     - ``wrc_table_pool.v:111``
+     - ``used_reg <= {SETS{1'b0}};``
+     - ``used_reg <= {SETS{1'b1}};``
+     - ``test-det_bank_spacing``
+     - killed
+   * - M84
+     - table_pool
+     - data
+     - ``wrc_table_pool.v:114``
+     - ``pinned_reg <= {SETS{1'b0}};``
+     - ``pinned_reg <= {SETS{1'b1}};``
+     - ``test-det_bank_spacing``
      - killed
