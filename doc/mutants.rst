@@ -247,8 +247,8 @@ Rows M61 to M70 came later and were run one at a time
 
 Rows M81 to M84 were run one at a time on the narrowed table pool (``bash
 dv/mutants/run.sh M82 M83 M84``). M82 was killed by the lane checker's start
-bound, because the replay window of the first sector waited on a set that had
-been freed and taken again. M83 and M84 were killed by the pool checker, which
+bound, because the replay window of the first sector waited on its set, which
+the pool had freed. M83 and M84 were killed by the pool checker, which
 saw every set in use. M81 survives its test and is proved equivalent
 (``python3 dv/mutants/miter.py M81``, listed above). ``make mutants`` was not
 run on the whole table with these rows.
