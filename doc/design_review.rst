@@ -155,7 +155,8 @@ built yet says so, and its test does not exist yet.
        codeword starts over the longest window lifetime. A set is freed when
        its last window leaves the engine, and an exhausted pool drops the
        sector with a status bit.
-     - ``det_bank_spacing``, ``bank_detector``
+     - ``det_bank_spacing``, ``bank_detector``, ``top_pool_pinned_set``
+       (a drained sector's set kept for its replay)
    * - C3
      - Samples after an erased run use the erased code -128 as predictor
        history, so the following bits get confident wrong LLRs.

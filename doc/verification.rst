@@ -806,6 +806,13 @@ states, but two LLR beats of two sectors detected with the far-off starting
 predictors differ from the detector model, and one decision with them, so the
 run fails. The cause is not yet found.
 
+The table pool's storage was then narrowed to two reads a set (detector
+chapter, Table storage). On that design every top-level test on the shared
+binary, ``top_pool_pinned_set``, the target-harness tests (``det_top_*`` and
+``spath_*``) and the detector-bank tests (``bank_detector``, ``det_bank_*``)
+were run. All pass except ``top_ns_converge``, which fails its convergence
+figure as before while every one of its LLR beats matches the detector model.
+
 Open points
 -----------
 
