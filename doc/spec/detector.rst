@@ -560,7 +560,8 @@ Count the words of a later window from its first warm-up word, so that word
 ``66 + 2m`` cycles after the first warm-up word, which is ``66 + m`` cycles
 after word ``m`` itself, at most 209. In window 0 the beat of bits ``4m`` to
 ``4m + 3`` comes ``79 + m`` cycles after the word of bit ``4m + 3``, at most
-206. A window whose start waits for the table port adds that wait.
+206. A window whose start waits for the table port (Table storage) adds that
+wait.
 
 The units ahead of the bank state their own latencies in their chapters. The
 ADC-to-LLR latency stays within the 700 cycles of the requirements, also with
