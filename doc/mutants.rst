@@ -279,7 +279,7 @@ numbers below are those of the current RTL.
    * - M04
      - sova
      - data
-     - ``wrc_sova_survivor.v:178``
+     - ``wrc_sova_survivor.v:177``
      - ``halved = (magnitude + 1'b1) >> 1;``
      - ``halved = (magnitude - 1'b1) >> 1;``
      - ``test-sova_engine``

@@ -31,7 +31,6 @@ module wrc_sova_survivor (
   reg     [             REL_W-1:0] limit_next   [0:STATES-1] [0:PATTERNS-1];
   reg     [                   1:0] select_reg   [0:STATES-1];
   reg     [           STATE_W-1:0] best_reg;
-  reg     [           STATE_W-1:0] best_d_reg;
   reg     [        CANDIDATES-1:0] pattern_bits;
   reg     [             REL_W-1:0] loser_delta;
 
@@ -107,8 +106,7 @@ module wrc_sova_survivor (
         limit_reg[s][k] <= limit_next[s][k];
       end
     end
-    best_reg   <= best_state;
-    best_d_reg <= best_reg;
+    best_reg <= best_state;
   end
 
   // register exchange with the minimum over disagreeing losers
@@ -157,11 +155,12 @@ module wrc_sova_survivor (
     rel_reg <= rel_next;
   end
 
-  // oldest pair of the best state, bit k in entry SPAN-1
+  // oldest pair of the best state, bit k in entry SPAN-1; best_reg and the
+  // exchange registers hold the same update, because survivors need not have merged
   always @(posedge clk) begin
-    pick_dec_reg    <= oldest_dec[best_d_reg];
-    pick_rel_reg[0] <= oldest_rel[best_d_reg][REL_W-1:0];
-    pick_rel_reg[1] <= oldest_rel[best_d_reg][2*REL_W-1:REL_W];
+    pick_dec_reg    <= oldest_dec[best_reg];
+    pick_rel_reg[0] <= oldest_rel[best_reg][REL_W-1:0];
+    pick_rel_reg[1] <= oldest_rel[best_reg][2*REL_W-1:REL_W];
   end
 
   // extrinsic llr in half nats, rounded half away from zero

@@ -9,10 +9,11 @@ DET_SEEDS   := 1 2 3
 
 DET_SIM_RUN := +verilator+rand+reset+2 +verilator+seed+7
 
-TESTS += det_metrics det_sova_model det_double_model det_sova_engine
-TESTS += det_bank_stream det_bank_spacing det_bank_overflow
+TESTS += det_metrics det_sova_model det_double_model det_sova_engine det_sova_corners
+TESTS += det_bank_stream det_bank_spacing det_bank_overflow det_bank_corners
 
 .PHONY: test-det_metrics test-det_sova_model test-det_double_model test-det_sova_engine det-bank
+.PHONY: test-det_sova_corners test-det_bank_corners det-sova
 .PHONY: test-det_bank_stream test-det_bank_spacing test-det_bank_overflow
 
 test-det_metrics:
@@ -34,21 +35,34 @@ test-det_double_model: det-double
 
 # the c side is built by gcc; the binary is removed first because verilator
 # does not relink when only a user object changes
-test-det_sova_engine:
+DET_SOVA := $(DET_BUILD)/sova/obj/tb_sova
+
+det-sova:
 	@mkdir -p $(DET_BUILD)/sova
 	$(DET_CC) $(DET_CFLAGS) $(DET_DPI_INC) -c dv/sova/sova_tb.c -o $(DET_BUILD)/sova/sova_tb.o
 	$(DET_CC) $(DET_CFLAGS) -c dv/model/sova_model.c -o $(DET_BUILD)/sova/sova_model.o
-	rm -f $(DET_BUILD)/sova/obj/tb_sova
+	rm -f $(DET_SOVA)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME --top-module tb_sova \
 		-F $(RTL_DIR)/sova.f -F $(RTL_DIR)/sova_sim.f dv/sova/tb_sova.sv \
 		$(abspath $(DET_BUILD)/sova/sova_tb.o) $(abspath $(DET_BUILD)/sova/sova_model.o) \
 		-LDFLAGS -lm --Mdir $(DET_BUILD)/sova/obj -o tb_sova
+
+test-det_sova_engine: det-sova
 	@rm -f $(DET_BUILD)/sova/run.log
 	@set -e; for seed in $(DET_SEEDS); do \
-	  $(DET_BUILD)/sova/obj/tb_sova +seed=$$seed +windows=300 +jobs=60 +reset_at=$$((1500 + 9000 * (seed - 1))) \
+	  $(DET_SOVA) +seed=$$seed +windows=300 +jobs=60 +reset_at=$$((1500 + 9000 * (seed - 1))) \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 | tee -a $(DET_BUILD)/sova/run.log; \
 	done
 	@test $$(grep -c '^sova tb: PASS' $(DET_BUILD)/sova/run.log) -eq $(words $(DET_SEEDS))
+
+# every coefficient field at or across its register limits, with the targets at theirs
+test-det_sova_corners: det-sova
+	@rm -f $(DET_BUILD)/sova/corners.log
+	@set -e; for seed in 1 2 3; do \
+	  $(DET_SOVA) +seed=$$seed +windows=240 +jobs=24 +corners=1 +reset_at=$$((2500 + 7000 * seed)) \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 | tee -a $(DET_BUILD)/sova/corners.log; \
+	done
+	@test $$(grep -c '^sova tb: PASS' $(DET_BUILD)/sova/corners.log) -eq 3
 
 DET_BANK_C := dv/sova/bank_tb.c dv/model/detector_model.c dv/model/sova_model.c
 DET_BANK   := $(DET_BUILD)/bank/obj/tb_bank
@@ -76,6 +90,10 @@ test-det_bank_stream: det-bank
 	$(call det_bank_run,stream_ready,+seed=1 +sectors=40 +latency=209)
 	$(call det_bank_run,stream_random,+seed=2 +sectors=60 +ready=85)
 	$(call det_bank_run,stream_zones,+seed=6 +sectors=40 +ready=90 +zone_period=131)
+
+# zone fields at or across their register limits, changing under the running sectors
+test-det_bank_corners: det-bank
+	$(call det_bank_run,corners,+seed=9 +sectors=40 +ready=90 +zone_period=131 +corners=1)
 
 test-det_bank_spacing: det-bank
 	$(call det_bank_run,spacing,+seed=3 +sectors=120 +mode=1)

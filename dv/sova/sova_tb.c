@@ -44,6 +44,7 @@ static long long compared_pairs;
 static long long erased_bits;
 static long long prior_bits;
 
+static int corners;
 static int table_jobs;
 static int table_job_next;
 static int table_checked;
@@ -89,6 +90,57 @@ static void random_coef(wrc_np_coef_t *c, int *g1, int *g2, int plain) {
     c->p1[i] = uniform(-160, 160);
     c->p2[i] = uniform(-120, 120);
     c->var[i] = uniform(30, 72);
+  }
+}
+
+/* a field at one of its register limits, or anywhere between them */
+static int limit_or_any(int lo, int hi) {
+  int pick = uniform(0, 3);
+  return pick == 0 ? lo : pick == 1 ? hi : uniform(lo, hi);
+}
+
+/*
+ * sets 0 to 3 put every field at a limit of its register: all lowest, all
+ * highest, the corners mixed by pattern, and the largest variance with any
+ * predictor; later sets draw each field at a limit or across its whole range
+ */
+static void corner_coef(wrc_np_coef_t *c, int *g1, int *g2, int set) {
+  for (int i = 0; i < WRC_SOVA_PATTERNS; i++) {
+    switch (set) {
+      case 0:
+        c->p1[i] = -512;
+        c->p2[i] = -512;
+        c->var[i] = 0;
+        break;
+      case 1:
+        c->p1[i] = 511;
+        c->p2[i] = 511;
+        c->var[i] = 0;
+        break;
+      case 2:
+        c->p1[i] = i & 1 ? 511 : -512;
+        c->p2[i] = i & 2 ? -512 : 511;
+        c->var[i] = i & 4 ? 0 : 127;
+        break;
+      case 3:
+        c->p1[i] = limit_or_any(-512, 511);
+        c->p2[i] = limit_or_any(-512, 511);
+        c->var[i] = 127;
+        break;
+      default:
+        c->p1[i] = limit_or_any(-512, 511);
+        c->p2[i] = limit_or_any(-512, 511);
+        c->var[i] = limit_or_any(0, 127);
+        break;
+    }
+  }
+  static const int target_limit[4][2] = {{-128, -128}, {127, 127}, {-128, 127}, {127, -128}};
+  if (set < 4) {
+    *g1 = target_limit[set][0];
+    *g2 = target_limit[set][1];
+  } else {
+    *g1 = limit_or_any(-128, 127);
+    *g2 = limit_or_any(-128, 127);
   }
 }
 
@@ -193,12 +245,16 @@ static void add_window(int kind, int gap_cycles) {
   free(prior);
 }
 
-int sova_tb_init(int seed, int window_count, int jobs) {
+int sova_tb_init(int seed, int window_count, int jobs, int corner_sets) {
   setvbuf(stdout, NULL, _IOLBF, 0);
   rng_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)seed * 0x100000001b3ull;
   for (int i = 0; i < 8; i++) next_random();
+  corners = corner_sets;
   for (int t = 0; t < TABLE_SETS; t++) {
-    random_coef(&coef[t], &target[t][0], &target[t][1], t == 0);
+    if (corners)
+      corner_coef(&coef[t], &target[t][0], &target[t][1], t);
+    else
+      random_coef(&coef[t], &target[t][0], &target[t][1], t == 0);
     wrc_sova_derive(&coef[t], target[t][0], target[t][1], &table[t]);
     wrc_sova_pack(&table[t], packed[t]);
   }
@@ -222,8 +278,8 @@ int sova_tb_init(int seed, int window_count, int jobs) {
   entered = calloc((size_t)pair_count + 64, sizeof(int64_t));
   wrc_sova_init(&engine);
   table_jobs = jobs;
-  printf("sova tb: seed %d, %d windows, %d cycles of input, %d table derivations\n", seed, windows,
-         pair_count, jobs);
+  printf("sova tb: seed %d, %d windows, %d cycles of input, %d table derivations%s\n", seed, windows,
+         pair_count, jobs, corners ? ", coefficients at their limits" : "");
   return 0;
 }
 
@@ -319,8 +375,11 @@ void sova_tb_check(long long cycle, svBit valid, svBit first, svBit last,
 int sova_tb_table_job(svBitVecVal *p1, svBitVecVal *p2, svBitVecVal *var, svBitVecVal *g1,
                       svBitVecVal *g2) {
   if (table_job_next >= table_jobs) return 0;
-  random_coef(&job_coef, &job_g1, &job_g2, 0);
-  if (table_job_next == 1) {
+  if (corners)
+    corner_coef(&job_coef, &job_g1, &job_g2, table_job_next % (TABLE_SETS + 2));
+  else
+    random_coef(&job_coef, &job_g1, &job_g2, 0);
+  if (table_job_next == 1 && !corners) {
     for (int c = 0; c < WRC_SOVA_PATTERNS; c++) {
       job_coef.p1[c] = c & 1 ? 511 : -512;
       job_coef.p2[c] = c & 2 ? -512 : 511;

@@ -6,7 +6,8 @@ module tb_sova;
   import "DPI-C" function int sova_tb_init(
     input int seed,
     input int window_count,
-    input int jobs
+    input int jobs,
+    input int corners
   );
   import "DPI-C" function int sova_tb_drive(
     input longint cycle,
@@ -221,13 +222,15 @@ module tb_sova;
     int seed = 1;
     int window_count = 60;
     int jobs = 40;
+    int corners = 0;
     int failures;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("windows=%d", window_count));
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("corners=%d", corners));
     void'($urandom(seed));
-    void'(sova_tb_init(seed, window_count, jobs));
+    void'(sova_tb_init(seed, window_count, jobs, corners));
     repeat (11) @(posedge clk);
     driving <= 1'b1;
     while (more_pairs || more_jobs || job_open) @(posedge clk);
