@@ -32,3 +32,13 @@ test-sova_engine:
 		$$(cat $(SOVA_BUILD)/engine/engine_counts.txt) \
 		+verilator+seed+5 $(SOVA_RUN) | tee $(SOVA_BUILD)/engine/run.log
 	@grep -q '^PASS tb_sova_engine' $(SOVA_BUILD)/engine/run.log
+
+# the detector at the top level with the far-off predictors of the noise convergence run;
+# the shared top-level binary comes from sample_path.mk, which is read before this file
+TESTS += top_sova_far_predictors
+
+.PHONY: test-top_sova_far_predictors
+
+test-top_sova_far_predictors: $(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+48 +name=top_sova_far_predictors \
+		+case=dv/tests/cases/sova_far_predictors.case +test=stream +llr_model=1 +asperities=0 +stall=0

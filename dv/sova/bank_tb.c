@@ -48,6 +48,7 @@ static uint32_t zone_p2[10];
 static uint32_t zone_var[7];
 static int zone_g[WRC_DET_ZONES][2];
 static int64_t zone_change_every;
+static int corners;
 
 static int failures;
 static int strict_overflow;
@@ -100,9 +101,21 @@ static void put_bits(uint32_t *bus, int lsb, int width, int value) {
   }
 }
 
+/* a field at one of its register limits, or anywhere between them */
+static int limit_or_any(int lo, int hi) {
+  int pick = uniform(0, 3);
+  return pick == 0 ? lo : pick == 1 ? hi : uniform(lo, hi);
+}
+
 static void random_zone(int zone) {
   for (int c = 0; c < 8; c++) {
     int plain = uniform(0, 3) == 0;
+    if (corners) {
+      put_bits(zone_p1, 80 * zone + 10 * c, 10, limit_or_any(-512, 511));
+      put_bits(zone_p2, 80 * zone + 10 * c, 10, limit_or_any(-512, 511));
+      put_bits(zone_var, 56 * zone + 7 * c, 7, limit_or_any(0, 127));
+      continue;
+    }
     put_bits(zone_p1, 80 * zone + 10 * c, 10, plain ? 0 : uniform(-160, 160));
     put_bits(zone_p2, 80 * zone + 10 * c, 10, plain ? 0 : uniform(-120, 120));
     put_bits(zone_var, 56 * zone + 7 * c, 7, plain ? 56 : uniform(36, 70));
@@ -210,16 +223,17 @@ static void model_sector(int s, int64_t cycle) {
 }
 
 /* mode 0: mixed stream, mode 1: short aborted sectors at the minimum spacing */
-int bank_tb_init(int seed, int count, int mode, int strict, int zone_period) {
+int bank_tb_init(int seed, int count, int mode, int strict, int zone_period, int corner_fields) {
   setvbuf(stdout, NULL, _IOLBF, 0);
   rng_state = 0x2545f4914f6cdd1dull ^ (uint64_t)seed * 0x9e3779b97f4a7c15ull;
   for (int i = 0; i < 8; i++) next_random();
   strict_overflow = strict;
   zone_change_every = zone_period;
+  corners = corner_fields;
   for (int z = 0; z < WRC_DET_ZONES; z++) {
     random_zone(z);
-    zone_g[z][0] = uniform(-10, 80);
-    zone_g[z][1] = uniform(-20, 40);
+    zone_g[z][0] = corners ? limit_or_any(-128, 127) : uniform(-10, 80);
+    zone_g[z][1] = corners ? limit_or_any(-128, 127) : uniform(-20, 40);
   }
   sectors = count;
   sector = calloc((size_t)count, sizeof(sector_t));

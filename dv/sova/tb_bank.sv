@@ -5,7 +5,8 @@ module tb_bank;
     input int count,
     input int mode,
     input int strict,
-    input int zone_period
+    input int zone_period,
+    input int corners
   );
   import "DPI-C" function int bank_tb_drive(
     input longint cycle,
@@ -212,6 +213,7 @@ module tb_bank;
     int mode = 0;
     int strict = 1;
     int zone_period = 997;
+    int corners = 0;
     int failures;
     longint limit;
     void'($value$plusargs("seed=%d", seed));
@@ -219,12 +221,13 @@ module tb_bank;
     void'($value$plusargs("mode=%d", mode));
     void'($value$plusargs("strict=%d", strict));
     void'($value$plusargs("zone_period=%d", zone_period));
+    void'($value$plusargs("corners=%d", corners));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("stall_start=%d", stall_start));
     void'($value$plusargs("stall_length=%d", stall_length));
     void'($value$plusargs("latency=%d", latency_limit));
     void'($urandom(seed));
-    void'(bank_tb_init(seed, count, mode, strict, zone_period));
+    void'(bank_tb_init(seed, count, mode, strict, zone_period, corners));
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
