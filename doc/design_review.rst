@@ -77,7 +77,8 @@ built yet says so, and its test does not exist yet.
      - The per-bit metric with its prior saturates at 255. Checkers assert the
        spread and the candidate difference on every compare.
      - ``sova_engine``, ``det_sova_engine`` (maximum priors against
-       maximum-error samples, checkers on)
+       maximum-error samples, checkers on), ``det_sova_corners`` (the same
+       with every coefficient and target field at its register limits)
    * - R7
      - Acquisition ended with the aligner start at bit 64, so the loop coasted
        through bits 80 to 95, where the target is scored.

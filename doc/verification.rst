@@ -490,6 +490,12 @@ units outside the sample path.
        runs 46 sectors from predictors far from where they settle.
      - Noise statistics, Convergence and Write-back and timing
      - fails, listed in ``dv/known_issues.txt``
+   * - ``top_sova_far_predictors``
+     - the first four sectors of ``make target-ns-converge-far``, from
+       predictors up to 384 codes and variance codes 10 to 110 in zone 1:
+       every LLR and decision beat against the detector model
+     - NP-SOVA engine, Soft output
+     - passes
    * - ``top_ns_status``
      - sectors in zones 0 and 2 and an aborted one: NS_SNR, NS_BITS, every
        NS_MSE, IRQ_RAW and the live noise-predictor fields polled, NS_DONE
@@ -795,11 +801,17 @@ same sectors, and its predictors within ten codes except for patterns 1 and
 6, whose predictor pairs differ by up to 50 codes along the line on which
 only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0 in that test, because at
 2 % the 1,024-beat line FIFO overflows after about seven back-to-back
-36,864-bit codewords. ``make target-ns-converge-far`` was run once: its
-records are within the tolerance from the 39th sector on, as the chapter
-states, but two LLR beats of two sectors detected with the far-off starting
-predictors differ from the detector model, and one decision with them, so the
-run fails. The cause is not yet found.
+36,864-bit codewords. ``make target-ns-converge-far`` first failed on one LLR beat in each of the
+second to fourth sectors, while the predictors were still far from where they
+settle. The engine read its output pair from the best state of the
+previous update instead of the same one, as the NP-SOVA engine chapter
+requires. With moderate coefficients the survivors have merged 47 bits back,
+so no earlier test saw it. With the far-off predictors many branch metrics
+are limited and the survivors sometimes have not merged. The engine was
+fixed. The run then passes: all 423,936 LLR beats and decision beats of its
+46 sectors match the detector model, and every record from the 39th sector
+on is within the chapter's tolerance. ``top_sova_far_predictors`` runs the
+first four sectors in ``make test``.
 
 Open points
 -----------

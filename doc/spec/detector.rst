@@ -561,3 +561,32 @@ pair on every cycle of an open window, that every line window finds a half and
 starts within 320 cycles of its first sample, that at most one window starts
 in a cycle, that no buffer holds more than two reserved windows, and that the
 table pool never has every set in use.
+
+Verification
+------------
+
+The bank tests drive the ``fr_*`` stream and the zone fields from a C
+testbench (``dv/sova/bank_tb.c``) and compare every LLR beat and every
+decision beat with the detector model (``dv/model/detector_model.c``), which
+runs each window on a fresh engine model with the table set derived from the
+zone's fields at the sector's SOS word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - what it checks
+   * - ``test-det_bank_stream``
+     - The chapter's example lengths and aborts, then random lengths and
+       aborts, with a ready sink (latency against the figure above), a sink
+       ready 85 % of the time, and zone fields that change every 131 cycles.
+   * - ``test-det_bank_corners``
+     - 40 sectors whose zone fields are each at a limit of the register or
+       drawn over its whole range (``p1`` and ``p2`` from -512 to 511, ``v``
+       from 0 to 127, ``g1`` and ``g2`` from -128 to 127), changed every 131
+       cycles, with a sink ready 90 % of the time.
+   * - ``test-det_bank_spacing``
+     - 120 short aborted sectors at the shortest spacing of codeword starts.
+   * - ``test-det_bank_overflow``
+     - A sink stalled for 9,000 cycles and a sink ready 35 % of the time:
+       flagged and dropped codewords and their events.

@@ -375,6 +375,9 @@ ties, by the modulo comparison above) gives the output pair. Entry 47 of ``b``
 is bit ``k`` and entry 46 is bit ``k+1`` of the pair that entered 23 updates
 earlier. The decision and the reliability of a bit therefore see 47 (bit
 ``k``) or 46 (bit ``k+1``) later bits, which fits the 64-bit tail of a window.
+Note that the survivors need not have merged 47 bits back, in particular when
+many branch metrics are limited to 255, so the entries must be read from the
+best state of the same update and not of the one before.
 
 The a posteriori value of a bit, in quarter nats, is ``r`` for decision 0 and
 ``-r`` for decision 1. With ``r_in`` the prior code of the same bit, the
@@ -460,7 +463,8 @@ input, so the start flag stays out of the loop. The register exchange loop
 holds an 8-way choice of a precomputed minimum (one for each pattern of
 disagreeing predecessors), a 7-bit compare and the select. The best state is
 found by a tree of modulo compares over two cycles, in parallel with the
-register exchange.
+metric differences, and it reaches the pick in the cycle in which the
+exchange registers hold the same update.
 
 Checkers
 --------
@@ -523,5 +527,23 @@ initial state.
        an erased flush, and a reset in mid-window followed by a window in
        the first cycle after it. The reference decisions of the first
        window, at a low noise level, must match the written bits.
+   * - ``test-det_sova_engine``
+     - Every emitted decision and LLR of 300 random windows on each of three
+       seeds equals the C model (``dv/model/sova_model.c``), with
+       ``|p1|`` up to 160, ``|p2|`` up to 120 and ``v`` from 30 to 72, 60
+       table derivations and a reset in mid-window. The model's own spread,
+       candidate difference and compare checks must stay inside the bounds
+       above.
+   * - ``test-det_sova_corners``
+     - The same with every coefficient field at a limit of its register or
+       drawn over its whole range (``p1`` and ``p2`` from -512 to 511,
+       ``v`` from 0 to 127, ``g1`` and ``g2`` from -128 to 127), including
+       sets with every field at its lowest or highest value, 24 table
+       derivations from the same corners, and the maximum priors against
+       maximum-error samples, on three seeds.
+   * - ``test-top_sova_far_predictors``
+     - The first four sectors of the noise convergence run from far-off
+       predictors at the top level: every LLR and decision beat equals the
+       detector model.
 
 Timing and area have not been signed off in the project flow.
