@@ -184,9 +184,10 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x080``
      - NS_CTRL
      - RW
-     - ``0x00080400``
+     - ``0x04080400``
      - ``0`` FREEZE (``ns_freeze``), ``10:8`` PRED_STEP (``ns_pred_step``),
-       ``19:16`` VAR_SHIFT (``ns_var_shift``)
+       ``19:16`` VAR_SHIFT (``ns_var_shift``), ``27:24`` SNR_MARGIN
+       (``ns_snr_margin``)
    * - ``0x084``
      - TA_CTRL
      - RW

@@ -31,6 +31,7 @@ module wrc_noise_stats (
     input wire         cfg_ns_freeze,
     input wire [  2:0] cfg_ns_pred_step,
     input wire [  3:0] cfg_ns_var_shift,
+    input wire [  3:0] cfg_ns_snr_margin,
 
     // write-back record
     output wire        wb_valid,
@@ -63,6 +64,10 @@ module wrc_noise_stats (
   localparam VAR_W = 56;
   localparam DESC_W = 252;
   localparam HISTORY_W = 16;
+  localparam ZONES = 4;
+  localparam SNR_W = 16;
+  localparam MARGIN_W = 4;
+  localparam BOUND_W = 27;
 
   localparam [31:0] COEF_STRIDE = COEF_W;
   localparam [31:0] VAR_STRIDE = VAR_W;
@@ -91,6 +96,8 @@ module wrc_noise_stats (
   reg                   stage_freeze_reg;
   reg  [           2:0] stage_step_reg;
   reg  [           3:0] stage_shift_reg;
+  reg  [  WRC_ZONE_W-1:0] stage_zone_reg;
+  reg  [    MARGIN_W-1:0] stage_margin_reg;
 
   // queue of taken sectors
   reg  [     ENTRY_W:0] write_entry_reg;
@@ -106,6 +113,8 @@ module wrc_noise_stats (
   reg  [           2:0] entry_step_reg                                       [0:ENTRIES-1];
   reg  [           3:0] entry_shift_reg                                      [0:ENTRIES-1];
   reg                   entry_abort_reg                                      [0:ENTRIES-1];
+  reg  [  WRC_ZONE_W-1:0] entry_zone_reg                                       [0:ENTRIES-1];
+  reg  [    MARGIN_W-1:0] entry_margin_reg                                     [0:ENTRIES-1];
 
   wire                  take = word_cws && !drop_reg;
   wire [   ENTRY_W-1:0] take_entry = write_entry_reg[ENTRY_W-1:0];
@@ -153,6 +162,8 @@ module wrc_noise_stats (
       stage_freeze_reg <= cfg_ns_freeze;
       stage_step_reg   <= cfg_ns_pred_step;
       stage_shift_reg  <= cfg_ns_var_shift;
+      stage_zone_reg   <= word_zone;
+      stage_margin_reg <= cfg_ns_snr_margin;
     end
     if (word_head && !word_cws) begin
       stage_history_reg <= fr_data[31:16];
@@ -167,6 +178,8 @@ module wrc_noise_stats (
       entry_step_reg[take_entry]   <= stage_step_reg;
       entry_shift_reg[take_entry]  <= stage_shift_reg;
       entry_abort_reg[take_entry]  <= word_eos && word_abort;
+      entry_zone_reg[take_entry]   <= stage_zone_reg;
+      entry_margin_reg[take_entry] <= stage_margin_reg;
     end else if (word_eos && taken_reg) begin
       entry_abort_reg[last_entry] <= word_abort;
     end
@@ -333,9 +346,13 @@ module wrc_noise_stats (
   // block updates and the sector report
   wire               report_now;
   wire [ENTRY_W-1:0] report_entry;
+  wire [ENTRY_W-1:0] bound_entry;
+  reg                report_check_reg;
+  reg  [BOUND_W-1:0] report_bound_reg;
 
   wrc_noise_stats_update #(
-      .ENTRY_W(ENTRY_W)
+      .ENTRY_W(ENTRY_W),
+      .BOUND_W(BOUND_W)
   ) u_update (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -364,6 +381,9 @@ module wrc_noise_stats (
       .report_abort (entry_abort_reg[report_entry]),
       .report_freeze(entry_freeze_reg[report_entry]),
       .report_seq   (entry_seq_reg[report_entry]),
+      .bound_entry  (bound_entry),
+      .report_check (report_check_reg),
+      .report_bound (report_bound_reg),
       .wb_valid     (wb_valid),
       .wb_seq       (wb_seq),
       .wb_p1        (wb_p1),
@@ -383,6 +403,45 @@ module wrc_noise_stats (
       free_entry_reg <= {(ENTRY_W + 1) {1'b0}};
     end else if (report_now) begin
       free_entry_reg <= free_entry_reg + 1'b1;
+    end
+  end
+
+  // running snr estimate of each zone
+  reg  [     SNR_W-1:0] estimate_reg                   [0:ZONES-1];
+  reg  [     ZONES-1:0] known_reg;
+  reg  [WRC_ZONE_W-1:0] report_zone_reg;
+
+  wire [WRC_ZONE_W-1:0] bound_zone = entry_zone_reg[bound_entry];
+  wire [  MARGIN_W-1:0] bound_margin = entry_margin_reg[bound_entry];
+  wire [     SNR_W-1:0] bound_estimate = estimate_reg[bound_zone];
+
+  // records below the estimate by more than the margin are withheld
+  always @(posedge clk) begin
+    report_check_reg <= known_reg[bound_zone] && (bound_margin != {MARGIN_W{1'b0}});
+    report_bound_reg <= {bound_estimate[SNR_W-1], bound_estimate, 10'd0} -
+        {{(BOUND_W - MARGIN_W - 13) {1'b0}}, bound_margin, 13'd0} - 27'd512;
+    if (report_now) begin
+      report_zone_reg <= entry_zone_reg[report_entry];
+    end
+  end
+
+  wire [     SNR_W-1:0] report_estimate = estimate_reg[report_zone_reg];
+  wire [       SNR_W:0] estimate_error = {stat_snr[SNR_W-1], stat_snr} -
+      {report_estimate[SNR_W-1], report_estimate};
+  wire [     SNR_W-1:0] estimate_step = {estimate_error[SNR_W], estimate_error[SNR_W:2]};
+  wire [     SNR_W-1:0] estimate_next = report_estimate + estimate_step;
+  wire                  estimate_load = stat_valid && (stat_bits != 17'd0);
+
+  integer zone;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      known_reg <= {ZONES{1'b0}};
+      for (zone = 0; zone < ZONES; zone = zone + 1) begin
+        estimate_reg[zone] <= {SNR_W{1'b0}};
+      end
+    end else if (estimate_load) begin
+      known_reg[report_zone_reg] <= 1'b1;
+      estimate_reg[report_zone_reg] <= known_reg[report_zone_reg] ? estimate_next : stat_snr;
     end
   end
 

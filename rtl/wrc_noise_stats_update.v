@@ -1,5 +1,6 @@
 module wrc_noise_stats_update #(
-    parameter ENTRY_W = 5
+    parameter ENTRY_W = 5,
+    parameter BOUND_W = 27
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,6 +37,11 @@ module wrc_noise_stats_update #(
     input  wire               report_abort,
     input  wire               report_freeze,
     input  wire [        2:0] report_seq,
+
+    // withholding bound of the reported sector, looked up a cycle ahead
+    output wire [ENTRY_W-1:0] bound_entry,
+    input  wire               report_check,
+    input  wire [ BOUND_W-1:0] report_bound,
 
     output reg         wb_valid,
     output reg [  2:0] wb_seq,
@@ -294,6 +300,13 @@ module wrc_noise_stats_update #(
 
   assign report_now   = last_2_reg;
   assign report_entry = entry_2_reg;
+  assign bound_entry  = entry_1_reg;
+
+  // the product is below the bound exactly when the rounded estimate is below the zone's limit
+  wire signed [BOUND_W-1:0] snr_product_wide = $signed(
+      {{(BOUND_W - 24) {snr_product_reg[23]}}, snr_product_reg}
+  );
+  wire withheld = report_check && (snr_product_wide < $signed(report_bound));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -302,7 +315,7 @@ module wrc_noise_stats_update #(
       evt_done    <= 1'b0;
       evt_discard <= 1'b0;
     end else begin
-      wb_valid    <= last_2_reg && !report_abort && !report_freeze;
+      wb_valid    <= last_2_reg && !report_abort && !report_freeze && !withheld;
       stat_valid  <= last_2_reg && !report_abort;
       evt_done    <= last_2_reg && !report_abort;
       evt_discard <= last_2_reg && report_abort;

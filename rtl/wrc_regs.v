@@ -49,6 +49,7 @@ module wrc_regs (
     output wire        cfg_ns_freeze,
     output wire [ 2:0] cfg_ns_pred_step,
     output wire [ 3:0] cfg_ns_var_shift,
+    output wire [ 3:0] cfg_ns_snr_margin,
     output wire        cfg_ta_en,
     output wire [ 8:0] cfg_ta_threshold,
     output wire [ 9:0] cfg_ta_hangover,
@@ -382,6 +383,7 @@ module wrc_regs (
   assign cfg_ns_freeze = global_reg[global_field_lsb(GF_NS_FREEZE)];
   assign cfg_ns_pred_step = global_reg[global_field_lsb(GF_NS_PRED_STEP)+:3];
   assign cfg_ns_var_shift = global_reg[global_field_lsb(GF_NS_VAR_SHIFT)+:4];
+  assign cfg_ns_snr_margin = global_reg[global_field_lsb(GF_NS_SNR_MARGIN)+:4];
   assign cfg_ta_en = global_reg[global_field_lsb(GF_TA_EN)];
   assign cfg_ta_threshold = global_reg[global_field_lsb(GF_TA_THRESHOLD)+:9];
   assign cfg_ta_hangover = global_reg[global_field_lsb(GF_TA_HANGOVER)+:10];

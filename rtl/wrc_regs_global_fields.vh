@@ -34,7 +34,8 @@ localparam GF_TA_HANGOVER = 25;
 localparam GF_EQ_ADAPT_TAPS = 26;
 localparam GF_EQ_ADAPT_TARGET = 27;
 localparam GF_EQ_FREEZE = 28;
-localparam GLOBAL_FIELDS = 29;
+localparam GF_NS_SNR_MARGIN = 29;
+localparam GLOBAL_FIELDS = 30;
 
 function [REG_WORD_W-1:0] global_field_word;
   input integer field;
@@ -72,6 +73,7 @@ function [REG_WORD_W-1:0] global_field_word;
       GF_EQ_ADAPT_TAPS: offset = 28;
       GF_EQ_ADAPT_TARGET: offset = 28;
       GF_EQ_FREEZE: offset = 28;
+      GF_NS_SNR_MARGIN: offset = 32;
       default: offset = 14;
     endcase
     global_field_word = offset[REG_WORD_W-1:0];
@@ -95,6 +97,7 @@ function integer global_field_pos;
       GF_NS_VAR_SHIFT: global_field_pos = 16;
       GF_TA_THRESHOLD: global_field_pos = 4;
       GF_TA_HANGOVER: global_field_pos = 16;
+      GF_NS_SNR_MARGIN: global_field_pos = 24;
       default: global_field_pos = 0;
     endcase
   end
@@ -132,6 +135,7 @@ function integer global_field_width;
       GF_EQ_ADAPT_TAPS: global_field_width = 1;
       GF_EQ_ADAPT_TARGET: global_field_width = 1;
       GF_EQ_FREEZE: global_field_width = 1;
+      GF_NS_SNR_MARGIN: global_field_width = 4;
       default: global_field_width = 12;
     endcase
   end
@@ -160,6 +164,7 @@ function [REG_W-1:0] global_field_reset;
       GF_NS_VAR_SHIFT: global_field_reset = 8;
       GF_TA_THRESHOLD: global_field_reset = 448;
       GF_TA_HANGOVER: global_field_reset = 64;
+      GF_NS_SNR_MARGIN: global_field_reset = 4;
       default: global_field_reset = 0;
     endcase
   end

@@ -213,6 +213,7 @@ module wrc_top (
     wire cfg_ns_freeze;
     wire [2:0] cfg_ns_pred_step;
     wire [3:0] cfg_ns_var_shift;
+    wire [3:0] cfg_ns_snr_margin;
     wire cfg_ta_en;
     wire [8:0] cfg_ta_threshold;
     wire [9:0] cfg_ta_hangover;
@@ -646,6 +647,7 @@ module wrc_top (
         .cfg_ns_freeze(cfg_ns_freeze),
         .cfg_ns_pred_step(cfg_ns_pred_step),
         .cfg_ns_var_shift(cfg_ns_var_shift),
+        .cfg_ns_snr_margin(cfg_ns_snr_margin),
         .cfg_ta_en(cfg_ta_en),
         .cfg_ta_threshold(cfg_ta_threshold),
         .cfg_ta_hangover(cfg_ta_hangover),
@@ -758,6 +760,7 @@ module wrc_top (
         .cfg_ns_freeze(cfg_ns_freeze),
         .cfg_ns_pred_step(cfg_ns_pred_step),
         .cfg_ns_var_shift(cfg_ns_var_shift),
+        .cfg_ns_snr_margin(cfg_ns_snr_margin),
         .wb_valid(wb_ns_valid),
         .wb_seq(wb_ns_seq),
         .wb_p1(wb_ns_p1),

@@ -116,13 +116,15 @@
 #define WRC_EQ_CTRL_FREEZE_MASK             0x00000004u
 
 #define WRC_NS_CTRL                         0x080u
-#define WRC_NS_CTRL_RESET                   0x00080400u
+#define WRC_NS_CTRL_RESET                   0x04080400u
 #define WRC_NS_CTRL_FREEZE_SHIFT            0
 #define WRC_NS_CTRL_FREEZE_MASK             0x00000001u
 #define WRC_NS_CTRL_PRED_STEP_SHIFT         8
 #define WRC_NS_CTRL_PRED_STEP_MASK          0x00000700u
 #define WRC_NS_CTRL_VAR_SHIFT_SHIFT         16
 #define WRC_NS_CTRL_VAR_SHIFT_MASK          0x000f0000u
+#define WRC_NS_CTRL_SNR_MARGIN_SHIFT        24
+#define WRC_NS_CTRL_SNR_MARGIN_MASK         0x0f000000u
 
 #define WRC_TA_CTRL                         0x084u
 #define WRC_TA_CTRL_RESET                   0x00401c00u

@@ -56,9 +56,10 @@ Ports
      - in
      - 320, 320, 224
      - live noise-predictor fields of the four zones, as on the detector bank
-   * - ``cfg_ns_freeze``, ``cfg_ns_pred_step``, ``cfg_ns_var_shift``
+   * - ``cfg_ns_freeze``, ``cfg_ns_pred_step``, ``cfg_ns_var_shift``,
+       ``cfg_ns_snr_margin``
      - in
-     - 1, 3, 4
+     - 1, 3, 4, 4
      - settings, see `Configuration fields`_
    * - ``wb_valid``, ``wb_seq``, ``wb_p1``, ``wb_p2``, ``wb_var``
      - out
@@ -93,10 +94,10 @@ lane ``i`` when ``ns_keep[i]`` is set.
 In the cycle in which a sector's SOS word is on ``fr_*``, the unit commits:
 it latches ``np_p1``, ``np_p2`` and ``np_var`` of the zone named by the
 word's ZONE field from ``zone_np_*``, the SEQ, the target ``g1`` and ``g2``
-from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, and the three
-settings. These are the same coefficients that the detector bank derives its
-table set from for the sector. The committed values of a taken sector are
-used when its decisions arrive, however many sectors are in flight.
+from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, the ZONE field and
+the four settings. These are the same coefficients that the detector bank
+derives its table set from for the sector. The committed values of a taken
+sector are used when its decisions arrive, however many sectors are in flight.
 
 The unit keeps the samples of the words from CWS to CWE in its ring, and
 lanes 2 and 3 of the word before CWS as ``y[-2]`` and ``y[-1]``. Decisions
@@ -228,9 +229,10 @@ Write-back and timing
 Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
 ``ns_*`` inputs. In cycle ``t + 12``:
 
-* a sector that did not abort and did not commit with ``cfg_ns_freeze`` set
-  presents its record, ``wb_valid`` high with ``wb_seq`` the committed SEQ and
-  ``wb_p1``, ``wb_p2`` and ``wb_var`` the results above;
+* a sector that did not abort, did not commit with ``cfg_ns_freeze`` set and
+  is not withheld (see `Record withholding`_) presents its record,
+  ``wb_valid`` high with ``wb_seq`` the committed SEQ and ``wb_p1``,
+  ``wb_p2`` and ``wb_var`` the results above;
 * a sector that did not abort presents its status, ``stat_valid`` and
   ``evt_done`` high with ``stat_seq``, ``stat_snr``, ``stat_bits`` and
   ``stat_mse``, whether frozen or not;
@@ -245,6 +247,45 @@ from ``t + 14`` on takes the new values. The next sector is usually already
 committed by then, so in back-to-back reading of one zone the results of
 sector ``n`` are first used by sector ``n + 2``, and the zone adapts as two
 interleaved chains of sectors.
+
+Record withholding
+------------------
+
+A sector whose decisions are much worse than those of its zone's recent
+sectors would pull the zone's predictors and variances away from where they
+settle. This happens when the timing loop slips inside a sector, because
+every decision after the slip is then off by a bit and the detector decides
+on samples it was not tuned for. Such a sector still reports its status, but
+its record is withheld.
+
+The unit keeps for each zone ``z`` a running SNR estimate ``EST(z)`` (16-bit
+two's complement, 1/16 dB) and a flag ``KNOWN(z)``. Let ``m`` be the
+``cfg_ns_snr_margin`` committed with the sector and ``z`` the ZONE field of
+its SOS word. The record of a sector that would otherwise be presented is
+withheld when
+
+``m != 0``, ``KNOWN(z)`` is set and ``SNR < EST(z) - 8 m``,
+
+so ``m`` is the margin in half decibels. A withheld sector presents its status
+and ``evt_done`` in cycle ``t + 12`` as usual and keeps ``wb_valid`` low.
+
+Every presented status with ``BITS > 0`` then updates the estimate of its
+zone at the end of cycle ``t + 12``:
+
+``EST(z) = SNR`` when ``KNOWN(z)`` was clear, otherwise
+``EST(z) = EST(z) + ((SNR - EST(z)) >>> 2)``, and ``KNOWN(z)`` is set.
+
+Withheld and frozen sectors update the estimate too, and aborted sectors do
+not. A later sector is judged against the estimate after every earlier
+status, because the runs of two reported sectors end at least 128 beats
+apart (``L`` is at least 512). A zone whose channel really does get worse
+therefore has its records withheld only until the estimate has followed,
+which takes two sectors for a drop of 3.5 dB with the reset margin of 2 dB.
+Sectors that improve on the estimate are never withheld, so a zone started
+from poor coefficients converges as before. The estimates are cleared only by
+reset. They are not cleared when software rewrites a zone, so software that
+loads coefficients much worse than the zone's last ones should set the margin
+to 0 for the next few sectors.
 
 Convergence
 -----------
@@ -328,6 +369,12 @@ Configuration fields
      - global
      - 8
      - variance weight ``2^-s`` a bit; values below 7 run as 7
+   * - ``ns_snr_margin``
+     - 4
+     - global
+     - 4
+     - margin below the zone's SNR estimate at which a record is withheld,
+       in 1/2 dB; 0 sends every record
 
 The settings are latched at the commit, so a change takes effect with the
 next sector whose SOS word is on ``fr_*``. The zone fields ``np_p1``,
@@ -336,8 +383,8 @@ next sector whose SOS word is on ``fr_*``. The zone fields ``np_p1``,
 Reset
 -----
 
-``rst_n`` clears the queue of taken sectors, the ring pointers, the pipeline
-and every output. A sector whose SOS word or decisions are in flight at the
+``rst_n`` clears the queue of taken sectors, the ring pointers, the pipeline,
+the zone SNR estimates and every output. A sector whose SOS word or decisions are in flight at the
 reset is not reported. The first ``fr_*`` word after the release is taken as
 a sector start only if it carries SOS, and the first ``ns_*`` beat is
 expected to carry ``ns_first``. Both ports have no backpressure, and nothing

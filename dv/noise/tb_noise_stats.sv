@@ -41,6 +41,7 @@ module tb_noise_stats;
   logic         cfg_ns_freeze = 0;
   logic [  2:0] cfg_ns_pred_step = 3'd4;
   logic [  3:0] cfg_ns_var_shift = 4'd8;
+  logic [  3:0] cfg_ns_snr_margin = 4'd4;
 
   wire          wb_valid;
   wire  [  2:0] wb_seq;
@@ -75,6 +76,7 @@ module tb_noise_stats;
       .cfg_ns_freeze     (cfg_ns_freeze),
       .cfg_ns_pred_step  (cfg_ns_pred_step),
       .cfg_ns_var_shift  (cfg_ns_var_shift),
+      .cfg_ns_snr_margin (cfg_ns_snr_margin),
       .wb_valid          (wb_valid),
       .wb_seq            (wb_seq),
       .wb_p1             (wb_p1),
@@ -111,6 +113,7 @@ module tb_noise_stats;
     bit          freeze;
     int          step;
     int          shift;
+    int          margin;
   } sector_t;
 
   typedef struct {
@@ -118,6 +121,8 @@ module tb_noise_stats;
     bit          status;
     bit          discard;
     int          seq;
+    int          zone;
+    int          margin;
     int          p1[PATTERNS];
     int          p2[PATTERNS];
     int          var_code[PATTERNS];
@@ -253,6 +258,8 @@ module tb_noise_stats;
       end
     end
     r.seq = s.seq;
+    r.zone = s.zone;
+    r.margin = s.margin;
     r.discard = s.abort;
     r.status = !s.abort;
     r.record = !s.abort && !s.freeze;
@@ -275,6 +282,11 @@ module tb_noise_stats;
   report_t expected[$];
   int expected_due[$];
   bit running = 0;
+
+  // running snr estimate of each zone, from the reports
+  int estimate[4];
+  bit estimate_known[4];
+  int withheld_seen = 0;
 
   function automatic int clip_sample(int value);
     return value > 127 ? 127 : (value < -127 ? -127 : value);
@@ -346,6 +358,7 @@ module tb_noise_stats;
         cfg_ns_freeze = $urandom_range(0, 5) == 0;
         cfg_ns_pred_step = 3'($urandom_range(0, 7));
         cfg_ns_var_shift = 4'($urandom_range(0, 15));
+        cfg_ns_snr_margin = $urandom_range(0, 3) == 0 ? 4'($urandom_range(0, 15)) : 4'd4;
         for (int c = 0; c < PATTERNS; c++) begin
           s.p1[c] = $signed(zone_np_p1[10*(8*s.zone+c)+:10]);
           s.p2[c] = $signed(zone_np_p2[10*(8*s.zone+c)+:10]);
@@ -354,6 +367,7 @@ module tb_noise_stats;
         s.freeze = cfg_ns_freeze;
         s.step = cfg_ns_pred_step;
         s.shift = cfg_ns_var_shift;
+        s.margin = cfg_ns_snr_margin;
         sectors[index] = s;
       end
       sb[SB_SOS] = (k == 0);
@@ -430,6 +444,16 @@ module tb_noise_stats;
       end else begin
         r = expected.pop_front();
         void'(expected_due.pop_front());
+        if (r.record && r.margin != 0 && estimate_known[r.zone] &&
+            r.snr < estimate[r.zone] - 8 * r.margin) begin
+          r.record = 0;
+          withheld_seen++;
+        end
+        if (r.status && r.bits != 0) begin
+          estimate[r.zone] = estimate_known[r.zone] ?
+              estimate[r.zone] + int'(floor_shift(r.snr - estimate[r.zone], 2)) : r.snr;
+          estimate_known[r.zone] = 1;
+        end
         checks++;
         if (wb_valid !== r.record || stat_valid !== r.status || evt_done !== r.status ||
             evt_discard !== r.discard)
@@ -532,6 +556,7 @@ module tb_noise_stats;
     ns_last = 0;
     expected.delete();
     expected_due.delete();
+    estimate_known = '{default: 0};
     seq_count = 0;
     repeat (3) @(negedge clk);
     checks++;
@@ -540,12 +565,12 @@ module tb_noise_stats;
     running = 1;
     run_sectors(12, 64, 900, 3);
 
-    if (errors == 0 && reports_seen > 30 && records_seen > 20)
-      $display("PASS tb_noise_stats: %0d checks, %0d reports, %0d records", checks, reports_seen,
-               records_seen);
+    if (errors == 0 && reports_seen > 30 && records_seen > 20 && withheld_seen > 2)
+      $display("PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld", checks,
+               reports_seen, records_seen, withheld_seen);
     else
-      $display("FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records", errors,
-               checks, reports_seen, records_seen);
+      $display("FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld",
+               errors, checks, reports_seen, records_seen, withheld_seen);
     $finish;
   end
 

@@ -119,6 +119,7 @@ module tb_regs;
   logic cfg_ns_freeze;
   logic [2:0] cfg_ns_pred_step;
   logic [3:0] cfg_ns_var_shift;
+  logic [3:0] cfg_ns_snr_margin;
   logic cfg_ta_en;
   logic [8:0] cfg_ta_threshold;
   logic [9:0] cfg_ta_hangover;
@@ -253,6 +254,7 @@ module tb_regs;
       .cfg_ns_freeze          (cfg_ns_freeze),
       .cfg_ns_pred_step       (cfg_ns_pred_step),
       .cfg_ns_var_shift       (cfg_ns_var_shift),
+      .cfg_ns_snr_margin      (cfg_ns_snr_margin),
       .cfg_ta_en              (cfg_ta_en),
       .cfg_ta_threshold       (cfg_ta_threshold),
       .cfg_ta_hangover        (cfg_ta_hangover),
@@ -543,7 +545,8 @@ module tb_regs;
                  13'd0, cfg_acq_comp, 3'd0, cfg_acq_gear, cfg_acq_bits}, model['h034]);
     expect_equal({label, " cfg_trk_gear"}, 32'(cfg_trk_gear), model['h038]);
     expect_equal({label, " noise statistics controls"}, {
-                 12'd0, cfg_ns_var_shift, 5'd0, cfg_ns_pred_step, 7'd0, cfg_ns_freeze},
+                 4'd0, cfg_ns_snr_margin, 4'd0, cfg_ns_var_shift, 5'd0, cfg_ns_pred_step, 7'd0,
+                 cfg_ns_freeze},
                  model['h080]);
     expect_equal({label, " asperity controls"}, {
                  6'd0, cfg_ta_hangover, 3'd0, cfg_ta_threshold, 3'd0, cfg_ta_en}, model['h084]);
