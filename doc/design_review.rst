@@ -146,7 +146,10 @@ built yet says so, and its test does not exist yet.
      - A write-back record is applied only when the framer reports a sync hit
        completed without abort for that sector, and only if no staging copy
        has reached the zone since the sector started.
-     - ``top_wb_discard``, ``regs_unit``
+     - ``top_wb_discard``, ``regs_unit``, ``top_ns_discard`` and
+       ``top_ns_replay_discard`` (no noise record from a sector without sync
+       or an aborted one), ``top_ns_withhold`` (the noise record of a sector
+       far below its zone's SNR estimate is withheld)
    * - C2
      - With an early abort, three or more line sectors can be in the
        detector at once, and a second table set was overwritten in use.
@@ -165,7 +168,8 @@ built yet says so, and its test does not exist yet.
      - ``sova_engine``, ``det_sova_engine`` (erased runs),
        ``noise_unit_stats`` (erased samples against the testbench's
        reference) and ``top_ta_mid_sector`` (erased bits left out of the
-       noise statistics against the model).
+       noise statistics against the model), ``top_ns_replay_discard`` (the
+       same with replays running).
    * - C4
      - A sector start in the middle of a multi-register coefficient update
        commits half of the old set and half of the new one.

@@ -142,6 +142,12 @@ model, so every read of a live noise-predictor field, NS_SNR, NS_BITS,
 NS_MSE, TA_COUNT and the interrupt bits TA, NS_DONE and NS_DISCARD is
 checked.
 
+The model keeps the running SNR estimate of each zone and withholds a record
+as the chapter's section Record withholding states. It decides when the
+status is presented, so the order of statuses alone fixes each decision. A
+case can require a number of withheld records (``+min_withheld``), so that a
+test written for the rule keeps exercising it.
+
 With ``+llr_model=1`` the detector model runs on every sector of the
 closed-loop model's ``fr_*`` stream with the noise-predictor fields that the
 register model holds in the cycle of the SOS word. Every beat on
@@ -154,6 +160,15 @@ pattern, the least-squares predictor of the noise from the decided bits and
 the variance of what it leaves. It is the reference for the settled values
 in ``top_ns_converge`` and, accumulated over all earlier sectors, the noise
 statistics of the double-precision model in ``make target-ns-ber``.
+
+The convergence check counts the reported sectors of its zone. It judges the
+record of every sector from ``+converge_after`` on against the mean of the
+records of the later sectors, lists a withheld sector without judging it, and
+logs for every sector of the zone the detector model's decision errors
+against the written bits, the chapter's SNR estimate from the written bits
+and from the decisions, and, for a sector with more than one error in eight
+bits, the shift of the written bits that fits each block of 2,048 decisions
+best. A sector that slipped shows as a shift that grows from block to block.
 
 Loop-hold checks
 ~~~~~~~~~~~~~~~~
@@ -476,7 +491,9 @@ units outside the sample path.
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
        known predictor, and the bit-exact statistics settling next to it
-       from wrong starting values; aborted and frozen sectors
+       from wrong starting values; aborted and frozen sectors; record
+       withholding over 15 sectors in two zones with the noise raised and
+       lowered, against zone estimates tracked in the check itself
      - Noise statistics chapter, as written in the model
      - passes
    * - ``top_ns_converge``
@@ -484,7 +501,8 @@ units outside the sample path.
        and wrong variance codes, noise write-back on, a sink that is always
        ready: every record from the 20th sector on within 8 predictor and 2
        variance codes of the settled values (mean of the records after the
-       20th), the double-precision estimate of those sectors reported beside
+       20th, a withheld record listed and not judged), the double-precision
+       estimate of those sectors reported beside
        them, every LLR and decision beat, every record and report, and the
        live bank, NS_SNR and NS_BITS polled. ``make target-ns-converge-far``
        runs 46 sectors from predictors far from where they settle.
@@ -509,6 +527,62 @@ units outside the sample path.
        them
      - Noise statistics, Sectors and Write-back and timing
      - passes
+   * - ``top_ns_withhold``
+     - zone 0 is copied to a target that no longer fits its equalizer (``g1``
+       44 and ``g2`` 4 instead of 56 and 16) while zone 2 keeps the
+       reference, NS_CTRL.SNR_MARGIN is 0 for one sector, and the reference
+       is copied back: every record sent or withheld as the model's zone
+       estimates decide, at least two withheld, NS_SNR and the live
+       predictor fields of both zones polled
+     - Noise statistics, Record withholding
+     - see Status
+   * - ``top_ns_replay``
+     - eight 4,096-bit sectors in zones 0 and 1 with the noise write-back on,
+       each replayed once, with extrinsic gaps, 5 % line stalls with bursts
+       of up to 40 cycles and 10 % replay stalls with bursts of up to 100:
+       every record, report and event in its cycle, NS_SNR, NS_BITS, every
+       NS_MSE, IRQ_RAW with NS_DONE and NS_DISCARD unmasked (``irq``
+       compared), the live predictor fields of both zones, and every line and
+       replay beat against the detector model
+     - Noise statistics, Write-back and timing; Sample buffer, Port
+       arbitration
+     - see Status
+   * - ``top_ns_slot_lock``
+     - five 4,096-bit sectors, each requested while it is written, so its
+       slot is reserved during the sector and locked by the replay from the
+       sector's end, while its last decisions still reach the statistics;
+       records, reports and registers against the model, every replay beat
+       against the detector model
+     - Sample buffer, Port arbitration; interface specification, Sample
+       buffer slots
+     - see Status
+   * - ``top_ns_slot_taken``
+     - two 512-bit sectors requested eight times each in turn with
+       ``m_axis_rllr`` held for 9,000 cycles, so the replay buffers fill, one
+       replay stays loading with its slot locked and the packet behind it
+       reserves the other slot. Each of the next three 512-bit sectors, at
+       the shortest gap, takes the slot of the sector before it while that
+       sector's decisions are still on their way (the case requires three).
+       Records, reports and registers against the model.
+     - interface specification, Sample buffer slots; Noise statistics,
+       Sectors
+     - see Status
+   * - ``top_ns_replay_discard``
+     - with replays running, a sector without sync, one aborted at codeword
+       bit 1,700 and one with an asperity at codeword bit 2,000 between
+       complete sectors of zone 2: nothing from the sync miss, NS_DISCARD and
+       no record from the aborted sector, the erased bits of the asperity
+       sector left out, the live predictor fields, NS_SNR, NS_BITS, TA_COUNT
+       and IRQ_RAW polled, and the loop-hold checks
+     - Noise statistics, Sectors and Noise of one bit; design review C1, C3
+     - see Status
+   * - ``top_ns_replay_freeze``
+     - NS_CTRL.FREEZE set and cleared at sector starts and toggled inside
+       sectors of zone 3 while every complete sector is replayed twice:
+       frozen sectors report without a record, the live bank keeps the last
+       record
+     - Noise statistics, Configuration fields
+     - see Status
    * - ``top_ta_mid_sector``
      - an asperity of 2.5 units in the middle of a 4,096-bit codeword with
        detection on (threshold 448): the loop-hold checks, the front-end
@@ -616,7 +690,9 @@ The lock of a replay is released, in the model, when the next replay starts
 or when its last replay beat is transferred. The design releases it earlier,
 when the last window has read its last pair, which the ports do not show. The
 cases therefore place every new sector either well inside a loading replay
-or after its output.
+or after its output. The model logs the slot that each sector takes and the
+slots held at that moment, and a case can require a number of sectors that
+take the slot of the sector just before them (``expect_reuse``).
 
 The model also checks the replay registers that the cases poll: STATE, AGE
 and TAG of every slot in RP_SLOTS and RP_SLOT_TAGS once eight cycles have
@@ -785,21 +861,33 @@ frequency back.
 The tests of the noise feature were run on the design of the branch with
 the noise statistics and the asperity detector wired, each directly from the
 shared top-level binary, together with every earlier top-level test, which
-all pass. ``top_ns_converge`` fails the convergence figure of its chapter:
-the two sectors of the run that report an SNR of 8.9 dB instead of about
-12.4 dB are written back like the others and move the zone by up to nine
-variance codes, and the cause of their drop was not investigated. Every
-stream, record and register of that run matches the model. Its settled
-variance codes are within two codes of the double-precision estimate of the
-same sectors, and its predictors within ten codes except for patterns 1 and
-6, whose predictor pairs differ by up to 50 codes along the line on which
-only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0 in that test, because at
-2 % the 1,024-beat line FIFO overflows after about seven back-to-back
-36,864-bit codewords. ``make target-ns-converge-far`` was run once: its
-records are within the tolerance from the 39th sector on, as the chapter
-states, but two LLR beats of two sectors detected with the far-off starting
-predictors differ from the detector model, and one decision with them, so the
-run fails. The cause is not yet found.
+all pass. ``top_ns_converge`` fails the convergence figure of its chapter.
+Its 22nd sector reports an SNR of 8.9 dB instead of about 12.4 dB, because
+the timing loop runs about 0.3 % off in frequency through that sector and
+slips continuously: its decisions fit the written bits shifted by 1, 6, 11,
+18, 26 and 39 bits in its first six blocks of 2,048 bits. The model and the
+design agree on that sector, and the record withholding of the chapter now
+keeps its record out of the zone. The 20th sector's record is still 10.2
+predictor codes from the run's settled values, so the run is within 8
+predictor and 2 variance codes from the 21st sector on, one sector later than
+the chapter states. Every stream, record and register of that run matches the
+model. Its settled variance codes are within two codes of the
+double-precision estimate of the same sectors, and its predictors within ten
+codes except for patterns 1 and 6, whose predictor pairs lie along the line
+on which only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0
+in that test, because at 2 % the 1,024-beat line FIFO overflows after about
+seven back-to-back 36,864-bit codewords. ``make target-ns-converge-far`` was
+run once before record withholding: its records are within the tolerance
+from the 39th sector on, as the chapter states, but two LLR beats of two
+sectors detected with the far-off starting predictors differ from the
+detector model, and one decision with them, so the run fails. The cause is
+not yet found.
+
+``top_ns_withhold``, ``top_ns_replay``, ``top_ns_slot_lock``,
+``top_ns_slot_taken``, ``top_ns_replay_discard`` and ``top_ns_replay_freeze``
+pass on the design with record withholding, in which the noise statistics
+still keep their samples in their own ring, so they do not yet exercise a
+read-back from the sample buffer.
 
 Open points
 -----------

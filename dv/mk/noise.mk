@@ -58,6 +58,18 @@ $(eval $(call noise_top_test,top_ta_mid_sector,ta_mid_sector.case,45,+asperities
 $(eval $(call noise_top_test,top_ta_preamble,ta_preamble.case,46,+asperities=1))
 $(eval $(call noise_top_test,top_ta_sync_mark,ta_sync_mark.case,47,+asperities=1 +expect_none=112))
 
+# the statistics next to replays, which share the sample buffer's port with their read-back, and
+# record withholding; the decoder model drives the extrinsic stream where a case has replay lines
+TESTS += top_ns_replay top_ns_slot_lock top_ns_slot_taken top_ns_replay_discard top_ns_replay_freeze
+TESTS += top_ns_withhold
+
+$(eval $(call noise_top_test,top_ns_replay,noise_replay.case,61,+ldpc_seed=61 +asperities=0 +stall=5 +stall_burst=40 +rstall=10 +rstall_burst=100))
+$(eval $(call noise_top_test,top_ns_slot_lock,noise_slot_lock.case,62,+ldpc_seed=62 +asperities=0 +rstall=10))
+$(eval $(call noise_top_test,top_ns_slot_taken,noise_slot_taken.case,63,+ldpc_seed=63 +asperities=0))
+$(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,+ldpc_seed=64 +asperities=1 +stall=5 +rstall=30 +rstall_burst=200))
+$(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
+$(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))
+
 # the double-precision model and the target harness take the noise estimate too
 DET_DOUBLE_C += dv/model/noise_double.c
 DET_TOP_C += dv/model/noise_double.c

@@ -9,6 +9,9 @@
 #include "wrc_model.h"
 
 #define REPORT_LIMIT 12
+#define RESULTS_DUE 8
+/* cycles by which the design may present a result after the chapter's t + 12 */
+#define RESULT_LATE 0
 #define QUEUE 16
 #define MAX_WORDS (WRC_CW_MAX / 4 + 64)
 
@@ -87,15 +90,22 @@ static struct {
   long long records;
   long long reports;
   long long discards;
+  long long withheld;
   long long ns_compared;
   long long ns_mismatches;
   long long ta_events;
   wrc_ns_out_t last_report;
 
+  /* model results not yet presented by the design, oldest first */
+  wrc_ns_out_t due[RESULTS_DUE];
+  int64_t due_cycle[RESULTS_DUE];
+  int due_count;
+
   /* records of the converging zone, and the double-precision estimate of its sectors */
   int seq_zone[8];
-  int records_in_zone;
+  int records_in_zone;      /* reported sectors of the zone, each with its record or none */
   int record_alloc;
+  uint8_t *record_sent;
   wrc_ns_coef_t *record;
   int64_t *record_cycle;
   int *record_snr;
@@ -108,6 +118,10 @@ static struct {
   uint8_t onset_seen[WRC_CHANNEL_MAX_ASPERITIES];
   cycle_log_t *log;
 } nt;
+
+extern wrc_channel_t *sp_channel_handle(void);
+
+static uint32_t ns_snr_seen;
 
 static void mismatch(const char *what) {
   nt.mismatches++;
@@ -124,6 +138,7 @@ static struct {
   int asperities;           /* hold windows expected, or -1 */
   int unfreeze_within;      /* cycles after a hold in which f or g must move again, or 0 */
   int expect_none;          /* tag of a sector that must leave nothing, or -1 */
+  int min_withheld;         /* records the case must see withheld, or -1 */
 } want;
 
 int wrc_noise_expect_none(int tag) { return want.expect_none >= 0 && tag == want.expect_none; }
@@ -136,10 +151,14 @@ void sp_noise_configure(int llr_model, int converge_zone, int converge_after, in
   want.converge_after = converge_after;
   want.asperities = asperities;
   want.unfreeze_within = unfreeze_within;
+  want.min_withheld = -1;
 }
+
+void sp_noise_expect(int min_withheld) { want.min_withheld = min_withheld; }
 
 void wrc_noise_top_begin(void) {
   memset(&nt, 0, sizeof(nt));
+  ns_snr_seen = 0;
   nt.enabled = want.llr_model;
   nt.ns = wrc_ns_new();
 }
@@ -256,6 +275,102 @@ static void add_reference(const model_sector_t *s) {
   free(bits);
 }
 
+/*
+ * Decision errors of the detector model against the written bits, and the
+ * chapter's SNR estimate of the same samples from the written bits and from
+ * the decisions, so that a sector with a low reported SNR shows whether its
+ * samples or its decisions are at fault.
+ */
+static void log_sector(const model_sector_t *s) {
+  const wrc_det_packet_t *p = &s->packet;
+  wrc_channel_t *channel = sp_channel_handle();
+  const wrc_sector_t *truth = NULL;
+  for (int i = 0; channel && i < wrc_channel_sector_count(channel); i++) {
+    if (wrc_channel_sector(channel, i)->tag == p->tag) {
+      truth = wrc_channel_sector(channel, i);
+    }
+  }
+  int n = p->received;
+  if (p->aborted || n <= 0 || !truth || truth->cw_len < n) {
+    return;
+  }
+  int g1 = wrc_desc_g1(s->desc);
+  int g2 = wrc_desc_g2(s->desc);
+  int state = wrc_desc_state(s->desc);
+  long errors = 0;
+  long used = 0;
+  double se_truth = 0.0;
+  double se_decided = 0.0;
+  double si = 0.0;
+  int64_t first_error = -1;
+  int64_t last_error = -1;
+  for (int b = 0; b < n; b++) {
+    int a[2][3];
+    int y[3];
+    for (int j = 0; j < 3; j++) {
+      int k = b - j;
+      int word = (k + WRC_HEAD_BITS) / 4;
+      int lane = (k + WRC_HEAD_BITS) % 4;
+      y[j] = word < s->words ? wrc_signed(s->data[word] >> (8 * lane), 8) : WRC_ERASED;
+      a[0][j] = k < 0 ? (state >> (-k - 1)) & 1 : truth->cw[k];
+      a[1][j] = k < 0 ? (state >> (-k - 1)) & 1 : p->dec[k];
+    }
+    if (p->dec[b] != truth->cw[b]) {
+      errors++;
+      last_error = b;
+      first_error = first_error < 0 ? b : first_error;
+    }
+    if (y[0] == WRC_ERASED || y[1] == WRC_ERASED || y[2] == WRC_ERASED) {
+      continue;
+    }
+    double level[2];
+    for (int t = 0; t < 2; t++) {
+      level[t] = 64.0 * (2 * a[t][0] - 1) + g1 * (2 * a[t][1] - 1) + g2 * (2 * a[t][2] - 1);
+    }
+    se_truth += (2.0 * y[0] - level[0]) * (2.0 * y[0] - level[0]);
+    se_decided += (2.0 * y[0] - level[1]) * (2.0 * y[0] - level[1]);
+    si += level[1] * level[1];
+    used++;
+  }
+  printf("noise sector: tag %d zone %d, %d bits, %ld decision errors of the detector model against the written bits "
+         "(bits %lld to %lld), estimate %.2f dB from the written bits and %.2f dB from the decisions over %ld bits\n",
+         p->tag, p->zone, n, errors, (long long)first_error, (long long)last_error,
+         se_truth > 0 ? 10.0 * log10(si / se_truth) : 0.0, se_decided > 0 ? 10.0 * log10(si / se_decided) : 0.0,
+         used);
+
+  /* a slipped sector matches the written bits shifted by whole bits, block by block */
+  if (errors * 8 > n) {
+    printf("noise sector: tag %d, best shift of the written bits and its errors in blocks of 2,048 bits:", p->tag);
+    for (int from = 0; from < n; from += 2048) {
+      int best = 0;
+      long fewest = -1;
+      for (int shift = -48; shift <= 48; shift++) {
+        long shifted = 0;
+        for (int b = from; b < from + 2048 && b < n; b++) {
+          int k = b + shift;
+          shifted += k < 0 || k >= truth->cw_len || p->dec[b] != truth->cw[k];
+        }
+        if (fewest < 0 || shifted < fewest) {
+          fewest = shifted;
+          best = shift;
+        }
+      }
+      printf(" %d/%ld", best, fewest);
+    }
+    printf("\n");
+  }
+}
+
+/* every completed apb read of NS_SNR whose value changed, for the log */
+void wrc_noise_top_apb(int write, int addr, uint32_t data) {
+  if (write || addr != 0x160 || data == ns_snr_seen) {
+    return;
+  }
+  ns_snr_seen = data;
+  printf("noise register: NS_SNR reads 0x%08x in cycle %lld (seq %u, %.2f dB)\n", data, (long long)nt.cycle,
+         data >> 16 & 7, wrc_signed(data & 0xffff, 16) / 16.0);
+}
+
 /* the closed-loop model's fr_ word of this cycle, with the zone fields of this cycle */
 static void model_fr(const wrc_word_t *w, const wrc_np_coef_t zone_coef[WRC_ZONES]) {
   if (!w->valid) {
@@ -289,6 +404,9 @@ static void model_fr(const wrc_word_t *w, const wrc_np_coef_t zone_coef[WRC_ZONE
       mismatch(text);
     }
     s->modelled = 1;
+    if (want.converge_zone >= 0) {
+      log_sector(s);
+    }
     if (want.converge_zone >= 0 && nt.records_in_zone >= want.converge_after) {
       add_reference(s);
     }
@@ -389,7 +507,6 @@ static void compare_results(const wrc_ns_out_t *model, const wrc_ns_out_t *rtl, 
 }
 
 extern const wrc_channel_cycle_t *sp_channel_last(void);
-extern wrc_channel_t *sp_channel_handle(void);
 
 static void log_cycle(const wrc_sp_t *sp, const wrc_sp_cycle_t *loop, const wrc_word_t *fe_rtl, int vga,
                       int offset) {
@@ -442,37 +559,82 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   wrc_ns_beat_t beat = {nt.ns_valid, nt.ns_dec, nt.ns_keep, nt.ns_first, nt.ns_last};
   wrc_ns_out_t ns_out;
   wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, &settings->ns, reset, &ns_out);
-  events->ns = ns_out.wb;
-  events->ns_stat = ns_out.stat;
-  events->events |= (uint32_t)loop->fe.evt_ta << WRC_IRQ_TA | (uint32_t)ns_out.evt_done << WRC_IRQ_NS_DONE |
-                    (uint32_t)ns_out.evt_discard << WRC_IRQ_NS_DISCARD;
   if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
     nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = wrc_sb_zone(loop->fr.word.sb);
   }
+
+  /*
+   * The design's results are matched in order with the model's, and the
+   * register model takes each in the cycle the design presents it.
+   */
+  wrc_ns_out_t presented = ns_out;
+  if (nt.known && !reset) {
+    memset(&presented, 0, sizeof(presented));
+    if (ns_out.wb.valid || ns_out.stat.valid || ns_out.evt_discard) {
+      if (nt.due_count == RESULTS_DUE) {
+        ns_check("model results waiting for the design", -1, RESULTS_DUE - 1, RESULTS_DUE);
+      } else {
+        nt.due[nt.due_count] = ns_out;
+        nt.due_cycle[nt.due_count] = nt.cycle;
+        nt.due_count++;
+      }
+    }
+    const wrc_ns_out_t *r = &nt.rtl;
+    int rtl_any = r->wb.valid || r->stat.valid || r->evt_done || r->evt_discard;
+    int late = nt.due_count > 0 && nt.cycle - nt.due_cycle[0] >= RESULT_LATE;
+    if (rtl_any && nt.due_count == 0) {
+      ns_check("result presented with none due", -1, 0, 1);
+    }
+    if ((rtl_any || late) && nt.due_count > 0) {
+      presented = nt.due[0];
+      compare_results(&presented, r, loop->fe.evt_ta);
+      memmove(&nt.due[0], &nt.due[1], (size_t)(nt.due_count - 1) * sizeof(nt.due[0]));
+      memmove(&nt.due_cycle[0], &nt.due_cycle[1], (size_t)(nt.due_count - 1) * sizeof(nt.due_cycle[0]));
+      nt.due_count--;
+      if (!rtl_any) {
+        memset(&presented, 0, sizeof(presented));
+      }
+    } else {
+      ns_check("evt_ta", -1, loop->fe.evt_ta, nt.rtl_evt_ta);
+    }
+  } else {
+    nt.due_count = 0;
+  }
+  events->ns = presented.wb;
+  events->ns_stat = presented.stat;
+  events->events |= (uint32_t)loop->fe.evt_ta << WRC_IRQ_TA | (uint32_t)presented.evt_done << WRC_IRQ_NS_DONE |
+                    (uint32_t)presented.evt_discard << WRC_IRQ_NS_DISCARD;
   if (nt.known && !reset) {
     log_cycle(sp, loop, fe_rtl, vga, offset);
-    if (ns_out.wb.valid && nt.seq_zone[ns_out.wb.seq & 7] == want.converge_zone) {
+    if (presented.stat.valid && nt.seq_zone[presented.stat.seq & 7] == want.converge_zone) {
       if (nt.records_in_zone == nt.record_alloc) {
         nt.record_alloc = nt.record_alloc ? 2 * nt.record_alloc : 64;
         nt.record = realloc(nt.record, (size_t)nt.record_alloc * sizeof(*nt.record));
         nt.record_cycle = realloc(nt.record_cycle, (size_t)nt.record_alloc * sizeof(*nt.record_cycle));
         nt.record_snr = realloc(nt.record_snr, (size_t)nt.record_alloc * sizeof(*nt.record_snr));
+        nt.record_sent = realloc(nt.record_sent, (size_t)nt.record_alloc);
       }
-      nt.record_snr[nt.records_in_zone] = ns_out.stat.snr;
-      nt.record[nt.records_in_zone] = ns_out.wb.coef;
+      nt.record_sent[nt.records_in_zone] = (uint8_t)presented.wb.valid;
+      nt.record_snr[nt.records_in_zone] = presented.stat.snr;
+      nt.record[nt.records_in_zone] = presented.wb.coef;
       nt.record_cycle[nt.records_in_zone] = nt.cycle;
       nt.records_in_zone++;
     }
     if (!nt.results_probed) {
       ns_check("results probed by the testbench", -1, 1, 0);
     }
-    compare_results(&ns_out, &nt.rtl, loop->fe.evt_ta);
-    nt.records += ns_out.wb.valid;
-    nt.reports += ns_out.stat.valid;
-    nt.discards += ns_out.evt_discard;
+    nt.records += presented.wb.valid;
+    nt.reports += presented.stat.valid;
+    nt.discards += presented.evt_discard;
+    nt.withheld += presented.withheld;
+
+    if (presented.withheld) {
+      printf("noise stats: cycle %lld, record of seq %d (zone %d, snr %d/16 dB) withheld\n", (long long)nt.cycle,
+             presented.stat.seq, nt.seq_zone[presented.stat.seq & 7], presented.stat.snr);
+    }
     nt.ta_events += loop->fe.evt_ta;
-    if (ns_out.stat.valid) {
-      nt.last_report = ns_out;
+    if (presented.stat.valid) {
+      nt.last_report = presented;
     }
   }
   nt.results_probed = 0;
@@ -697,31 +859,43 @@ static int check_asperities(void) {
 }
 
 /*
- * Records of the converging zone from converge_after on stay within the
- * tolerance of the values at which the zone settles, the mean of the records
- * after converge_after, and those values against the double-precision
- * estimate.
+ * Records of the converging zone's sectors from converge_after on stay within
+ * the tolerance of the values at which the zone settles, the mean of the
+ * records of later sectors, and those values against the double-precision
+ * estimate. A sector whose record was withheld is listed and not judged.
  */
 static int check_convergence(void) {
   char text[200];
   int bad = 0;
   int n = nt.records_in_zone;
   int from = want.converge_after + 1;
-  if (n < from + 4) {
-    snprintf(text, sizeof(text), "%d records of zone %d, at least %d needed", n, want.converge_zone, from + 4);
+  int later = 0;
+  for (int r = from; r < n; r++) {
+    later += nt.record_sent[r];
+  }
+  if (later < 4) {
+    snprintf(text, sizeof(text), "%d records of zone %d after sector %d, at least 4 needed", later,
+             want.converge_zone, want.converge_after);
     return check_failed(text);
   }
   double settled[3][WRC_NS_PATTERNS];
   for (int c = 0; c < WRC_NS_PATTERNS; c++) {
     settled[0][c] = settled[1][c] = settled[2][c] = 0.0;
     for (int r = from; r < n; r++) {
-      settled[0][c] += nt.record[r].p1[c] / (double)(n - from);
-      settled[1][c] += nt.record[r].p2[c] / (double)(n - from);
-      settled[2][c] += nt.record[r].var[c] / (double)(n - from);
+      if (nt.record_sent[r]) {
+        settled[0][c] += nt.record[r].p1[c] / (double)later;
+        settled[1][c] += nt.record[r].p2[c] / (double)later;
+        settled[2][c] += nt.record[r].var[c] / (double)later;
+      }
     }
   }
   int first_within = -1;
   for (int r = 0; r < n; r++) {
+    if (!nt.record_sent[r]) {
+      printf("noise converge: sector %d of zone %d, cycle %lld, snr %.2f dB, record withheld\n", r,
+             want.converge_zone, (long long)nt.record_cycle[r], nt.record_snr[r] / 16.0);
+      continue;
+    }
     double worst_p = 0.0;
     double worst_v = 0.0;
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
@@ -733,7 +907,7 @@ static int check_convergence(void) {
       worst_v = dv > worst_v ? dv : worst_v;
     }
     int within = worst_p <= WRC_NS_CONVERGE_P && worst_v <= WRC_NS_CONVERGE_V;
-    printf("noise converge: record %d of zone %d, cycle %lld, snr %.2f dB, worst distance %.2f predictor and %.2f "
+    printf("noise converge: sector %d of zone %d, cycle %lld, snr %.2f dB, worst distance %.2f predictor and %.2f "
            "variance codes%s\n",
            r, want.converge_zone, (long long)nt.record_cycle[r], nt.record_snr[r] / 16.0, worst_p, worst_v,
            within ? "" : ", outside");
@@ -753,7 +927,7 @@ static int check_convergence(void) {
   for (int c = 0; c < WRC_NS_PATTERNS; c++) printf(" %.1f", settled[1][c]);
   printf(", var");
   for (int c = 0; c < WRC_NS_PATTERNS; c++) printf(" %.1f", settled[2][c]);
-  printf("\nnoise converge: within %d predictor and %d variance codes from record %d on, required from record %d\n",
+  printf("\nnoise converge: within %d predictor and %d variance codes from sector %d on, required from sector %d\n",
          WRC_NS_CONVERGE_P, WRC_NS_CONVERGE_V, first_within, want.converge_after);
   if (bad) {
     bad = check_failed("a record past the stated number of sectors is outside the tolerance");
@@ -780,9 +954,14 @@ static int check_convergence(void) {
 int wrc_noise_top_end(void) {
   int bad = 0;
   const char *error = wrc_ns_error(nt.ns);
-  printf("noise stats: %lld records, %lld reports, %lld discards, %lld asperities, %lld fields compared, %lld "
-         "mismatches\n",
-         nt.records, nt.reports, nt.discards, nt.ta_events, nt.ns_compared, nt.ns_mismatches);
+  printf("noise stats: %lld records, %lld withheld, %lld reports, %lld discards, %lld asperities, %lld fields "
+         "compared, %lld mismatches\n",
+         nt.records, nt.withheld, nt.reports, nt.discards, nt.ta_events, nt.ns_compared, nt.ns_mismatches);
+  if (want.min_withheld >= 0 && nt.withheld < want.min_withheld) {
+    printf("noise stats: %lld records withheld, the case needs at least %d to exercise the rule\n", nt.withheld,
+           want.min_withheld);
+    bad++;
+  }
   if (nt.reports) {
     const wrc_ns_stat_t *r = &nt.last_report.stat;
     printf("noise stats: last report seq %d, snr %d/16 dB over %d bits, mse", r->seq, r->snr, r->bits);
@@ -790,6 +969,10 @@ int wrc_noise_top_end(void) {
       printf(" %u", r->mse[c]);
     }
     printf("\n");
+  }
+  if (nt.due_count > 0) {
+    printf("noise stats: %d results of the model not presented by the end of the run\n", nt.due_count);
+    bad++;
   }
   if (error) {
     printf("noise stats: the model refused its input, %s\n", error);
@@ -804,6 +987,7 @@ int wrc_noise_top_end(void) {
   free(nt.record);
   free(nt.record_cycle);
   free(nt.record_snr);
+  free(nt.record_sent);
   wrc_ns_free(nt.ns);
   nt.ns = NULL;
   if (!nt.enabled) {

@@ -142,6 +142,8 @@ static struct {
   int expect_replays;
   int expect_drops;
   int expect_length;
+  int expect_reuse;
+  int reuses;
   int64_t hold;
   int64_t hold_start;
   int64_t hold_until;
@@ -229,6 +231,7 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "expect_replays")) rp.expect_replays = (int)value;
   else if (!strcmp(key, "expect_drops")) rp.expect_drops = (int)value;
   else if (!strcmp(key, "expect_length")) rp.expect_length = (int)value;
+  else if (!strcmp(key, "expect_reuse")) rp.expect_reuse = (int)value;
   else if (!strcmp(key, "hold")) rp.hold = value;
   else if (!strcmp(key, "hold_start")) rp.hold_start = value;
   else if (!strcmp(key, "expect_ext_stall")) rp.expect_ext_stall = value;
@@ -389,7 +392,14 @@ void rp_fr(int data, int sb, long long desc) {
     int earlier = 0;
     for (int i = 0; i < rp.fr_open; i++) earlier += rp.sector[i].tag == s->tag;
     s->channel_index = channel_sector_of(s->tag, earlier);
+    int before = -1;
+    int held = 0;
+    for (int i = 0; i < WRC_RP_SLOTS; i++) held |= (rp.table.slot[i].locked || rp.table.slot[i].reserved) << i;
     s->slot = wrc_rp_sector_start(&rp.table, s->tag, rp.fr_open);
+    if (s->slot >= 0 && rp.fr_open > 0 && rp.sector[rp.fr_open - 1].slot == s->slot) before = rp.fr_open - 1;
+    rp.reuses += before >= 0;
+    printf("replay: cycle %lld sector tag %d takes slot %d, slots held by replays 0x%x%s\n", (long long)rp.cycle,
+           s->tag, s->slot, held, before >= 0 ? ", the slot of the sector before it" : "");
     rp.slot_event = rp.cycle;
     if (s->slot < 0) {
       snprintf(text, sizeof(text), "sector tag %d started with every slot held", s->tag);
@@ -949,7 +959,10 @@ static void check_slots(int addr, uint32_t data) {
   }
 }
 
+extern void wrc_noise_top_apb(int write, int addr, uint32_t data);
+
 void rp_apb(int write, int addr, int data) {
+  wrc_noise_top_apb(write, addr, (uint32_t)data);
   if (!rp.enabled) return;
   if (!write && addr == REG_IRQ_RAW) {
     rp.last_irq_read = rp.cycle;
@@ -1067,6 +1080,11 @@ int rp_end(void) {
   if (rp.expect_length >= 0 && rp.length_errors != rp.expect_length) {
     snprintf(text, sizeof(text), "%d replays with a length error, the case expects %d", rp.length_errors,
              rp.expect_length);
+    fail(text);
+  }
+  if (rp.reuses < rp.expect_reuse) {
+    snprintf(text, sizeof(text), "%d sectors took the slot of the sector before them, the case expects at least %d",
+             rp.reuses, rp.expect_reuse);
     fail(text);
   }
   if (rp.expect_drops >= 0 && rp.drops != rp.expect_drops) {

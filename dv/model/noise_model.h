@@ -16,6 +16,7 @@ typedef struct {
   int freeze;
   int pred_step;
   int var_shift;
+  int snr_margin;
 } wrc_ns_cfg_t;
 
 /* write-back record and status report of one sector */

@@ -15,6 +15,7 @@
 /* a taken sector: its committed values and its codeword samples */
 typedef struct {
   int seq;
+  int zone;
   int g1;
   int g2;
   int state;
@@ -52,6 +53,8 @@ typedef struct {
 
 typedef struct {
   int64_t cycle;
+  int zone;
+  int margin;
   wrc_ns_out_t out;
 } ns_pending_t;
 
@@ -67,6 +70,8 @@ struct wrc_ns_model {
   ns_run_t run;
   ns_pending_t pending[NS_PENDING];
   int pending_count;
+  int estimate[WRC_ZONES];  /* running snr estimate of each zone, 1/16 dB */
+  int known[WRC_ZONES];
   int errors;
   char error[160];
 };
@@ -164,6 +169,7 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     }
     ns_sector_t *s = calloc(1, sizeof(*s));
     s->seq = wrc_sb_seq(sb);
+    s->zone = wrc_sb_zone(sb);
     s->g1 = wrc_desc_g1(w->desc);
     s->g2 = wrc_desc_g2(w->desc);
     s->state = wrc_desc_state(w->desc);
@@ -315,6 +321,8 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     p = &m->pending[m->pending_count++];
     memset(p, 0, sizeof(*p));
     p->cycle = m->cycle + NS_DELAY;
+    p->zone = s->zone;
+    p->margin = s->cfg.snr_margin & 15;
   }
   if (!s->closed) {
     fail(m, "a run ended before the last fr_ word of its sector");
@@ -385,6 +393,25 @@ static void ns_beat(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
   }
 }
 
+/* a record well below its zone's running snr estimate is withheld, and every status moves the estimate */
+static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out) {
+  *out = p->out;
+  if (!out->stat.valid) {
+    return;
+  }
+  int z = p->zone & 3;
+  int snr = wrc_signed((uint32_t)out->stat.snr, 16);
+  if (out->wb.valid && p->margin != 0 && m->known[z] && snr < m->estimate[z] - 8 * p->margin) {
+    memset(&out->wb, 0, sizeof(out->wb));
+    out->withheld = 1;
+  }
+  if (out->stat.bits > 0) {
+    int moved = m->estimate[z] + (int)floor_shift(snr - m->estimate[z], 2);
+    m->estimate[z] = m->known[z] ? wrc_signed((uint32_t)moved, 16) : snr;
+    m->known[z] = 1;
+  }
+}
+
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
                  const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out) {
   memset(out, 0, sizeof(*out));
@@ -395,7 +422,7 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
   }
   for (int i = 0; i < m->pending_count; i++) {
     if (m->pending[i].cycle == m->cycle) {
-      *out = m->pending[i].out;
+      present(m, &m->pending[i], out);
       memmove(&m->pending[i], &m->pending[i + 1], (size_t)(m->pending_count - i - 1) * sizeof(ns_pending_t));
       m->pending_count--;
       break;

@@ -19,6 +19,7 @@ void wrc_settings_reset(wrc_settings_t *settings) {
   settings->al_skip = 64;
   settings->ns.pred_step = 4;
   settings->ns.var_shift = 8;
+  settings->ns.snr_margin = 4;
   wrc_fr_cfg_reset_values(&settings->fr);
 }
 

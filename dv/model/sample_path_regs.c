@@ -34,7 +34,7 @@ static const reg_entry_t global_table[] = {
     {0x050, WRC_ACCESS_RW, 0x00009000u, 0x0000ffffu},  /* FR_CODEWORD_LENGTH */
     {0x060, WRC_ACCESS_RW, 0x00000c4au, 0x0000ffffu},  /* TR_FREQ_CLAMP */
     {0x070, WRC_ACCESS_RW, 0x00000000u, 0x00000007u},  /* EQ_CTRL */
-    {0x080, WRC_ACCESS_RW, 0x00080400u, 0x000f0701u},  /* NS_CTRL */
+    {0x080, WRC_ACCESS_RW, 0x04080400u, 0x0f0f0701u},  /* NS_CTRL */
     {0x084, WRC_ACCESS_RW, 0x00401c00u, 0x03ff1ff1u},  /* TA_CTRL */
     {0x100, WRC_ACCESS_W1C, 0x00000000u, WRC_IRQ_BITS}, /* IRQ_RAW */
     {0x104, WRC_ACCESS_RW, 0x00000000u, WRC_IRQ_BITS},  /* IRQ_MASK */
@@ -326,6 +326,7 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
   s->ns.freeze = (int)(ns_ctrl & 1);
   s->ns.pred_step = (int)((ns_ctrl >> 8) & 7);
   s->ns.var_shift = (int)((ns_ctrl >> 16) & 15);
+  s->ns.snr_margin = (int)((ns_ctrl >> 24) & 15);
   s->al_skip = (int)(g[0x024 >> 2] & 0xff);
   uint32_t tr_ctrl = g[0x030 >> 2];
   uint32_t tr_acq = g[0x034 >> 2];

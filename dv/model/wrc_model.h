@@ -546,6 +546,7 @@ typedef struct {
   wrc_ns_stat_t stat;
   int evt_done;
   int evt_discard;
+  int withheld;             /* a record was due and held back; not a port */
 } wrc_ns_out_t;
 
 typedef struct wrc_ns_model wrc_ns_model_t;

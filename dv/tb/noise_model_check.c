@@ -27,6 +27,9 @@ static const double true_p1[8] = {0.45, 0.30, 0.20, 0.10, 0.35, -0.10, 0.25, 0.1
 static const double true_p2[8] = {-0.10, 0.05, 0.15, -0.20, 0.00, 0.10, -0.05, 0.20};
 static const double true_sigma[8] = {4.0, 5.0, 6.0, 4.5, 5.5, 7.0, 3.5, 6.5};
 
+static double noise_scale = 1.0;
+static int sector_zone = 1;
+
 typedef struct {
   int length;
   int state;
@@ -53,7 +56,7 @@ static void make_sector(sector_data_t *d, int length, int g1, int g2) {
     int a1 = d->bits[k + 3];
     int a2 = d->bits[k + 2];
     int c = a0 | a1 << 1 | a2 << 2;
-    double e = true_sigma[c] * gauss() + true_p1[c] * e1 + true_p2[c] * e2;
+    double e = noise_scale * true_sigma[c] * gauss() + true_p1[c] * e1 + true_p2[c] * e2;
     double level = 32.0 * ((2 * a0 - 1) + g1 / 64.0 * (2 * a1 - 1) + g2 / 64.0 * (2 * a2 - 1));
     double y = floor(level + e + 0.5);
     d->y[k + 4] = y > 127 ? 127 : y < -127 ? -127 : (int)y;
@@ -97,7 +100,7 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
     wrc_word_t word;
     memset(&word, 0, sizeof(word));
     word.valid = 1;
-    word.sb = wrc_sb_sector(seq, 1, 7);
+    word.sb = wrc_sb_sector(seq, sector_zone, 7);
     if (w == 0) {
       word.sb |= 1u << WRC_SB_SOS;
       word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
@@ -182,7 +185,7 @@ int main(void) {
 
   /* the bit-exact statistics converge from wrong values, fed back as by write-back */
   wrc_ns_model_t *m = wrc_ns_new();
-  wrc_ns_cfg_t cfg = {0, 4, 8};
+  wrc_ns_cfg_t cfg = {0, 4, 8, 0};
   wrc_ns_coef_t coef;
   for (int c = 0; c < 8; c++) {
     coef.p1[c] = c & 1 ? 200 : -200;
@@ -232,6 +235,58 @@ int main(void) {
   for (int c = 0; c < 8; c++) same &= out.stat.mse[c] == (uint32_t)wrc_ns_variance_state(coef.var[c]);
   check(out.evt_done && !out.wb.valid && out.stat.valid && same, "a frozen sector reports its committed variances");
   free_sector(&d);
+  check(wrc_ns_error(m) == NULL, "the model accepted every input");
+  wrc_ns_free(m);
+
+  /*
+   * Record withholding on a fresh model: the estimate of each zone is tracked
+   * here from the reported SNRs by the chapter's rule, and every sector's
+   * record must be sent or withheld as that estimate says.
+   */
+  m = wrc_ns_new();
+  static const struct {
+    int zone;
+    double scale;
+    int margin;
+    int freeze;
+    int abort;
+  } plan[] = {
+      {0, 1.0, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 1.5, 4, 0, 0}, {2, 1.5, 4, 0, 0}, {0, 1.5, 4, 0, 0},
+      {0, 1.5, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 2.0, 0, 0, 0}, {0, 2.0, 4, 1, 0}, {0, 1.0, 4, 0, 1},
+      {0, 2.0, 15, 0, 0}, {0, 2.0, 2, 0, 0}, {0, 1.0, 4, 0, 0}, {2, 1.0, 1, 0, 0}, {0, 1.0, 4, 0, 0},
+  };
+  int estimate[WRC_ZONES] = {0, 0, 0, 0};
+  int known[WRC_ZONES] = {0, 0, 0, 0};
+  int wrong = 0;
+  int withheld = 0;
+  int sent = 0;
+  for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
+    wrc_ns_cfg_t rule = {plan[i].freeze, 4, 8, plan[i].margin};
+    int z = plan[i].zone;
+    noise_scale = plan[i].scale;
+    sector_zone = z;
+    make_sector(&d, 2048, 56, 16);
+    int delay = run_sector(m, &d, (int)i & 7, &coef, &rule, plan[i].abort, &out);
+    int snr = out.stat.snr;
+    int held = !plan[i].abort && !plan[i].freeze && rule.snr_margin != 0 && known[z] &&
+               snr < estimate[z] - 8 * rule.snr_margin;
+    int record = !plan[i].abort && !plan[i].freeze && !held;
+    int ok = delay == 12 && out.wb.valid == record && out.stat.valid == !plan[i].abort;
+    printf("     sector %u zone %d: snr %d/16 dB, estimate %s%d/16 dB, margin %d, record %s%s\n", i, z, snr,
+           known[z] ? "" : "unknown ", estimate[z], rule.snr_margin,
+           plan[i].abort ? "none (aborted)" : plan[i].freeze ? "none (frozen)" : held ? "withheld" : "sent",
+           ok ? "" : ", model differs");
+    wrong += !ok;
+    withheld += held;
+    sent += record;
+    if (!plan[i].abort && out.stat.bits > 0) {
+      estimate[z] = known[z] ? estimate[z] + (int)floor((snr - estimate[z]) / 4.0) : snr;
+      known[z] = 1;
+    }
+    free_sector(&d);
+  }
+  check(wrong == 0 && withheld >= 3 && sent >= 6,
+        "records are withheld below the zone's estimate by the margin, and the estimate follows every status");
   check(wrc_ns_error(m) == NULL, "the model accepted every input");
   wrc_ns_free(m);
 
