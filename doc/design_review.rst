@@ -234,3 +234,53 @@ requirements and the changed plan.
        2,222 of the last sector: every bit received before the fall is in the
        packet), ``top_idle_flush``, ``fe_aligner_smoke`` (erased padding with
        decision 0).
+
+Noise statistics read-back
+--------------------------
+
+The noise statistics now read their samples back from the sample buffer
+instead of keeping a ring of their own. This change has not yet had a review
+by reviewers outside the work. The rows below are the cases that its designer
+worked through, with the test that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - N1
+     - With two slots held by replays, or with short sectors, a later sector
+       takes the slot of a sector whose decisions are still arriving and
+       overwrites the words the statistics have not read yet, so the sector
+       would be measured on another sector's samples.
+     - high
+     - A sector whose slot word was overwritten before the beat that needs it
+       is lost and presents only ``evt_discard``. The rule depends only on
+       ``fr_*`` and ``ns_*`` cycles, so the model follows it exactly.
+     - ``noise_unit_stats`` (the decisions of one sector held back 1,500
+       cycles), ``top_ns_slot_taken``
+   * - N2
+     - The read-back comes last at the buffer's port, so writes and two
+       replay streams can hold it off while the decisions arrive at one beat
+       a cycle, and a beat would find no samples.
+     - medium
+     - Four staged words let the requests run three words ahead. The
+       decisions of a bit come at least 24 cycles after its word is complete,
+       and the checker asserts that a request waits fewer than 12 cycles and
+       that every beat finds a staged word.
+     - ``noise_unit_stats`` (random replay reads on both streams),
+       ``top_ns_replay``, ``top_ns_slot_lock``
+   * - N3
+     - The committed values of a run sit in one register set that the next
+       run's first beat replaces, so a run that ends in its first two blocks
+       and is followed within 9 cycles takes the next run's values in its
+       last beats.
+     - low
+     - None in the RTL. Only aborted runs are that short, because the framer
+       sends codewords of at least 512 bits, and their statistics are
+       discarded. The chapter states the condition.
+     - ``noise_unit_stats`` (aborted runs down to one beat)

@@ -359,7 +359,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:701``
+     - ``wrc_regs.v:703``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -487,7 +487,7 @@ numbers below are those of the current RTL.
    * - M51
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:129``
+     - ``wrc_noise_stats_update.v:135``
      - ``if (v_sum > V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``test-noise_unit_stats``
@@ -495,7 +495,7 @@ numbers below are those of the current RTL.
    * - M52
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:382``
+     - ``wrc_noise_stats.v:552``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-noise_unit_stats``
@@ -527,7 +527,7 @@ numbers below are those of the current RTL.
    * - M57
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:180``
+     - ``wrc_noise_stats_update.v:186``
      - ``shifted = ($signed({state[Q_W-1], state}) + 19'sd128) >>> 8;``
      - ``shifted = ($signed({state[Q_W-1], state}) - 19'sd128) >>> 8;``
      - ``test-noise_unit_stats``

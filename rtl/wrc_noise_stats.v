@@ -4,7 +4,10 @@ module wrc_noise_stats (
 
     // framer stream
     input wire        fr_valid,
+    // only the history lanes are taken here, the samples come from the buffer
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [31:0] fr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [21:0] fr_sb,
     // the codeword length is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,6 +36,15 @@ module wrc_noise_stats (
     input wire [  3:0] cfg_ns_var_shift,
     input wire [  3:0] cfg_ns_snr_margin,
 
+    // sample buffer read-back
+    output wire         rb_valid,
+    input  wire         rb_ready,
+    output wire [  1:0] rb_slot,
+    output wire [ 10:0] rb_word,
+    input  wire         rb_data_valid,
+    input  wire [255:0] rb_data,
+    input  wire [  1:0] wr_slot,
+
     // write-back record
     output wire        wb_valid,
     output wire [ 2:0] wb_seq,
@@ -57,9 +69,16 @@ module wrc_noise_stats (
 
   localparam ENTRIES = 32;
   localparam ENTRY_W = 5;
-  localparam RING_WORDS = 1024;
-  localparam RING_W = 10;
   localparam BEAT_W = 14;
+  localparam SLOTS = 3;
+  localparam SLOT_W = 2;
+  localparam TAKES_W = 3;
+  localparam LINE_W = 256;
+  localparam LINE_INDEX_W = 11;
+  localparam WORD_COUNT_W = 14;
+  localparam GROUP_W = 3;
+  localparam STAGE_LINES = 4;
+  localparam STAGE_W = 2;
   localparam COEF_W = 80;
   localparam VAR_W = 56;
   localparam DESC_W = 252;
@@ -73,78 +92,122 @@ module wrc_noise_stats (
   localparam [31:0] VAR_STRIDE = VAR_W;
 
   // sector capture from the framer stream
-  wire                  word_sos = fr_valid && fr_sb[WRC_SB_SOS];
-  wire                  word_head = fr_valid && fr_sb[WRC_SB_HEAD];
-  wire                  word_cws = fr_valid && fr_sb[WRC_SB_CWS];
-  wire                  word_cwe = fr_valid && fr_sb[WRC_SB_CWE];
-  wire                  word_eos = fr_valid && fr_sb[WRC_SB_EOS];
-  wire                  word_abort = fr_sb[WRC_SB_ABORT];
-  wire [WRC_ZONE_W-1:0] word_zone = fr_sb[WRC_SB_ZONE_LSB+:WRC_ZONE_W];
-  wire [          31:0] zone_index = {{(32 - WRC_ZONE_W) {1'b0}}, word_zone};
+  wire                    word_sos = fr_valid && fr_sb[WRC_SB_SOS];
+  wire                    word_head = fr_valid && fr_sb[WRC_SB_HEAD];
+  wire                    word_cws = fr_valid && fr_sb[WRC_SB_CWS];
+  wire                    word_cwe = fr_valid && fr_sb[WRC_SB_CWE];
+  wire                    word_eos = fr_valid && fr_sb[WRC_SB_EOS];
+  wire                    word_abort = fr_sb[WRC_SB_ABORT];
+  wire [  WRC_ZONE_W-1:0] word_zone = fr_sb[WRC_SB_ZONE_LSB+:WRC_ZONE_W];
+  wire [            31:0] zone_index = {{(32 - WRC_ZONE_W) {1'b0}}, word_zone};
 
-  reg                   drop_reg;
-  reg                   store_reg;
-  reg                   taken_reg;
-  reg  [    COEF_W-1:0] stage_p1_reg;
-  reg  [    COEF_W-1:0] stage_p2_reg;
-  reg  [     VAR_W-1:0] stage_var_reg;
-  reg  [           7:0] stage_g1_reg;
-  reg  [           7:0] stage_g2_reg;
-  reg  [           3:0] stage_state_reg;
-  reg  [ HISTORY_W-1:0] stage_history_reg;
-  reg  [           2:0] stage_seq_reg;
-  reg                   stage_freeze_reg;
-  reg  [           2:0] stage_step_reg;
-  reg  [           3:0] stage_shift_reg;
+  reg                     drop_reg;
+  reg                     taken_reg;
+  reg  [      COEF_W-1:0] stage_p1_reg;
+  reg  [      COEF_W-1:0] stage_p2_reg;
+  reg  [       VAR_W-1:0] stage_var_reg;
+  reg  [             7:0] stage_g1_reg;
+  reg  [             7:0] stage_g2_reg;
+  reg  [             3:0] stage_state_reg;
+  reg  [   HISTORY_W-1:0] stage_history_reg;
+  reg  [             2:0] stage_seq_reg;
+  reg                     stage_freeze_reg;
+  reg  [             2:0] stage_step_reg;
+  reg  [             3:0] stage_shift_reg;
   reg  [  WRC_ZONE_W-1:0] stage_zone_reg;
   reg  [    MARGIN_W-1:0] stage_margin_reg;
 
   // queue of taken sectors
-  reg  [     ENTRY_W:0] write_entry_reg;
-  reg  [     ENTRY_W:0] beat_entry_reg;
+  reg  [       ENTRY_W:0] write_entry_reg;
+  reg  [       ENTRY_W:0] beat_entry_reg;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [     ENTRY_W:0] free_entry_reg;
+  reg  [       ENTRY_W:0] free_entry_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      RING_W:0] ring_write_reg;
-  reg  [    RING_W-1:0] entry_base_reg                                       [0:ENTRIES-1];
-  reg  [           2:0] entry_seq_reg                                        [0:ENTRIES-1];
-  reg                   entry_freeze_reg                                     [0:ENTRIES-1];
-  reg  [           2:0] entry_step_reg                                       [0:ENTRIES-1];
-  reg  [           3:0] entry_shift_reg                                      [0:ENTRIES-1];
-  reg                   entry_abort_reg                                      [0:ENTRIES-1];
+  reg  [      SLOT_W-1:0] entry_slot_reg                                       [0:ENTRIES-1];
+  reg  [     TAKES_W-1:0] entry_takes_reg                                      [0:ENTRIES-1];
+  reg                     entry_cwe_reg                                        [0:ENTRIES-1];
+  reg  [LINE_INDEX_W-1:0] entry_last_reg                                       [0:ENTRIES-1];
+  reg                     entry_lost_reg                                       [0:ENTRIES-1];
+  reg  [             2:0] entry_seq_reg                                        [0:ENTRIES-1];
+  reg                     entry_freeze_reg                                     [0:ENTRIES-1];
+  reg  [             2:0] entry_step_reg                                       [0:ENTRIES-1];
+  reg  [             3:0] entry_shift_reg                                      [0:ENTRIES-1];
+  reg                     entry_abort_reg                                      [0:ENTRIES-1];
   reg  [  WRC_ZONE_W-1:0] entry_zone_reg                                       [0:ENTRIES-1];
   reg  [    MARGIN_W-1:0] entry_margin_reg                                     [0:ENTRIES-1];
 
-  wire                  take = word_cws && !drop_reg;
-  wire [   ENTRY_W-1:0] take_entry = write_entry_reg[ENTRY_W-1:0];
-  wire [   ENTRY_W-1:0] last_entry = write_entry_reg[ENTRY_W-1:0] - 1'b1;
-  wire                  ring_write = take || (store_reg && fr_valid);
+  wire                    take = word_cws && !drop_reg;
+  wire [     ENTRY_W-1:0] take_entry = write_entry_reg[ENTRY_W-1:0];
+  wire [     ENTRY_W-1:0] last_entry = write_entry_reg[ENTRY_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       drop_reg        <= 1'b0;
-      store_reg       <= 1'b0;
       taken_reg       <= 1'b0;
       write_entry_reg <= {(ENTRY_W + 1) {1'b0}};
-      ring_write_reg  <= {(RING_W + 1) {1'b0}};
     end else begin
       if (word_sos) begin
         drop_reg  <= evt_pool_exhausted;
         taken_reg <= 1'b0;
-        store_reg <= 1'b0;
       end else if (evt_pool_exhausted && !taken_reg) begin
         drop_reg <= 1'b1;
       end
       if (take) begin
         taken_reg       <= 1'b1;
-        store_reg       <= !word_cwe;
         write_entry_reg <= write_entry_reg + 1'b1;
-      end else if (store_reg && word_cwe) begin
-        store_reg <= 1'b0;
       end
-      if (ring_write) begin
-        ring_write_reg <= ring_write_reg + 1'b1;
+    end
+  end
+
+  // lines of the sector being written, as the sample buffer gathers them
+  reg open_reg;
+  reg [WORD_COUNT_W-1:0] word_count_reg;
+
+  wire [WORD_COUNT_W-1:0] word_index = word_sos ? {WORD_COUNT_W{1'b0}} : word_count_reg;
+  wire [LINE_INDEX_W-1:0] word_line = word_index[GROUP_W+:LINE_INDEX_W];
+  wire in_sector = word_sos || (fr_valid && open_reg);
+  wire line_done = in_sector && ((word_index[GROUP_W-1:0] == {GROUP_W{1'b1}}) || word_eos);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg       <= 1'b0;
+      word_count_reg <= {WORD_COUNT_W{1'b0}};
+    end else if (in_sector) begin
+      open_reg       <= !word_eos;
+      word_count_reg <= word_index + 1'b1;
+    end
+  end
+
+  // owner and progress of each slot, a cycle behind the framer stream like the buffer's writes
+  reg                        sos_seen_reg;
+  reg                        line_event_reg;
+  reg     [LINE_INDEX_W-1:0] line_count_reg;
+  reg     [      SLOT_W-1:0] current_slot_reg;
+  reg     [     TAKES_W-1:0] slot_takes_reg   [0:SLOTS-1];
+  reg     [LINE_INDEX_W-1:0] slot_lines_reg   [0:SLOTS-1];
+
+  integer                    slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sos_seen_reg     <= 1'b0;
+      line_event_reg   <= 1'b0;
+      line_count_reg   <= {LINE_INDEX_W{1'b0}};
+      current_slot_reg <= {SLOT_W{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_takes_reg[slot] <= {TAKES_W{1'b0}};
+        slot_lines_reg[slot] <= {LINE_INDEX_W{1'b0}};
+      end
+    end else begin
+      sos_seen_reg   <= word_sos;
+      line_event_reg <= line_done;
+      line_count_reg <= word_eos ? {LINE_INDEX_W{1'b1}} : word_line + 1'b1;
+      if (sos_seen_reg) begin
+        current_slot_reg        <= wr_slot;
+        slot_takes_reg[wr_slot] <= slot_takes_reg[wr_slot] + 1'b1;
+        slot_lines_reg[wr_slot] <= {LINE_INDEX_W{1'b0}};
+      end else if (line_event_reg) begin
+        slot_lines_reg[current_slot_reg] <= line_count_reg;
       end
     end
   end
@@ -172,7 +235,8 @@ module wrc_noise_stats (
 
   always @(posedge clk) begin
     if (take) begin
-      entry_base_reg[take_entry]   <= ring_write_reg[RING_W-1:0];
+      entry_slot_reg[take_entry]   <= current_slot_reg;
+      entry_takes_reg[take_entry]  <= slot_takes_reg[current_slot_reg];
       entry_seq_reg[take_entry]    <= stage_seq_reg;
       entry_freeze_reg[take_entry] <= stage_freeze_reg;
       entry_step_reg[take_entry]   <= stage_step_reg;
@@ -183,29 +247,93 @@ module wrc_noise_stats (
     end else if (word_eos && taken_reg) begin
       entry_abort_reg[last_entry] <= word_abort;
     end
+    if (word_cwe && (take || taken_reg)) begin
+      entry_cwe_reg[take?take_entry : last_entry]  <= 1'b1;
+      entry_last_reg[take?take_entry : last_entry] <= word_line;
+    end else if (take) begin
+      entry_cwe_reg[take_entry] <= 1'b0;
+    end
   end
 
-  // samples and committed values
-  wire [       31:0] ring_data;
-  wire [ DESC_W-1:0] desc_data;
+  // read-back of the codeword lines, in queue order and ahead of the decisions
+  reg [ENTRY_W:0] fetch_entry_reg;
+  reg [LINE_INDEX_W-1:0] fetch_line_reg;
+  reg rb_valid_reg;
+  reg [SLOT_W-1:0] rb_slot_reg;
+  reg [LINE_INDEX_W-1:0] rb_word_reg;
+  reg [STAGE_W:0] reserved_reg;
 
-  wire [ BEAT_W-1:0] beat_index;
+  wire [ENTRY_W-1:0] fetch_entry = fetch_entry_reg[ENTRY_W-1:0];
+  wire [SLOT_W-1:0] fetch_slot = entry_slot_reg[fetch_entry];
+  wire fetch_pending = (fetch_entry_reg != write_entry_reg);
+  wire fetch_owner = (slot_takes_reg[fetch_slot] == entry_takes_reg[fetch_entry]);
+  wire fetch_written = !fetch_owner || (slot_lines_reg[fetch_slot] > fetch_line_reg);
+  wire fetch_end = entry_cwe_reg[fetch_entry] && (fetch_line_reg > entry_last_reg[fetch_entry]);
+  wire fetch_room = (reserved_reg < STAGE_LINES[STAGE_W:0]);
+  wire fetch_issue = fetch_pending && !fetch_end && fetch_written && fetch_room &&
+      (!rb_valid_reg || rb_ready);
+  wire fetch_next = fetch_pending && fetch_end;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_entry_reg <= {(ENTRY_W + 1) {1'b0}};
+      fetch_line_reg  <= {{(LINE_INDEX_W - 1) {1'b0}}, 1'b1};
+      rb_valid_reg    <= 1'b0;
+      rb_slot_reg     <= {SLOT_W{1'b0}};
+      rb_word_reg     <= {LINE_INDEX_W{1'b0}};
+    end else begin
+      if (fetch_issue) begin
+        rb_valid_reg   <= 1'b1;
+        rb_slot_reg    <= fetch_slot;
+        rb_word_reg    <= fetch_line_reg;
+        fetch_line_reg <= fetch_line_reg + 1'b1;
+      end else if (rb_ready) begin
+        rb_valid_reg <= 1'b0;
+      end
+      if (fetch_next) begin
+        fetch_entry_reg <= fetch_entry_reg + 1'b1;
+        fetch_line_reg  <= {{(LINE_INDEX_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  assign rb_valid = rb_valid_reg;
+  assign rb_slot  = rb_slot_reg;
+  assign rb_word  = rb_word_reg;
+
+  // staging lines, filled in request order
+  reg [LINE_W-1:0] stage_line_reg[0:STAGE_LINES-1];
+  reg [STAGE_W-1:0] stage_write_reg;
+  reg [STAGE_W-1:0] stage_read_reg;
+
+  wire [BEAT_W-1:0] beat_index;
   wire [ENTRY_W-1:0] beat_entry = beat_entry_reg[ENTRY_W-1:0];
-  wire [ RING_W-1:0] ring_read_addr = entry_base_reg[beat_entry] + beat_index[RING_W-1:0];
+  wire stage_pop = ns_valid && (ns_last || (beat_index[GROUP_W-1:0] == {GROUP_W{1'b1}}));
+  wire [LINE_W-1:0] stage_head = stage_line_reg[stage_read_reg];
 
-  wrc_ram_1r1w #(
-      .DEPTH(RING_WORDS),
-      .WIDTH(32)
-  ) u_ring (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (ring_write),
-      .wr_addr(ring_write_reg[RING_W-1:0]),
-      .wr_data(fr_data),
-      .rd_en  (ns_valid),
-      .rd_addr(ring_read_addr),
-      .rd_data(ring_data)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_write_reg <= {STAGE_W{1'b0}};
+      stage_read_reg  <= {STAGE_W{1'b0}};
+      reserved_reg    <= {(STAGE_W + 1) {1'b0}};
+    end else begin
+      if (rb_data_valid) begin
+        stage_write_reg <= stage_write_reg + 1'b1;
+      end
+      if (stage_pop) begin
+        stage_read_reg <= stage_read_reg + 1'b1;
+      end
+      reserved_reg <= reserved_reg + {{STAGE_W{1'b0}}, fetch_issue} - {{STAGE_W{1'b0}}, stage_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_data_valid) begin
+      stage_line_reg[stage_write_reg] <= rb_data;
+    end
+  end
+
+  wire [DESC_W-1:0] desc_data;
 
   wrc_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -246,17 +374,21 @@ module wrc_noise_stats (
     end
   end
 
-  reg               n1_valid_reg;
-  reg               n1_first_reg;
-  reg               n1_last_reg;
-  reg               n1_block_first_reg;
-  reg               n1_block_end_reg;
-  reg               n1_block_low_reg;
-  reg               n1_block_zero_reg;
-  reg               n1_parity_reg;
-  reg [ENTRY_W-1:0] n1_entry_reg;
-  reg [        3:0] n1_dec_reg;
-  reg [        3:0] n1_keep_reg;
+  reg                    n1_valid_reg;
+  reg                    n1_first_reg;
+  reg                    n1_last_reg;
+  reg                    n1_block_first_reg;
+  reg                    n1_block_end_reg;
+  reg                    n1_block_low_reg;
+  reg                    n1_block_zero_reg;
+  reg                    n1_parity_reg;
+  reg [     ENTRY_W-1:0] n1_entry_reg;
+  reg [             3:0] n1_dec_reg;
+  reg [             3:0] n1_keep_reg;
+  reg [            31:0] n1_samples_reg;
+  reg [      SLOT_W-1:0] n1_slot_reg;
+  reg [     TAKES_W-1:0] n1_takes_reg;
+  reg [LINE_INDEX_W-1:0] n1_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -279,6 +411,24 @@ module wrc_noise_stats (
     n1_entry_reg       <= beat_entry;
     n1_dec_reg         <= ns_dec;
     n1_keep_reg        <= ns_keep;
+    n1_samples_reg     <= stage_head[{beat_index[GROUP_W-1:0], 5'd0}+:32];
+    n1_slot_reg        <= entry_slot_reg[beat_entry];
+    n1_takes_reg       <= entry_takes_reg[beat_entry];
+    n1_line_reg        <= beat_index[GROUP_W+:LINE_INDEX_W] + 1'b1;
+  end
+
+  // a later sector in the same slot that has passed the beat's line overwrote it (N1)
+  wire [TAKES_W-1:0] n1_retaken = slot_takes_reg[n1_slot_reg] - n1_takes_reg;
+  wire n1_lost = (n1_retaken > {{(TAKES_W - 1) {1'b0}}, 1'b1}) ||
+      ((n1_retaken != {TAKES_W{1'b0}}) && (slot_lines_reg[n1_slot_reg] > n1_line_reg));
+
+  always @(posedge clk) begin
+    if (take) begin
+      entry_lost_reg[take_entry] <= 1'b0;
+    end
+    if (n1_valid_reg && n1_lost) begin
+      entry_lost_reg[n1_entry_reg] <= 1'b1;
+    end
   end
 
   // bit pipeline and block accumulation
@@ -316,7 +466,7 @@ module wrc_noise_stats (
       .in_entry      (n1_entry_reg),
       .in_dec        (n1_dec_reg),
       .in_keep       (n1_keep_reg),
-      .in_samples    (ring_data),
+      .in_samples    (n1_samples_reg),
       .desc_p1       (desc_data[79:0]),
       .desc_p2       (desc_data[159:80]),
       .desc_var      (desc_data[215:160]),
@@ -378,7 +528,7 @@ module wrc_noise_stats (
       .slot_v       (slot_v),
       .report_now   (report_now),
       .report_entry (report_entry),
-      .report_abort (entry_abort_reg[report_entry]),
+      .report_abort (entry_abort_reg[report_entry] || entry_lost_reg[report_entry]),
       .report_freeze(entry_freeze_reg[report_entry]),
       .report_seq   (entry_seq_reg[report_entry]),
       .bound_entry  (bound_entry),
@@ -407,7 +557,7 @@ module wrc_noise_stats (
   end
 
   // running snr estimate of each zone
-  reg  [     SNR_W-1:0] estimate_reg                   [0:ZONES-1];
+  reg  [     SNR_W-1:0] estimate_reg                                 [0:ZONES-1];
   reg  [     ZONES-1:0] known_reg;
   reg  [WRC_ZONE_W-1:0] report_zone_reg;
 
@@ -425,12 +575,12 @@ module wrc_noise_stats (
     end
   end
 
-  wire [     SNR_W-1:0] report_estimate = estimate_reg[report_zone_reg];
+  wire [SNR_W-1:0] report_estimate = estimate_reg[report_zone_reg];
   wire [       SNR_W:0] estimate_error = {stat_snr[SNR_W-1], stat_snr} -
       {report_estimate[SNR_W-1], report_estimate};
-  wire [     SNR_W-1:0] estimate_step = {estimate_error[SNR_W], estimate_error[SNR_W:2]};
-  wire [     SNR_W-1:0] estimate_next = report_estimate + estimate_step;
-  wire                  estimate_load = stat_valid && (stat_bits != 17'd0);
+  wire [SNR_W-1:0] estimate_step = {estimate_error[SNR_W], estimate_error[SNR_W:2]};
+  wire [SNR_W-1:0] estimate_next = report_estimate + estimate_step;
+  wire estimate_load = stat_valid && (stat_bits != 17'd0);
 
   integer zone;
   always @(posedge clk) begin

@@ -41,7 +41,7 @@ module wrc_noise_stats_update #(
     // withholding bound of the reported sector, looked up a cycle ahead
     output wire [ENTRY_W-1:0] bound_entry,
     input  wire               report_check,
-    input  wire [ BOUND_W-1:0] report_bound,
+    input  wire [BOUND_W-1:0] report_bound,
 
     output reg         wb_valid,
     output reg [  2:0] wb_seq,

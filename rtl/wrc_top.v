@@ -436,7 +436,10 @@ module wrc_top (
     wire [1:0] sb_rd_ready;
     wire [1:0] sb_rd_data_valid;
     wire [255:0] sb_rd_data;
+    wire rb_valid;
     wire rb_ready;
+    wire [1:0] rb_slot;
+    wire [10:0] rb_word;
     wire rb_data_valid;
     wire [255:0] rb_data;
     wire [1:0] sb_wr_slot;
@@ -491,10 +494,10 @@ module wrc_top (
         .rd_ready(sb_rd_ready),
         .rd_data_valid(sb_rd_data_valid),
         .rd_data(sb_rd_data),
-        .rb_valid(1'b0),
+        .rb_valid(rb_valid),
         .rb_ready(rb_ready),
-        .rb_slot(2'd0),
-        .rb_word(11'd0),
+        .rb_slot(rb_slot),
+        .rb_word(rb_word),
         .rb_data_valid(rb_data_valid),
         .rb_data(rb_data),
         .wr_slot(sb_wr_slot),
@@ -761,6 +764,13 @@ module wrc_top (
         .cfg_ns_pred_step(cfg_ns_pred_step),
         .cfg_ns_var_shift(cfg_ns_var_shift),
         .cfg_ns_snr_margin(cfg_ns_snr_margin),
+        .rb_valid(rb_valid),
+        .rb_ready(rb_ready),
+        .rb_slot(rb_slot),
+        .rb_word(rb_word),
+        .rb_data_valid(rb_data_valid),
+        .rb_data(rb_data),
+        .wr_slot(sb_wr_slot),
         .wb_valid(wb_ns_valid),
         .wb_seq(wb_ns_seq),
         .wb_p1(wb_ns_p1),
@@ -783,10 +793,6 @@ module wrc_top (
                          evt_abort_early,
                          evt_sync_miss,
                          tr_index,
-                         tr_mu,
-                         rb_ready,
-                         rb_data_valid,
-                         rb_data,
-                         sb_wr_slot};
+                         tr_mu};
 
 endmodule

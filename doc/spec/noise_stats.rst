@@ -3,9 +3,9 @@ Noise statistics
 
 ``wrc_noise_stats`` adapts the noise predictors and the variances of the
 eight conditioning patterns from the line-rate decisions of the detector bank
-and the equalized samples of the same bits. It keeps the samples of every
-sector in a ring of its own from the ``fr_*`` stream until the decisions of
-that sector arrive on ``ns_*``. At the end of each complete sector it writes
+and the equalized samples of the same bits. It reads the samples of every
+sector back from the sector's slot in the sample buffer, a little ahead of the
+decisions of that sector on ``ns_*``. At the end of each complete sector it writes
 the adapted ``np_p1``, ``np_p2`` and ``np_var`` back to the sector's zone
 through the write-back of ``wrc_regs``, and it reports the per-pattern mean
 square error and an SNR estimate in the status registers. The unit never
@@ -17,8 +17,8 @@ erased), ``a[k]`` its decision from ``ns_dec`` and ``A[k] = 2 a[k] - 1``. All
 arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor),
 ``sat(v, lo, hi)`` clamps ``v`` to ``[lo, hi]`` and ``sgn(v)`` is -1, 0 or +1.
 
-The unit is split into ``wrc_noise_stats`` (sector capture, queue, sample
-ring and beat sequencing), ``wrc_noise_stats_bits`` (the per-bit pipeline and
+The unit is split into ``wrc_noise_stats`` (sector capture, queue, read-back,
+staging and beat sequencing), ``wrc_noise_stats_bits`` (the per-bit pipeline and
 the block sums), ``wrc_noise_stats_update`` (block updates, results and
 report) and ``wrc_noise_stats_log`` (the logarithm below).
 
@@ -52,6 +52,23 @@ Ports
      - in
      - 1
      - the detector bank dropped the sector whose SOS word it took last
+   * - ``rb_valid``, ``rb_slot``, ``rb_word``
+     - out
+     - 1, 2, 11
+     - read-back request to the sample buffer, held until ``rb_ready``
+   * - ``rb_ready``
+     - in
+     - 1
+     - the request is granted in this cycle
+   * - ``rb_data_valid``, ``rb_data``
+     - in
+     - 1, 256
+     - the requested word, two cycles after the grant
+   * - ``wr_slot``
+     - in
+     - 2
+     - slot that the sample buffer gave the sector whose SOS word it took
+       last
    * - ``zone_np_p1``, ``zone_np_p2``, ``zone_np_var``
      - in
      - 320, 320, 224
@@ -99,8 +116,9 @@ the four settings. These are the same coefficients that the detector bank
 derives its table set from for the sector. The committed values of a taken
 sector are used when its decisions arrive, however many sectors are in flight.
 
-The unit keeps the samples of the words from CWS to CWE in its ring, and
-lanes 2 and 3 of the word before CWS as ``y[-2]`` and ``y[-1]``. Decisions
+The unit reads the samples of the words from CWS to CWE back from the sample
+buffer (see `Sample read-back`_) and keeps lanes 2 and 3 of the word before
+CWS from ``fr_*`` as ``y[-2]`` and ``y[-1]``. Decisions
 ``a[-1]`` to ``a[-4]`` are bits 0 to 3 of the start state (the alternate
 mark's last four bits). The tail words are not stored. A sector aborts when
 its last word carries ABORT, and its statistics are then discarded.
@@ -236,7 +254,8 @@ Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
 * a sector that did not abort presents its status, ``stat_valid`` and
   ``evt_done`` high with ``stat_seq``, ``stat_snr``, ``stat_bits`` and
   ``stat_mse``, whether frozen or not;
-* a sector that aborted presents nothing but ``evt_discard``.
+* a sector that aborted or lost its slot (see `Sample read-back`_) presents
+  nothing but ``evt_discard``.
 
 ``wrc_regs`` applies the record to the zone under the write-back rules of the
 register chapter, so CTRL.WB_NS, the sector's result and the zone generation
@@ -309,20 +328,58 @@ be those of a run from zero. These figures were measured on the bit-exact
 model by ``make test-top_ns_converge``. Shorter codewords take
 proportionally more sectors, or a larger ``cfg_ns_pred_step``.
 
-Sample ring
------------
+Sample read-back
+----------------
 
-The ring holds 1,024 words of four samples in a ``wrc_ram_1r1w`` of 1,024 by
-32 bits (32,768 bits, eight fakeregfile_128x64), written with every stored
-``fr_*`` word and read one word for each ``ns_*`` beat. The detector chapter bounds the delay from an
-``fr_*`` word to the decisions of its bits at 529 cycles with replay traffic,
-and the framer sends at most one word a cycle, so the ring never holds more
-than 530 unread words. The committed values of up to 32 taken sectors are
-kept in a second ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits, six
-fakeregfile_32x46). The two
-replace a read-back of the samples from the sample buffer, which would share
-that buffer's single port with replays. The detector bank holds at most 16
-table sets, so at most 17 sectors can be taken and not yet reported.
+The samples come from the slot that the sample buffer gives the sector at its
+SOS word (``wr_slot``, see Sample buffer). Word ``j`` of a slot holds the
+samples of ``fr_*`` words ``8j`` to ``8j + 7`` of the sector, so beat ``n`` of
+a run takes lanes ``4 (n mod 8)`` to ``4 (n mod 8) + 3`` of word
+``1 + floor(n / 8)``. For every taken sector, in the order in which the
+sectors were taken, the unit requests words 1 to ``floor(c / 8)`` of its
+slot in ascending order, where ``c`` is the index of the sector's CWE word
+(the SOS word has index 0). These are exactly the words that its run needs.
+The words arrive into a staging buffer of four words, in request order, and a
+word leaves it with the last beat that uses it. A request is made only while
+fewer than four words are staged or requested, and only once the word is in
+the buffer: the second cycle after the ``fr_*`` word that completes it
+(word ``8j + 7`` of the sector, or its EOS word), because the buffer writes it
+then and a write wins the port. At most one request is presented at a time,
+and a new one can follow in the cycle after a grant.
+
+The read-back shares the buffer's port with its writes and the two replay
+streams and comes last (Sample buffer, Port arbitration). A request is granted
+within 11 cycles and its word is staged 3 cycles after the grant. A beat needs
+its word staged when it arrives, so the decisions of a bit must come at least
+24 cycles after the ``fr_*`` word that completes the bit's slot word. The
+detector bank meets this with a wide margin, because the decisions of a
+window come only after the 16 words of its tail, which complete every slot
+word that holds bits of the window, and then need at least the 44 cycles of
+engine and reassembly. The staging buffer lets the requests run up to three
+words ahead of the beats, so the read-back keeps up with one beat a cycle.
+The results keep their cycle ``t + 12``.
+
+A sector's slot can be taken by a later sector before its decisions have all
+arrived, when the sectors are short or the replays hold the other two slots.
+The sector is then lost, and presents only ``evt_discard`` in cycle
+``t + 12`` like an aborted sector, when a beat of its run that needs word
+``j`` is on ``ns_*`` in cycle ``t_b`` and, in a cycle before ``t_b``, a later
+sector that was given the same slot has had on ``fr_*`` either the word that
+completes its own word ``j`` or its EOS word. A later sector that has ended
+therefore counts as having written every word, whatever its length. The rule
+is kept this simple on purpose, because it is reached only by sectors that are
+still being decided when the slot comes round again. A lock or reservation of
+the slot by a replay plays no part.
+
+The read-back replaces a ring of 1,024 words of four samples that the unit
+kept of its own (32,768 bits in eight fakeregfile_128x64). In its place the
+unit holds the staging buffer (1,024 flip-flops), a slot, a take count and a
+last word index for each of the 32 queue entries (17 bits each, instead of
+the 10-bit ring base of each entry) and a take count and a written-word count
+for each of the three slots. The committed values of up to 32 taken sectors
+are kept in a ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits, six
+fakeregfile_32x46). The detector bank holds at most 16 table sets, so at most
+17 sectors can be taken and not yet reported.
 
 Status and events
 -----------------
@@ -383,7 +440,8 @@ next sector whose SOS word is on ``fr_*``. The zone fields ``np_p1``,
 Reset
 -----
 
-``rst_n`` clears the queue of taken sectors, the ring pointers, the pipeline,
+``rst_n`` clears the queue of taken sectors, the read-back request, the
+staging buffer, the slot counts, the pipeline,
 the zone SNR estimates and every output. A sector whose SOS word or decisions are in flight at the
 reset is not reported. The first ``fr_*`` word after the release is taken as
 a sector start only if it carries SOS, and the first ``ns_*`` beat is
@@ -393,8 +451,8 @@ is accepted while ``rst_n`` is low.
 Pipeline
 --------
 
-A beat on ``ns_*`` in cycle ``t`` reads its samples from the ring in the same
-cycle and moves through eight stages: errors and patterns (``t + 1``),
+A beat on ``ns_*`` in cycle ``t`` takes its samples from the staging buffer in
+the same cycle and moves through eight stages: errors and patterns (``t + 1``),
 predictor products (``t + 2``), whitened error (``t + 3``), rounding, signs and
 squares (``t + 4``), the square of ``R`` and the sums of the beat
 (``t + 5``), the variance terms (``t + 6``), the pattern sums (``t + 7``) and
@@ -407,11 +465,19 @@ state of block ``b - 2`` in place before block ``b`` uses it. The last block
 of a run can be a single beat, and it still needs only the state of the
 block two back, because the block before it is full.
 
+The committed values of a run are held in one set of registers, which the
+first beat of the next run replaces. The statistics of a run that ends within
+its first two blocks are therefore exact only when the next run starts at
+least 9 cycles after its ``ns_last`` beat. Only aborted runs are that short,
+because ``L`` is at least 512, and their statistics are discarded.
+
 Checkers
 --------
 
-The bound checker asserts that no word is written to the ring while it holds
-1,024 unread words, that no sector is taken while 32 are queued, that every
+The bound checker asserts that a read-back request is held with its slot and
+word until it is granted, names one of the three slots and waits fewer than
+12 cycles, that no word arrives while four are staged, that every beat finds
+a staged word, that no sector is taken while 32 are queued, that every
 ``ns_*`` run opens with ``ns_first`` on a taken sector and closes with
 ``ns_last``, that the last ``fr_*`` word of a sector arrives before its
 ``ns_last`` beat, that ``wb_valid``, ``stat_valid``, ``evt_done`` and
@@ -423,12 +489,19 @@ Verification
 
 ``make test-noise_unit_stats`` drives the unit with framer words and decision
 runs and compares every record and report, and its cycle, with a reference
-written from this chapter inside the testbench. The 60 sectors mix lengths
-from 64 to 4,000 bits (longer than the ring), aborts at any bit, sectors dropped by the pool event,
-erased samples (up to a quarter of them), full-scale samples, extreme
-targets, random predictor and variance codes that change after every commit,
-frozen sectors and every step and shift setting. Decision runs lag the words
-by a random delay, so runs of one sector overlap the words of the next, and
-a reset in the middle of a sector is followed by more sectors. The top-level
+written from this chapter inside the testbench. The unit reads its samples
+from a ``wrc_sample_buffer`` whose two replay streams request random words
+(up to two back to back, then one in 16 cycles), so the read-back waits for
+the port. The 66 sectors mix codeword lengths from 512 to 4,000 bits, aborts
+at any bit (down to a single beat), sectors dropped by the pool event, erased
+samples (up to a quarter of them), full-scale samples, extreme targets,
+random predictor and variance codes that change after every commit, frozen
+sectors, every step and shift setting and random SNR margins, so that records
+are withheld. Each beat comes at least 24 cycles after the word that
+completes its slot word, with random further delays, so runs of one sector
+overlap the words of the next. In one group of sectors the decisions of one
+sector wait 1,500 cycles, so that later sectors take its slot and the next
+one's, which are then lost. A reset in the middle of a sector is followed by
+more sectors. The top-level
 tests of the noise statistics use the C model and are listed in the
 verification plan.

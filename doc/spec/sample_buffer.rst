@@ -39,11 +39,22 @@ Port arbitration
 
 In a cycle without a write the port serves one read. Two replay streams (one
 for each replay window that is running) come first, in turn, and the
-read-back comes last. A read returns its word two cycles after it was granted.
-A replay stream needs one word every 16 cycles and keeps two words ahead of
-its engine. Writes take at most one cycle in eight and the other stream one
-cycle in two, so a stream is never short of data. A checker asserts that no
-engine reads a replay pair that its stream does not hold.
+read-back of the noise statistics comes last. A read returns its word two
+cycles after it was granted. A replay stream needs one word every 16 cycles
+and keeps two words ahead of its engine. Writes take at most one cycle in
+eight and the other stream one cycle in two, so a stream is never short of
+data. A checker asserts that no engine reads a replay pair that its stream
+does not hold.
+
+The read-back never delays a write or a replay read, so the replays are the
+same with or without it, cycle for cycle. While both streams keep running it
+waits at most 8 cycles for its grant: in any 12 consecutive cycles the writes
+take at most two, and each stream is granted at most three reads, two to
+refill its two words and one after the word its engine takes in that time.
+A stream that starts asks for two words at once, which can add two cycles.
+The noise statistics need a grant within 11 cycles, which their checker
+asserts. Their chapter describes the order of the requests and what happens
+when a slot is taken before its words have been read.
 
 .. list-table:: Read-back port
    :header-rows: 1

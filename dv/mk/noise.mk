@@ -8,7 +8,8 @@ TESTS += noise_unit_stats noise_unit_ta
 test-noise_unit_stats:
 	@mkdir -p $(NOISE_UNIT_BUILD)/stats
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME --top-module tb_noise_stats -F $(RTL_DIR)/ram.f \
-		-F $(RTL_DIR)/macros.f -F $(RTL_DIR)/noise.f -F $(RTL_DIR)/noise_sim.f $(RTL_DIR)/checkers/wrc_ram_checker.sv \
+		-F $(RTL_DIR)/macros.f -F $(RTL_DIR)/noise.f -F $(RTL_DIR)/noise_sim.f -F $(RTL_DIR)/sample_buffer.f \
+		$(RTL_DIR)/checkers/wrc_sample_buffer_checker.sv $(RTL_DIR)/checkers/wrc_ram_checker.sv \
 		dv/noise/tb_noise_stats.sv --Mdir $(NOISE_UNIT_BUILD)/stats -o tb_noise_stats >$(NOISE_UNIT_BUILD)/stats.build.log 2>&1 \
 		|| { tail -n 30 $(NOISE_UNIT_BUILD)/stats.build.log; echo "FAIL noise_unit_stats: build"; exit 1; }
 	$(NOISE_UNIT_BUILD)/stats/tb_noise_stats +verilator+seed+31 +verilator+rand+reset+2 +seed=31 \

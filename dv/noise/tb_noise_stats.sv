@@ -4,6 +4,9 @@ module tb_noise_stats;
   localparam int PATTERNS = 8;
   localparam int MAX_BITS = 4096;
   localparam int REPORT_DELAY = 12;
+  localparam int SLOTS = 3;
+  // decisions of a bit come no earlier than this after the word that completes its line
+  localparam int LINE_LEAD = 24;
 
   // sideband positions of the framer stream
   localparam int SB_SOS = 0;
@@ -56,6 +59,68 @@ module tb_noise_stats;
   wire          evt_done;
   wire          evt_discard;
 
+  // sample buffer, with replay reads competing for its port
+  wire          rb_valid;
+  wire          rb_ready;
+  wire  [  1:0] rb_slot;
+  wire  [ 10:0] rb_word;
+  wire          rb_data_valid;
+  wire  [255:0] rb_data;
+  wire  [  1:0] wr_slot;
+  logic [  1:0] rd_valid = '0;
+  logic [  3:0] rd_slot = '0;
+  logic [ 21:0] rd_word = '0;
+  wire  [  1:0] rd_ready;
+
+  wrc_sample_buffer buffer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fr_valid          (fr_valid),
+      .fr_data           (fr_data),
+      .fr_sb             (fr_sb),
+      .fr_desc           (fr_desc),
+      .snap_valid        (1'b0),
+      .snap_ok           (1'b0),
+      .snap_set          (4'd0),
+      .pin_valid         (),
+      .pin_set           (),
+      .unpin_mask        (),
+      .overflow_valid    (1'b0),
+      .overflow_tag      (8'd0),
+      .lookup_valid      (1'b0),
+      .lookup_tag        (8'd0),
+      .lookup_hit        (),
+      .lookup_slot       (),
+      .lookup_refused    (),
+      .reserve_clear     (1'b0),
+      .lock_valid        (1'b0),
+      .lock_slot         (2'd0),
+      .unlock_valid      (1'b0),
+      .slot_state        (),
+      .slot_locked       (),
+      .slot_reserved     (),
+      .slot_age          (),
+      .slot_tag          (),
+      .slot_length       (),
+      .slot_start        (),
+      .slot_set          (),
+      .rd_valid          (rd_valid),
+      .rd_slot           (rd_slot),
+      .rd_word           (rd_word),
+      .rd_ready          (rd_ready),
+      .rd_data_valid     (),
+      .rd_data           (),
+      .rb_valid          (rb_valid),
+      .rb_ready          (rb_ready),
+      .rb_slot           (rb_slot),
+      .rb_word           (rb_word),
+      .rb_data_valid     (rb_data_valid),
+      .rb_data           (rb_data),
+      .wr_slot           (wr_slot),
+      .evt_slot_lost     (),
+      .evt_not_replayable()
+  );
+
   wrc_noise_stats dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -77,6 +142,13 @@ module tb_noise_stats;
       .cfg_ns_pred_step  (cfg_ns_pred_step),
       .cfg_ns_var_shift  (cfg_ns_var_shift),
       .cfg_ns_snr_margin (cfg_ns_snr_margin),
+      .rb_valid          (rb_valid),
+      .rb_ready          (rb_ready),
+      .rb_slot           (rb_slot),
+      .rb_word           (rb_word),
+      .rb_data_valid     (rb_data_valid),
+      .rb_data           (rb_data),
+      .wr_slot           (wr_slot),
       .wb_valid          (wb_valid),
       .wb_seq            (wb_seq),
       .wb_p1             (wb_p1),
@@ -283,6 +355,23 @@ module tb_noise_stats;
   int expected_due[$];
   bit running = 0;
 
+  // the cycle in which each line of a sector was completed, and the sector's place in the
+  // slot rotation of the sample buffer since reset
+  int line_cycle[int][int];
+  int eos_cycle[int];
+  int rotation[int];
+  int rotation_count = 0;
+  int lost_seen = 0;
+  int pause_sector = -1;
+
+  // the line of a later sector in the same slot overwrote this one before the beat
+  function automatic bit overwritten(int index, int line, int beat_cycle);
+    int later = index + SLOTS;
+    if (!rotation.exists(later) || rotation[later] != rotation[index] + SLOTS) return 0;
+    if (line_cycle[later].exists(line) && line_cycle[later][line] < beat_cycle) return 1;
+    return eos_cycle.exists(later) && eos_cycle[later] < beat_cycle;
+  endfunction
+
   // running snr estimate of each zone, from the reports
   int estimate[4];
   bit estimate_known[4];
@@ -354,6 +443,8 @@ module tb_noise_stats;
       logic [21:0] sb = '0;
       while ($urandom_range(0, 3) == 0) @(negedge clk);
       if (k == 0) begin
+        rotation[index] = rotation_count;
+        rotation_count++;
         if ($urandom_range(0, 1)) set_zone_fields();
         cfg_ns_freeze = $urandom_range(0, 5) == 0;
         cfg_ns_pred_step = 3'($urandom_range(0, 7));
@@ -385,6 +476,8 @@ module tb_noise_stats;
       fr_sb = sb;
       fr_desc = {4'(s.state), 16'(s.length), 8'(s.g2), 8'(s.g1)};
       for (int i = 0; i < 4; i++) fr_data[8*i+:8] = word_sample(s, first_bit + i);
+      if (k % 8 == 7 || k == words - 1) line_cycle[index][k/8] = cycle;
+      if (k == words - 1) eos_cycle[index] = cycle;
       @(negedge clk);
       fr_valid = 0;
       fr_sb = '0;
@@ -405,14 +498,20 @@ module tb_noise_stats;
     sector_t s;
     int count;
     int beats;
+    bit lost = 0;
     while (words_sent[index] == 0) @(negedge clk);
     s = sectors[index];
     count = s.abort && s.last_bit < s.length - 1 ? s.last_bit + 1 : s.length;
     beats = (count + 3) / 4;
     for (int k = 0; k < beats; k++) begin
-      while (words_sent[index] <= 8 + k || (k == beats - 1 && !eos_sent[index]) ||
-             $urandom_range(0, 4) == 0)
+      int line = 1 + k / 8;
+      while (!((line_cycle[index].exists(line) && cycle >= line_cycle[index][line] + LINE_LEAD) ||
+               (eos_cycle.exists(index) && cycle >= eos_cycle[index] + LINE_LEAD)) ||
+             (k == beats - 1 && !eos_sent[index]) || $urandom_range(0, 4) == 0)
       @(negedge clk);
+      // a long pause, so that later sectors take the slots back
+      if (k == 0 && index == pause_sector) repeat (1500) @(negedge clk);
+      lost |= overwritten(index, line, cycle);
       ns_valid = 1;
       ns_first = (k == 0);
       ns_last = (k == beats - 1);
@@ -422,7 +521,14 @@ module tb_noise_stats;
         ns_dec[i] = ns_keep[i] ? s.decision[4*k+i] : 1'($urandom_range(0, 1));
       end
       if (ns_last) begin
-        expected.push_back(reference(sectors[index]));
+        report_t r = reference(sectors[index]);
+        if (lost && !r.discard) begin
+          r.discard = 1;
+          r.status = 0;
+          r.record = 0;
+          lost_seen++;
+        end
+        expected.push_back(r);
         expected_due.push_back(cycle + REPORT_DELAY);
       end
       @(negedge clk);
@@ -431,6 +537,29 @@ module tb_noise_stats;
       ns_last = 0;
     end
   endtask
+
+  logic [1:0] rd_ready_seen = '0;
+  always @(posedge clk) rd_ready_seen <= rd_ready & rd_valid;
+
+  // replay reads on both streams, at most two back to back and then one in 16 cycles
+  for (genvar stream = 0; stream < 2; stream++) begin : g_replay
+    initial begin
+      forever begin
+        @(negedge clk);
+        if (rst_n && $urandom_range(0, 99) < 30) begin
+          int burst = $urandom_range(0, 3) == 0 ? 2 : 1;
+          for (int n = 0; n < burst; n++) begin
+            rd_valid[stream] = 1;
+            rd_slot[2*stream+:2] = 2'($urandom_range(0, 2));
+            rd_word[11*stream+:11] = 11'($urandom_range(0, 1154));
+            do @(negedge clk); while (!rd_ready_seen[stream]);
+            rd_valid[stream] = 0;
+          end
+          repeat (16) @(negedge clk);
+        end
+      end
+    end
+  end
 
   // compare the outputs every cycle
   always @(negedge clk) begin
@@ -494,14 +623,19 @@ module tb_noise_stats;
     end
   end
 
-  task automatic run_sectors(int count, int min_length, int max_length, int erase_percent);
+  task automatic run_sectors(int count, int min_length, int max_length, int erase_percent,
+                             int pause = -1);
     int first = sectors.size();
+    pause_sector = pause < 0 ? -1 : first + pause;
     for (int i = 0; i < count; i++) begin
-      bit abort = $urandom_range(0, 5) == 0;
-      bit drop = !abort && $urandom_range(0, 7) == 0;
+      bit abort = i != pause && $urandom_range(0, 5) == 0;
+      bit drop = i != pause && !abort && $urandom_range(0, 7) == 0;
       int noise = $urandom_range(0, 3) == 0 ? 60 : $urandom_range(2, 20);
-      sectors.push_back(make_sector(4 * $urandom_range(min_length / 4, max_length / 4), abort,
-                                    drop, erase_percent, noise));
+      // the framer sends codewords of at least 512 bits, only an abort cuts them shorter
+      int low = abort ? min_length : (min_length < 512 ? 512 : min_length);
+      int high = max_length < low ? low : max_length;
+      sectors.push_back(make_sector(4 * $urandom_range(low / 4, high / 4), abort, drop,
+                                    erase_percent, noise));
       words_sent.push_back(0);
       eos_sent.push_back(0);
     end
@@ -532,9 +666,11 @@ module tb_noise_stats;
     // short and full-length sectors, aborts, drops, erasures, extreme samples
     run_sectors(30, 64, 700, 2);
     run_sectors(4, 1400, 2100, 0);
-    // runs longer than the ring, so the ring wraps under every run
+    // long runs
     run_sectors(3, 3600, 4000, 1);
     run_sectors(10, 512, 1200, 25);
+    // decisions that come too late for the slot
+    run_sectors(6, 512, 600, 0, 1);
 
     // a reset in mid-traffic drops the sector in flight
     sectors.push_back(make_sector(800, 0, 0, 1, 10));
@@ -557,6 +693,7 @@ module tb_noise_stats;
     expected.delete();
     expected_due.delete();
     estimate_known = '{default: 0};
+    rotation_count = 0;
     seq_count = 0;
     repeat (3) @(negedge clk);
     checks++;
@@ -565,12 +702,14 @@ module tb_noise_stats;
     running = 1;
     run_sectors(12, 64, 900, 3);
 
-    if (errors == 0 && reports_seen > 30 && records_seen > 20 && withheld_seen > 2)
-      $display("PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld", checks,
-               reports_seen, records_seen, withheld_seen);
+    if (errors == 0 && reports_seen > 30 && records_seen > 20 && withheld_seen > 2 &&
+        lost_seen > 0)
+      $display("PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld, %0d lost",
+               checks, reports_seen, records_seen, withheld_seen, lost_seen);
     else
-      $display("FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld",
-               errors, checks, reports_seen, records_seen, withheld_seen);
+      $display(
+          "FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld, %0d lost",
+          errors, checks, reports_seen, records_seen, withheld_seen, lost_seen);
     $finish;
   end
 

@@ -7,7 +7,12 @@ module wrc_noise_stats_checker (
     input logic        ns_first,
     input logic        ns_last,
     input logic        take,
-    input logic        ring_write,
+    input logic        rb_valid,
+    input logic        rb_ready,
+    input logic [ 1:0] rb_slot,
+    input logic [10:0] rb_word,
+    input logic        rb_data_valid,
+    input logic        stage_pop,
     input logic [ 5:0] write_entry,
     input logic [ 5:0] beat_entry,
     input logic [ 5:0] free_entry,
@@ -26,11 +31,13 @@ module wrc_noise_stats_checker (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned REPORT_DELAY = 12;
+  localparam int unsigned READ_WAIT_MAX = 12;
 
   logic                    run_open;
   logic [REPORT_DELAY-1:0] last_history;
   logic                    sector_taken;
-  logic [            10:0] unread;
+  logic [             2:0] staged;
+  logic [             4:0] read_wait;
   logic                    sector_ended;
 
   always_ff @(posedge clk) begin
@@ -39,9 +46,11 @@ module wrc_noise_stats_checker (
       last_history <= '0;
       sector_taken <= 1'b0;
       sector_ended <= 1'b0;
-      unread       <= '0;
+      staged       <= '0;
+      read_wait    <= '0;
     end else begin
-      unread <= unread + 11'(ring_write) - 11'(ns_valid);
+      staged <= staged + 3'(rb_data_valid) - 3'(stage_pop);
+      read_wait <= (rb_valid && !rb_ready) ? read_wait + 5'd1 : 5'd0;
       if (ns_valid && ns_last) run_open <= 1'b0;
       else if (ns_valid && ns_first) run_open <= 1'b1;
       last_history <= {last_history[REPORT_DELAY-2:0], ns_valid && ns_last};
@@ -61,15 +70,32 @@ module wrc_noise_stats_checker (
       take |-> ((write_entry - free_entry) < 6'd32))
   else $error("wrc_noise_stats: sector taken with the queue full");
 
-  // every stored word is read by exactly one beat
-  a_ring_space :
+  // read-back requests and staging
+  a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ring_write && !ns_valid) |-> (unread < 11'd1024))
-  else $error("wrc_noise_stats: ring overrun");
+      (rb_valid && !rb_ready) |=> (rb_valid && $stable(
+      rb_slot
+  ) && $stable(
+      rb_word
+  )))
+  else $error("wrc_noise_stats: read-back request dropped before its grant");
 
-  a_ring_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) ns_valid |-> (unread != 11'd0))
-  else $error("wrc_noise_stats: beat without a stored word");
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_valid |-> (rb_slot != 2'd3))
+  else $error("wrc_noise_stats: read-back of a slot that does not exist");
+
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) read_wait < 5'(READ_WAIT_MAX))
+  else $error("wrc_noise_stats: read-back request waited too long");
+
+  a_stage_space :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rb_data_valid && staged == 3'd4))
+  else $error("wrc_noise_stats: staging overrun");
+
+  // every beat finds its line staged
+  a_stage_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ns_valid |-> (staged != 3'd0))
+  else $error("wrc_noise_stats: beat before its samples were read back");
 
   // runs of decisions
   a_run_opens_on_taken_sector :
@@ -128,12 +154,17 @@ bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
     .ns_first     (ns_first),
     .ns_last      (ns_last),
     .take         (take),
-    .ring_write   (ring_write),
+    .rb_valid     (rb_valid),
+    .rb_ready     (rb_ready),
+    .rb_slot      (rb_slot),
+    .rb_word      (rb_word),
+    .rb_data_valid(rb_data_valid),
+    .stage_pop    (stage_pop),
     .write_entry  (write_entry_reg),
     .beat_entry   (beat_entry_reg),
     .free_entry   (free_entry_reg),
     .report_now   (report_now),
-    .report_abort (entry_abort_reg[report_entry]),
+    .report_abort (entry_abort_reg[report_entry] || entry_lost_reg[report_entry]),
     .report_freeze(entry_freeze_reg[report_entry]),
     .wb_valid     (wb_valid),
     .stat_valid   (stat_valid),
