@@ -148,6 +148,18 @@ status is presented, so the order of statuses alone fixes each decision. A
 case can require a number of withheld records (``+min_withheld``), so that a
 test written for the rule keeps exercising it.
 
+The model also gives every sector the slot that the sample buffer gives it at
+its SOS word. It keeps its own slot table by the rules of the interface
+specification (Sample buffer slots) and takes the lock and reserve flags from
+the replay model when the case has replays. A sector whose slot word a later
+sector of the same slot has completed before the beat that needs it, or whose
+slot a later sector has filled to its EOS word, is lost and discarded as the
+chapter's section Sample read-back states, and a case can require a number
+of lost sectors (``+min_lost``). The model takes the samples of a
+sector from the ``fr_*`` words themselves, because a slot word holds exactly
+those samples until a later sector writes it, and that case is the lost
+sector.
+
 With ``+llr_model=1`` the detector model runs on every sector of the
 closed-loop model's ``fr_*`` stream with the noise-predictor fields that the
 register model holds in the cycle of the SOS word. Every beat on
@@ -493,7 +505,9 @@ units outside the sample path.
        known predictor, and the bit-exact statistics settling next to it
        from wrong starting values; aborted and frozen sectors; record
        withholding over 15 sectors in two zones with the noise raised and
-       lowered, against zone estimates tracked in the check itself
+       lowered, against zone estimates tracked in the check itself; a sector
+       whose slot a later sector has written up to the word before, up to and
+       past the word its first beat needs, or in another slot
      - Noise statistics chapter, as written in the model
      - passes
    * - ``top_ns_converge``
@@ -563,9 +577,11 @@ units outside the sample path.
        reserves the other slot. Each of the next three 512-bit sectors, at
        the shortest gap, takes the slot of the sector before it while that
        sector's decisions are still on their way (the case requires three).
-       Records, reports and registers against the model.
+       The sectors whose words are overwritten before their decisions are
+       discarded with NS_DISCARD (the case requires two). Records, reports
+       and registers against the model.
      - interface specification, Sample buffer slots; Noise statistics,
-       Sectors
+       Sample read-back
      - see Status
    * - ``top_ns_replay_discard``
      - with replays running, a sector without sync, one aborted at codeword
@@ -885,9 +901,16 @@ not yet found.
 
 ``top_ns_withhold``, ``top_ns_replay``, ``top_ns_slot_lock``,
 ``top_ns_slot_taken``, ``top_ns_replay_discard`` and ``top_ns_replay_freeze``
-pass on the design with record withholding, in which the noise statistics
-still keep their samples in their own ring, so they do not yet exercise a
-read-back from the sample buffer.
+pass on the design in which the noise statistics read their samples back from
+the sample buffer, and so do the earlier noise tests and every replay and
+sample-path test on the shared top-level binary. In ``top_ns_slot_taken`` the
+design and the model lose the same two sectors to the sectors that retake
+their slot, and the third keeps its statistics because the next sector comes
+1,500 cycles later. The same six tests also passed on the design that still
+kept its own ring, with the model of that time. The noise-statistics
+comparison was shown to fail when the model lacked the record withholding
+that the design had, and the case guards (``+min_withheld``, ``+min_lost``,
+``expect_reuse``) fail when a case asks for one event more than it produces.
 
 Open points
 -----------
@@ -906,4 +929,8 @@ top-level testbench is timed by the design's ``ns_*`` beats, because the
 detector model has no cycle timing, so the cycle of a noise record is checked
 against the design's own decision stream and not against an independent
 prediction. A sector dropped by the detector bank's pool is not produced by
-any top-level test, because the sector format cannot cause it.
+any top-level test, because the sector format cannot cause it. The slot that
+the model gives a sector uses the replay model's lock flags, whose release
+the ports show only to within a few cycles, so a test that places a sector
+start next to the end of a replay's loading can find the model and the design
+on different slots.

@@ -66,7 +66,7 @@ TESTS += top_ns_withhold
 
 $(eval $(call noise_top_test,top_ns_replay,noise_replay.case,61,+ldpc_seed=61 +asperities=0 +stall=5 +stall_burst=40 +rstall=10 +rstall_burst=100))
 $(eval $(call noise_top_test,top_ns_slot_lock,noise_slot_lock.case,62,+ldpc_seed=62 +asperities=0 +rstall=10))
-$(eval $(call noise_top_test,top_ns_slot_taken,noise_slot_taken.case,63,+ldpc_seed=63 +asperities=0))
+$(eval $(call noise_top_test,top_ns_slot_taken,noise_slot_taken.case,63,+ldpc_seed=63 +asperities=0 +min_lost=2))
 $(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,+ldpc_seed=64 +asperities=1 +stall=5 +rstall=30 +rstall_burst=200))
 $(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
 $(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))

@@ -6,6 +6,7 @@
 #include "channel.h"
 #include "detector_model.h"
 #include "noise_model.h"
+#include "replay_model.h"
 #include "wrc_model.h"
 
 #define REPORT_LIMIT 12
@@ -96,6 +97,11 @@ static struct {
   long long ta_events;
   wrc_ns_out_t last_report;
 
+  /* slots of the sample buffer as the sectors take them, with the replays' flags */
+  wrc_rp_table_t slots;
+  int writing_slot;
+  long long lost;
+
   /* model results not yet presented by the design, oldest first */
   wrc_ns_out_t due[RESULTS_DUE];
   int64_t due_cycle[RESULTS_DUE];
@@ -120,6 +126,7 @@ static struct {
 } nt;
 
 extern wrc_channel_t *sp_channel_handle(void);
+extern const wrc_rp_table_t *rp_slot_table(void);
 
 static uint32_t ns_snr_seen;
 
@@ -139,6 +146,7 @@ static struct {
   int unfreeze_within;      /* cycles after a hold in which f or g must move again, or 0 */
   int expect_none;          /* tag of a sector that must leave nothing, or -1 */
   int min_withheld;         /* records the case must see withheld, or -1 */
+  int min_lost;             /* sectors the case must see lose their slot, or -1 */
 } want;
 
 int wrc_noise_expect_none(int tag) { return want.expect_none >= 0 && tag == want.expect_none; }
@@ -152,9 +160,13 @@ void sp_noise_configure(int llr_model, int converge_zone, int converge_after, in
   want.asperities = asperities;
   want.unfreeze_within = unfreeze_within;
   want.min_withheld = -1;
+  want.min_lost = -1;
 }
 
-void sp_noise_expect(int min_withheld) { want.min_withheld = min_withheld; }
+void sp_noise_expect(int min_withheld, int min_lost) {
+  want.min_withheld = min_withheld;
+  want.min_lost = min_lost;
+}
 
 void wrc_noise_top_begin(void) {
   memset(&nt, 0, sizeof(nt));
@@ -553,11 +565,41 @@ static void log_cycle(const wrc_sp_t *sp, const wrc_sp_cycle_t *loop, const wrc_
   nt.log_count++;
 }
 
+/*
+ * The slot that the sample buffer gives a sector at its sos word: the oldest
+ * that no replay has locked or reserved, with the flags of the replay model.
+ */
+static void take_slot(int reset, const wrc_word_t *w) {
+  if (reset) {
+    wrc_rp_reset(&nt.slots);
+    nt.writing_slot = -1;
+    wrc_ns_slot(nt.ns, -1);
+    return;
+  }
+  if (!w->valid) {
+    return;
+  }
+  if (wrc_sb_flag(w->sb, WRC_SB_SOS)) {
+    const wrc_rp_table_t *replays = rp_slot_table();
+    for (int i = 0; i < WRC_RP_SLOTS; i++) {
+      nt.slots.slot[i].locked = replays ? replays->slot[i].locked : 0;
+      nt.slots.slot[i].reserved = replays ? replays->slot[i].reserved : 0;
+    }
+    nt.writing_slot = wrc_rp_sector_start(&nt.slots, wrc_sb_tag(w->sb), 0);
+    wrc_ns_slot(nt.ns, nt.writing_slot);
+  }
+  if (wrc_sb_flag(w->sb, WRC_SB_EOS) && nt.writing_slot >= 0) {
+    wrc_rp_sector_end(&nt.slots, nt.writing_slot, 1);
+    nt.writing_slot = -1;
+  }
+}
+
 void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *loop, const wrc_word_t *fe_rtl,
                          int vga, int offset, const wrc_settings_t *settings, wrc_regs_in_t *events) {
   /* noise statistics on the model's fr_ stream and the rtl's decisions */
   wrc_ns_beat_t beat = {nt.ns_valid, nt.ns_dec, nt.ns_keep, nt.ns_first, nt.ns_last};
   wrc_ns_out_t ns_out;
+  take_slot(reset, &loop->fr.word);
   wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, &settings->ns, reset, &ns_out);
   if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
     nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = wrc_sb_zone(loop->fr.word.sb);
@@ -627,7 +669,11 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.reports += presented.stat.valid;
     nt.discards += presented.evt_discard;
     nt.withheld += presented.withheld;
-
+    nt.lost += presented.lost;
+    if (presented.lost) {
+      printf("noise stats: cycle %lld, a sector lost its slot to a later sector before its decisions arrived, "
+             "discarded\n", (long long)nt.cycle);
+    }
     if (presented.withheld) {
       printf("noise stats: cycle %lld, record of seq %d (zone %d, snr %d/16 dB) withheld\n", (long long)nt.cycle,
              presented.stat.seq, nt.seq_zone[presented.stat.seq & 7], presented.stat.snr);
@@ -954,9 +1000,14 @@ static int check_convergence(void) {
 int wrc_noise_top_end(void) {
   int bad = 0;
   const char *error = wrc_ns_error(nt.ns);
-  printf("noise stats: %lld records, %lld withheld, %lld reports, %lld discards, %lld asperities, %lld fields "
-         "compared, %lld mismatches\n",
-         nt.records, nt.withheld, nt.reports, nt.discards, nt.ta_events, nt.ns_compared, nt.ns_mismatches);
+  printf("noise stats: %lld records, %lld withheld, %lld reports, %lld discards (%lld of them lost slots), %lld "
+         "asperities, %lld fields compared, %lld mismatches\n",
+         nt.records, nt.withheld, nt.reports, nt.discards, nt.lost, nt.ta_events, nt.ns_compared, nt.ns_mismatches);
+  if (want.min_lost >= 0 && nt.lost < want.min_lost) {
+    printf("noise stats: %lld sectors lost their slot, the case needs at least %d to exercise the rule\n", nt.lost,
+           want.min_lost);
+    bad++;
+  }
   if (want.min_withheld >= 0 && nt.withheld < want.min_withheld) {
     printf("noise stats: %lld records withheld, the case needs at least %d to exercise the rule\n", nt.withheld,
            want.min_withheld);

@@ -1109,4 +1109,7 @@ int rp_end(void) {
   return rp.failures;
 }
 
+/* the slot table with the replays' locks and reservations, when the case has replays */
+const wrc_rp_table_t *rp_slot_table(void) { return rp.enabled && !rp.in_reset ? &rp.table : NULL; }
+
 int rp_rllr_hold(void) { return rp.hold_until >= 0 && rp.cycle < rp.hold_until; }

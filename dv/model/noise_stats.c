@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -28,6 +29,10 @@ typedef struct {
   int storing;              /* between the cws and the cwe word */
   int closed;               /* its last fr_ word has arrived */
   int aborted;
+  int slot;                 /* of the sample buffer, or -1 when not known */
+  int64_t id;               /* order of its sos word */
+  int overwritten;          /* words of its slot completed since by later sectors */
+  int lost;
 } ns_sector_t;
 
 /* the state of one run of decisions */
@@ -72,6 +77,14 @@ struct wrc_ns_model {
   int pending_count;
   int estimate[WRC_ZONES];  /* running snr estimate of each zone, 1/16 dB */
   int known[WRC_ZONES];
+
+  /* the sector whose words the sample buffer is writing */
+  int next_slot;
+  int64_t sectors;
+  int writing_slot;
+  int64_t writing_id;
+  int writing_words;
+  int writing;
   int errors;
   char error[160];
 };
@@ -114,8 +127,11 @@ static void fail(wrc_ns_model_t *m, const char *what) {
 
 wrc_ns_model_t *wrc_ns_new(void) {
   wrc_ns_model_t *m = calloc(1, sizeof(*m));
+  m->next_slot = -1;
   return m;
 }
+
+void wrc_ns_slot(wrc_ns_model_t *m, int slot) { m->next_slot = slot; }
 
 static void free_sector(ns_sector_t *s) {
   if (s) {
@@ -139,6 +155,7 @@ void wrc_ns_reset(wrc_ns_model_t *m) {
   m->cycle = cycle;
   m->errors = errors;
   memcpy(m->error, error, sizeof(error));
+  m->next_slot = -1;
 }
 
 void wrc_ns_free(wrc_ns_model_t *m) {
@@ -151,6 +168,29 @@ void wrc_ns_free(wrc_ns_model_t *m) {
 const char *wrc_ns_error(const wrc_ns_model_t *m) { return m->errors ? m->error : NULL; }
 
 /* ---- fr_ side ---- */
+
+/*
+ * Slot words completed by the sector being written: word j by its fr_ word
+ * 8j + 7, and every word by its eos word, whatever its length. Every earlier
+ * sector of that slot still queued has lost them.
+ */
+static void overwrite(wrc_ns_model_t *m, uint32_t sb) {
+  if (!m->writing || m->writing_slot < 0) {
+    return;
+  }
+  m->writing_words++;
+  int lines = m->writing_words / 8;
+  if (wrc_sb_flag(sb, WRC_SB_EOS)) {
+    lines = INT_MAX;
+    m->writing = 0;
+  }
+  for (int i = 0; i < m->count; i++) {
+    ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
+    if (q->slot == m->writing_slot && q->id < m->writing_id && q->overwritten < lines) {
+      q->overwritten = lines;
+    }
+  }
+}
 
 static void store_sample(ns_sector_t *s, int value) {
   if (s->samples == s->alloc) {
@@ -175,6 +215,12 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     s->state = wrc_desc_state(w->desc);
     s->coef = zone[wrc_sb_zone(sb)];
     s->cfg = *cfg;
+    s->slot = m->next_slot;
+    s->id = ++m->sectors;
+    m->writing_slot = m->next_slot;
+    m->writing_id = s->id;
+    m->writing_words = 0;
+    m->writing = 1;
     m->open = s;
     m->open_dropped = 0;
   }
@@ -186,6 +232,7 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
   if (!w->valid) {
     return;
   }
+  overwrite(m, sb);
 
   /* the sector is taken at its cws word */
   if (wrc_sb_flag(sb, WRC_SB_CWS) && m->open) {
@@ -327,8 +374,9 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
   if (!s->closed) {
     fail(m, "a run ended before the last fr_ word of its sector");
   }
-  if (p && s->aborted) {
+  if (p && (s->aborted || s->lost)) {
     p->out.evt_discard = 1;
+    p->out.lost = s->lost && !s->aborted;
   } else if (p) {
     wrc_ns_out_t *o = &p->out;
     if (!s->cfg.freeze) {
@@ -412,6 +460,18 @@ static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out)
   }
 }
 
+/* beat n needs slot word 1 + n / 8, which a later sector must not have completed before this cycle */
+static void lose_line(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
+  if (!beat->valid || m->count == 0 || (!beat->first && !m->run.active)) {
+    return;
+  }
+  ns_sector_t *s = m->queue[m->head];
+  int64_t n = beat->first ? 0 : m->run.bit / WRC_LANES;
+  if (s->slot >= 0 && s->overwritten > 1 + n / 8) {
+    s->lost = 1;
+  }
+}
+
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
                  const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out) {
   memset(out, 0, sizeof(*out));
@@ -428,6 +488,7 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
       break;
     }
   }
+  lose_line(m, beat);
   fr_word(m, fr, zone, cfg, pool_event);
   ns_beat(m, beat);
   m->cycle++;

@@ -547,6 +547,7 @@ typedef struct {
   int evt_done;
   int evt_discard;
   int withheld;             /* a record was due and held back; not a port */
+  int lost;                 /* discarded because a later sector overwrote its slot; not a port */
 } wrc_ns_out_t;
 
 typedef struct wrc_ns_model wrc_ns_model_t;
@@ -558,6 +559,8 @@ void wrc_ns_reset(wrc_ns_model_t *m);
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
                  const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out);
 const char *wrc_ns_error(const wrc_ns_model_t *m);
+/* the sample-buffer slot of the sector whose sos word is on fr_ in the next step, or -1 */
+void wrc_ns_slot(wrc_ns_model_t *m, int slot);
 int wrc_ns_log(uint64_t x);
 int wrc_ns_code(int64_t q);
 int wrc_ns_vcode(int64_t v);

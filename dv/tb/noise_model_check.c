@@ -82,6 +82,29 @@ static void add_reference(wrc_dns_t *acc, const sector_data_t *d) {
   free(erased);
 }
 
+/* fr_ word w of a sector laid out as run_sector writes it: eight head words, the codeword, 16 tail words */
+static wrc_word_t sector_word(const sector_data_t *d, int seq, int w, int abort) {
+  int cw_words = (d->length + 3) / 4;
+  int words = 8 + cw_words + 16;
+  wrc_word_t word;
+  memset(&word, 0, sizeof(word));
+  word.valid = 1;
+  word.sb = wrc_sb_sector(seq, sector_zone, 7);
+  if (w == 0) {
+    word.sb |= 1u << WRC_SB_SOS;
+    word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
+                (uint64_t)d->state << 32;
+  }
+  if (w == 8) word.sb |= 1u << WRC_SB_CWS;
+  if (w == 8 + cw_words - 1) word.sb |= 1u << WRC_SB_CWE;
+  if (w == words - 1) word.sb |= 1u << WRC_SB_EOS | (uint32_t)abort << WRC_SB_ABORT;
+  for (int i = 0; i < 4; i++) {
+    int b = 4 * w + i - 32;
+    word.data[i] = b >= -4 && b < d->length ? d->y[b + 4] : 0;
+  }
+  return word;
+}
+
 /* one sector through the bit-exact model: fr_ words, then its decisions on ns_ */
 static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_coef_t *coef,
                       const wrc_ns_cfg_t *cfg, int abort, wrc_ns_out_t *result) {
@@ -97,22 +120,7 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
   wrc_ns_out_t out;
   int got = 0;
   for (int w = 0; w < words; w++) {
-    wrc_word_t word;
-    memset(&word, 0, sizeof(word));
-    word.valid = 1;
-    word.sb = wrc_sb_sector(seq, sector_zone, 7);
-    if (w == 0) {
-      word.sb |= 1u << WRC_SB_SOS;
-      word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
-                  (uint64_t)d->state << 32;
-    }
-    if (w == 8) word.sb |= 1u << WRC_SB_CWS;
-    if (w == 8 + cw_words - 1) word.sb |= 1u << WRC_SB_CWE;
-    if (w == words - 1) word.sb |= 1u << WRC_SB_EOS | (uint32_t)abort << WRC_SB_ABORT;
-    for (int i = 0; i < 4; i++) {
-      int b = 4 * w + i - 32;
-      word.data[i] = b >= -4 && b < d->length ? d->y[b + 4] : 0;
-    }
+    wrc_word_t word = sector_word(d, seq, w, abort);
     wrc_ns_step(m, &word, &idle, 0, zone, cfg, 0, &out);
   }
   int beats = (d->length + 3) / 4;
@@ -187,6 +195,7 @@ int main(void) {
   wrc_ns_model_t *m = wrc_ns_new();
   wrc_ns_cfg_t cfg = {0, 4, 8, 0};
   wrc_ns_coef_t coef;
+  wrc_ns_coef_t zones[WRC_ZONES];
   for (int c = 0; c < 8; c++) {
     coef.p1[c] = c & 1 ? 200 : -200;
     coef.p2[c] = c & 2 ? 150 : -150;
@@ -289,6 +298,69 @@ int main(void) {
         "records are withheld below the zone's estimate by the margin, and the estimate follows every status");
   check(wrc_ns_error(m) == NULL, "the model accepted every input");
   wrc_ns_free(m);
+
+  /*
+   * A sector loses its statistics when a later sector of the same slot has
+   * completed the slot word that a beat needs before that beat: beat n needs
+   * word 1 + n / 8, and the later sector completes word j with its fr_ word
+   * 8j + 7 and every word with its eos word. The later sector writes after
+   * the first sector's last word and before its decisions.
+   */
+  static const struct {
+    int slot;
+    int words;              /* words of the later sector before the decisions, -1 for all */
+    int lost;
+    const char *what;
+  } overwrite_plan[] = {
+      {0, 15, 0, "a later sector in the same slot that has not completed word 1"},
+      {0, 16, 1, "a later sector in the same slot that has completed word 1"},
+      {1, -1, 0, "a later sector in another slot"},
+      {2, -1, 1, "a later sector in the same slot that has ended"},
+  };
+  noise_scale = 1.0;
+  sector_zone = 0;
+  for (int z = 0; z < WRC_ZONES; z++) zones[z] = coef;
+  wrc_ns_cfg_t plain = {0, 4, 8, 0};
+  for (unsigned i = 0; i < sizeof(overwrite_plan) / sizeof(overwrite_plan[0]); i++) {
+    m = wrc_ns_new();
+    sector_data_t first;
+    sector_data_t later;
+    make_sector(&first, 512, 56, 16);
+    make_sector(&later, 512, 56, 16);
+    wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+    wrc_word_t none;
+    memset(&none, 0, sizeof(none));
+    int total = 8 + 128 + 16;
+    int own = overwrite_plan[i].slot == 1 ? 0 : overwrite_plan[i].slot;
+    for (int w = 0; w < total; w++) {
+      wrc_word_t word = sector_word(&first, 1, w, 0);
+      wrc_ns_slot(m, own);
+      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+    }
+    int later_words = overwrite_plan[i].words < 0 ? total : overwrite_plan[i].words;
+    for (int w = 0; w < later_words; w++) {
+      wrc_word_t word = sector_word(&later, 2, w, 0);
+      wrc_ns_slot(m, overwrite_plan[i].slot);
+      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+    }
+    int presented = 0;
+    int discarded = 0;
+    for (int n = 0; n < 128 + 20; n++) {
+      wrc_ns_beat_t beat = {n < 128, 0, n < 128 ? 15 : 0, n == 0, n == 127};
+      for (int b = 0; b < 4 && n < 128; b++) beat.dec |= first.bits[4 * n + b + 4] << b;
+      wrc_ns_step(m, &none, &beat, 0, zones, &plain, 0, &out);
+      presented += out.stat.valid;
+      discarded += out.evt_discard && !out.stat.valid && !out.wb.valid;
+    }
+    int ok = overwrite_plan[i].lost ? discarded == 1 && presented == 0 : presented == 1 && discarded == 0;
+    char text[160];
+    snprintf(text, sizeof(text), "%s: the first sector is %s", overwrite_plan[i].what,
+             overwrite_plan[i].lost ? "discarded" : "reported");
+    check(ok && wrc_ns_error(m) == NULL, text);
+    free_sector(&first);
+    free_sector(&later);
+    wrc_ns_free(m);
+  }
 
   printf("noise model check: %s\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;

@@ -88,7 +88,10 @@ module tb_top;
     input int unfreeze_within,
     input int expect_none
   );
-  import "DPI-C" function void sp_noise_expect(input int min_withheld);
+  import "DPI-C" function void sp_noise_expect(
+    input int min_withheld,
+    input int min_lost
+  );
   import "DPI-C" function void sp_noise_probe(
     input int ns_valid,
     input int ns_dec,
@@ -350,6 +353,7 @@ module tb_top;
   int           unfreeze_within = 0;
   int           expect_none = -1;
   int           min_withheld = -1;
+  int           min_lost = -1;
 
   initial forever #1 clk = ~clk;
 
@@ -544,8 +548,9 @@ module tb_top;
     void'($value$plusargs("unfreeze_within=%d", unfreeze_within));
     void'($value$plusargs("expect_none=%d", expect_none));
     void'($value$plusargs("min_withheld=%d", min_withheld));
+    void'($value$plusargs("min_lost=%d", min_lost));
     sp_noise_configure(llr_model, converge_zone, converge_after, asperities, unfreeze_within, expect_none);
-    sp_noise_expect(min_withheld);
+    sp_noise_expect(min_withheld, min_lost);
     sp_channel_defaults();
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
