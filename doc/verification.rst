@@ -893,11 +893,11 @@ codes except for patterns 1 and 6, whose predictor pairs lie along the line
 on which only ``p1 + p2`` is determined. The stall rate of the LLR sink is 0
 in that test, because at 2 % the 1,024-beat line FIFO overflows after about
 seven back-to-back 36,864-bit codewords. ``make target-ns-converge-far`` was
-run once before record withholding: its records are within the tolerance
-from the 39th sector on, as the chapter states, but two LLR beats of two
-sectors detected with the far-off starting predictors differ from the
-detector model, and one decision with them, so the run fails. The cause is
-not yet found.
+run on the design with the read-back and record withholding: its records are
+within the tolerance from the 39th sector on, as the chapter states, and it
+withholds the same slipped sector, but one LLR beat in each of three sectors
+detected with the far-off starting predictors differs from the detector
+model, so the run fails. The cause is not yet found.
 
 ``top_ns_withhold``, ``top_ns_replay``, ``top_ns_slot_lock``,
 ``top_ns_slot_taken``, ``top_ns_replay_discard`` and ``top_ns_replay_freeze``
