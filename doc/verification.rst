@@ -599,6 +599,15 @@ units outside the sample path.
        record
      - Noise statistics, Configuration fields
      - see Status
+   * - ``top_ns_replay_reset``
+     - a reset while the second sector is being written and its statistics
+       read its words back, and while a replay of the first sector loads; the
+       settings are written again after it, and the four sectors after the
+       reset are measured, written back and replayed against the model, whose
+       zone estimates start again from cleared; an extrinsic beat and an APB
+       read in the first cycle after the release
+     - Noise statistics, Reset; interface specification, Reset
+     - see Status
    * - ``top_ta_mid_sector``
      - an asperity of 2.5 units in the middle of a 4,096-bit codeword with
        detection on (threshold 448): the loop-hold checks, the front-end
@@ -900,13 +909,13 @@ detected with the far-off starting predictors differs from the detector
 model, so the run fails. The cause is not yet found.
 
 ``top_ns_withhold``, ``top_ns_replay``, ``top_ns_slot_lock``,
-``top_ns_slot_taken``, ``top_ns_replay_discard`` and ``top_ns_replay_freeze``
-pass on the design in which the noise statistics read their samples back from
+``top_ns_slot_taken``, ``top_ns_replay_discard``, ``top_ns_replay_freeze``
+and ``top_ns_replay_reset`` pass on the design in which the noise statistics read their samples back from
 the sample buffer, and so do the earlier noise tests and every replay and
 sample-path test on the shared top-level binary. In ``top_ns_slot_taken`` the
 design and the model lose the same two sectors to the sectors that retake
 their slot, and the third keeps its statistics because the next sector comes
-1,500 cycles later. The same six tests also passed on the design that still
+1,500 cycles later. The first six of these tests also passed on the design that still
 kept its own ring, with the model of that time. The noise-statistics
 comparison was shown to fail when the model lacked the record withholding
 that the design had, and the case guards (``+min_withheld``, ``+min_lost``,

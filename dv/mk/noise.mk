@@ -71,6 +71,15 @@ $(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,
 $(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
 $(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))
 
+# a reset in the middle of the read-back and of a replay, with the reset test's own checks
+TESTS += top_ns_replay_reset
+
+.PHONY: test-top_ns_replay_reset
+test-top_ns_replay_reset: $$(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+67 +ldpc_seed=67 +name=top_ns_replay_reset \
+		+case=dv/tests/cases/noise_replay_reset.case +test=reset +reset_at=2300 +reset_cycles=5 +llr_model=1 \
+		+asperities=0
+
 # the double-precision model and the target harness take the noise estimate too
 DET_DOUBLE_C += dv/model/noise_double.c
 DET_TOP_C += dv/model/noise_double.c
