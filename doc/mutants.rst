@@ -42,6 +42,14 @@ Rows M61 to M70 were drawn for the sample buffer, the extrinsic input and the
 replay windows. Row numbers are given out in blocks, so the numbering has
 gaps.
 
+Rows M71 to M74 were drawn from ``wrc_noise_stats.v`` when the noise
+statistics moved to reading their samples back from the sample buffer. The
+script numbers new rows after the last row of the table, so the four rows
+were renumbered into the block M71 to M76. M73 hit the reset of the zone SNR
+estimates, which no output can see because an estimate is used only after
+its zone's flag is set. That reset was then removed as dead logic, so the
+line is gone and M73 left the table.
+
 Running
 -------
 
@@ -237,6 +245,12 @@ and are waived. No row survived unexplained, none failed to build and no
 line was gone. The proofs themselves were not rerun on the merged RTL. A
 run of ``make mutant-proofs`` was started and stopped unfinished, because
 the first proof (M01, eqy) alone took more than 9 minutes.
+
+M52, M72 and M74 were killed by ``bash dv/mutants/run.sh M52 M71 M72 M73
+M74`` on the read-back RTL. M71 survived that run, because the unit
+testbench held ``fr_data`` between words, so the testbench now drives random
+data in cycles without a word, and a rerun of M71 killed it. M52, M72 and M74
+were not rerun with that testbench.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
@@ -612,6 +626,30 @@ numbers below are those of the current RTL.
      - ``open_set <= {SET_W{1'b1}};``
      - ``test-top_replay_basic``
      - equivalent
+   * - M71
+     - noise_stats
+     - control
+     - ``wrc_noise_stats.v:231``
+     - ``if (word_head && !word_cws) begin``
+     - ``if (word_head || !word_cws) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M72
+     - noise_stats
+     - control
+     - ``wrc_noise_stats.v:250``
+     - ``if (word_cwe && (take || taken_reg)) begin``
+     - ``if (word_cwe || (take || taken_reg)) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M74
+     - noise_stats
+     - data
+     - ``wrc_noise_stats.v:316``
+     - ``stage_write_reg <= {STAGE_W{1'b0}};``
+     - ``stage_write_reg <= {STAGE_W{1'b1}};``
+     - ``test-noise_unit_stats``
+     - killed
    * - M31
      - equalizer-lms
      - control

@@ -582,15 +582,17 @@ module wrc_noise_stats (
   wire [SNR_W-1:0] estimate_next = report_estimate + estimate_step;
   wire estimate_load = stat_valid && (stat_bits != 17'd0);
 
-  integer zone;
   always @(posedge clk) begin
     if (!rst_n) begin
       known_reg <= {ZONES{1'b0}};
-      for (zone = 0; zone < ZONES; zone = zone + 1) begin
-        estimate_reg[zone] <= {SNR_W{1'b0}};
-      end
     end else if (estimate_load) begin
       known_reg[report_zone_reg] <= 1'b1;
+    end
+  end
+
+  // an estimate is read only once its zone is known, so it needs no reset
+  always @(posedge clk) begin
+    if (estimate_load) begin
       estimate_reg[report_zone_reg] <= known_reg[report_zone_reg] ? estimate_next : stat_snr;
     end
   end

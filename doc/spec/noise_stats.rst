@@ -301,10 +301,11 @@ apart (``L`` is at least 512). A zone whose channel really does get worse
 therefore has its records withheld only until the estimate has followed,
 which takes two sectors for a drop of 3.5 dB with the reset margin of 2 dB.
 Sectors that improve on the estimate are never withheld, so a zone started
-from poor coefficients converges as before. The estimates are cleared only by
-reset. They are not cleared when software rewrites a zone, so software that
-loads coefficients much worse than the zone's last ones should set the margin
-to 0 for the next few sectors.
+from poor coefficients converges as before. Only reset clears the ``KNOWN``
+flags, and the estimates themselves have no reset value because they are not
+read while their flag is clear. Rewriting a zone leaves its estimate as it
+is, so software that loads coefficients much worse than the zone's last ones
+should set the margin to 0 for the next few sectors.
 
 Convergence
 -----------
@@ -441,9 +442,9 @@ Reset
 -----
 
 ``rst_n`` clears the queue of taken sectors, the read-back request, the
-staging buffer, the slot counts, the pipeline,
-the zone SNR estimates and every output. A sector whose SOS word or decisions are in flight at the
-reset is not reported. The first ``fr_*`` word after the release is taken as
+staging buffer, the slot counts, the pipeline, the ``KNOWN`` flags of the
+zone SNR estimates and every output. A sector whose SOS word or decisions
+are in flight at the reset is not reported. The first ``fr_*`` word after the release is taken as
 a sector start only if it carries SOS, and the first ``ns_*`` beat is
 expected to carry ``ns_first``. Both ports have no backpressure, and nothing
 is accepted while ``rst_n`` is low.

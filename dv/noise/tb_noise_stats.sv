@@ -481,6 +481,8 @@ module tb_noise_stats;
       @(negedge clk);
       fr_valid = 0;
       fr_sb = '0;
+      // words between valid ones carry no meaning
+      fr_data = $urandom();
       // the loader drops the sector two cycles after its start word
       if (k == 0 && s.drop) begin
         @(negedge clk);
