@@ -249,8 +249,8 @@ the first proof (M01, eqy) alone took more than 9 minutes.
 M52, M72 and M74 were killed by ``bash dv/mutants/run.sh M52 M71 M72 M73
 M74`` on the read-back RTL. M71 survived that run, because the unit
 testbench held ``fr_data`` between words, so the testbench now drives random
-data in cycles without a word, and a rerun of M71 killed it. M52, M72 and M74
-were not rerun with that testbench.
+data in cycles without a word. With that testbench ``bash dv/mutants/run.sh``
+killed M71, and then M52, M72 and M74 again.
 
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
