@@ -47,6 +47,14 @@ and none on the new read and write path of the storage. M82 was pointed to
 ``top_pool_pinned_set``, because the bank tests drive no pins. Row numbers are
 given out in blocks, so the numbering has gaps.
 
+Rows M71 to M74 were drawn from ``wrc_noise_stats.v`` when the noise
+statistics moved to reading their samples back from the sample buffer. The
+script numbers new rows after the last row of the table, so the four rows
+were renumbered into the block M71 to M76. M73 hit the reset of the zone SNR
+estimates, which no output can see because an estimate is used only after
+its zone's flag is set. That reset was then removed as dead logic, so the
+line is gone and M73 left the table.
+
 Running
 -------
 
@@ -262,6 +270,12 @@ line was gone. The proofs themselves were not rerun on the merged RTL. A
 run of ``make mutant-proofs`` was started and stopped unfinished, because
 the first proof (M01, eqy) alone took more than 9 minutes.
 
+M52, M72 and M74 were killed by ``bash dv/mutants/run.sh M52 M71 M72 M73
+M74`` on the read-back RTL. M71 survived that run, because the unit
+testbench held ``fr_data`` between words, so the testbench now drives random
+data in cycles without a word. With that testbench ``bash dv/mutants/run.sh``
+killed M71, and then M52, M72 and M74 again.
+
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
 
@@ -383,7 +397,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:701``
+     - ``wrc_regs.v:703``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -511,7 +525,7 @@ numbers below are those of the current RTL.
    * - M51
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:129``
+     - ``wrc_noise_stats_update.v:135``
      - ``if (v_sum > V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``test-noise_unit_stats``
@@ -519,7 +533,7 @@ numbers below are those of the current RTL.
    * - M52
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:382``
+     - ``wrc_noise_stats.v:552``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-noise_unit_stats``
@@ -551,7 +565,7 @@ numbers below are those of the current RTL.
    * - M57
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:180``
+     - ``wrc_noise_stats_update.v:186``
      - ``shifted = ($signed({state[Q_W-1], state}) + 19'sd128) >>> 8;``
      - ``shifted = ($signed({state[Q_W-1], state}) - 19'sd128) >>> 8;``
      - ``test-noise_unit_stats``
@@ -636,6 +650,30 @@ numbers below are those of the current RTL.
      - ``open_set <= {SET_W{1'b1}};``
      - ``test-top_replay_basic``
      - equivalent
+   * - M71
+     - noise_stats
+     - control
+     - ``wrc_noise_stats.v:231``
+     - ``if (word_head && !word_cws) begin``
+     - ``if (word_head || !word_cws) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M72
+     - noise_stats
+     - control
+     - ``wrc_noise_stats.v:250``
+     - ``if (word_cwe && (take || taken_reg)) begin``
+     - ``if (word_cwe || (take || taken_reg)) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M74
+     - noise_stats
+     - data
+     - ``wrc_noise_stats.v:316``
+     - ``stage_write_reg <= {STAGE_W{1'b0}};``
+     - ``stage_write_reg <= {STAGE_W{1'b1}};``
+     - ``test-noise_unit_stats``
+     - killed
    * - M31
      - equalizer-lms
      - control

@@ -8,7 +8,8 @@ TESTS += noise_unit_stats noise_unit_ta
 test-noise_unit_stats:
 	@mkdir -p $(NOISE_UNIT_BUILD)/stats
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME --top-module tb_noise_stats -F $(RTL_DIR)/ram.f \
-		-F $(RTL_DIR)/macros.f -F $(RTL_DIR)/noise.f -F $(RTL_DIR)/noise_sim.f $(RTL_DIR)/checkers/wrc_ram_checker.sv \
+		-F $(RTL_DIR)/macros.f -F $(RTL_DIR)/noise.f -F $(RTL_DIR)/noise_sim.f -F $(RTL_DIR)/sample_buffer.f \
+		$(RTL_DIR)/checkers/wrc_sample_buffer_checker.sv $(RTL_DIR)/checkers/wrc_ram_checker.sv \
 		dv/noise/tb_noise_stats.sv --Mdir $(NOISE_UNIT_BUILD)/stats -o tb_noise_stats >$(NOISE_UNIT_BUILD)/stats.build.log 2>&1 \
 		|| { tail -n 30 $(NOISE_UNIT_BUILD)/stats.build.log; echo "FAIL noise_unit_stats: build"; exit 1; }
 	$(NOISE_UNIT_BUILD)/stats/tb_noise_stats +verilator+seed+31 +verilator+rand+reset+2 +seed=31 \
@@ -57,6 +58,27 @@ $(eval $(call noise_top_test,top_ns_discard,noise_discard.case,44,+asperities=0)
 $(eval $(call noise_top_test,top_ta_mid_sector,ta_mid_sector.case,45,+asperities=1 +unfreeze_within=200))
 $(eval $(call noise_top_test,top_ta_preamble,ta_preamble.case,46,+asperities=1))
 $(eval $(call noise_top_test,top_ta_sync_mark,ta_sync_mark.case,47,+asperities=1 +expect_none=112))
+
+# the statistics next to replays, which share the sample buffer's port with their read-back, and
+# record withholding; the decoder model drives the extrinsic stream where a case has replay lines
+TESTS += top_ns_replay top_ns_slot_lock top_ns_slot_taken top_ns_replay_discard top_ns_replay_freeze
+TESTS += top_ns_withhold
+
+$(eval $(call noise_top_test,top_ns_replay,noise_replay.case,61,+ldpc_seed=61 +asperities=0 +stall=5 +stall_burst=40 +rstall=10 +rstall_burst=100))
+$(eval $(call noise_top_test,top_ns_slot_lock,noise_slot_lock.case,62,+ldpc_seed=62 +asperities=0 +rstall=10))
+$(eval $(call noise_top_test,top_ns_slot_taken,noise_slot_taken.case,63,+ldpc_seed=63 +asperities=0 +min_lost=2))
+$(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,+ldpc_seed=64 +asperities=1 +stall=5 +rstall=30 +rstall_burst=200))
+$(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
+$(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))
+
+# a reset in the middle of the read-back and of a replay, with the reset test's own checks
+TESTS += top_ns_replay_reset
+
+.PHONY: test-top_ns_replay_reset
+test-top_ns_replay_reset: $$(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+67 +ldpc_seed=67 +name=top_ns_replay_reset \
+		+case=dv/tests/cases/noise_replay_reset.case +test=reset +reset_at=2300 +reset_cycles=5 +llr_model=1 \
+		+asperities=0
 
 # the double-precision model and the target harness take the noise estimate too
 DET_DOUBLE_C += dv/model/noise_double.c

@@ -27,6 +27,9 @@ static const double true_p1[8] = {0.45, 0.30, 0.20, 0.10, 0.35, -0.10, 0.25, 0.1
 static const double true_p2[8] = {-0.10, 0.05, 0.15, -0.20, 0.00, 0.10, -0.05, 0.20};
 static const double true_sigma[8] = {4.0, 5.0, 6.0, 4.5, 5.5, 7.0, 3.5, 6.5};
 
+static double noise_scale = 1.0;
+static int sector_zone = 1;
+
 typedef struct {
   int length;
   int state;
@@ -53,7 +56,7 @@ static void make_sector(sector_data_t *d, int length, int g1, int g2) {
     int a1 = d->bits[k + 3];
     int a2 = d->bits[k + 2];
     int c = a0 | a1 << 1 | a2 << 2;
-    double e = true_sigma[c] * gauss() + true_p1[c] * e1 + true_p2[c] * e2;
+    double e = noise_scale * true_sigma[c] * gauss() + true_p1[c] * e1 + true_p2[c] * e2;
     double level = 32.0 * ((2 * a0 - 1) + g1 / 64.0 * (2 * a1 - 1) + g2 / 64.0 * (2 * a2 - 1));
     double y = floor(level + e + 0.5);
     d->y[k + 4] = y > 127 ? 127 : y < -127 ? -127 : (int)y;
@@ -79,6 +82,29 @@ static void add_reference(wrc_dns_t *acc, const sector_data_t *d) {
   free(erased);
 }
 
+/* fr_ word w of a sector laid out as run_sector writes it: eight head words, the codeword, 16 tail words */
+static wrc_word_t sector_word(const sector_data_t *d, int seq, int w, int abort) {
+  int cw_words = (d->length + 3) / 4;
+  int words = 8 + cw_words + 16;
+  wrc_word_t word;
+  memset(&word, 0, sizeof(word));
+  word.valid = 1;
+  word.sb = wrc_sb_sector(seq, sector_zone, 7);
+  if (w == 0) {
+    word.sb |= 1u << WRC_SB_SOS;
+    word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
+                (uint64_t)d->state << 32;
+  }
+  if (w == 8) word.sb |= 1u << WRC_SB_CWS;
+  if (w == 8 + cw_words - 1) word.sb |= 1u << WRC_SB_CWE;
+  if (w == words - 1) word.sb |= 1u << WRC_SB_EOS | (uint32_t)abort << WRC_SB_ABORT;
+  for (int i = 0; i < 4; i++) {
+    int b = 4 * w + i - 32;
+    word.data[i] = b >= -4 && b < d->length ? d->y[b + 4] : 0;
+  }
+  return word;
+}
+
 /* one sector through the bit-exact model: fr_ words, then its decisions on ns_ */
 static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_coef_t *coef,
                       const wrc_ns_cfg_t *cfg, int abort, wrc_ns_out_t *result) {
@@ -94,22 +120,7 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
   wrc_ns_out_t out;
   int got = 0;
   for (int w = 0; w < words; w++) {
-    wrc_word_t word;
-    memset(&word, 0, sizeof(word));
-    word.valid = 1;
-    word.sb = wrc_sb_sector(seq, 1, 7);
-    if (w == 0) {
-      word.sb |= 1u << WRC_SB_SOS;
-      word.desc = (uint64_t)(d->g1 & 0xff) | (uint64_t)(d->g2 & 0xff) << 8 | (uint64_t)d->length << 16 |
-                  (uint64_t)d->state << 32;
-    }
-    if (w == 8) word.sb |= 1u << WRC_SB_CWS;
-    if (w == 8 + cw_words - 1) word.sb |= 1u << WRC_SB_CWE;
-    if (w == words - 1) word.sb |= 1u << WRC_SB_EOS | (uint32_t)abort << WRC_SB_ABORT;
-    for (int i = 0; i < 4; i++) {
-      int b = 4 * w + i - 32;
-      word.data[i] = b >= -4 && b < d->length ? d->y[b + 4] : 0;
-    }
+    wrc_word_t word = sector_word(d, seq, w, abort);
     wrc_ns_step(m, &word, &idle, 0, zone, cfg, 0, &out);
   }
   int beats = (d->length + 3) / 4;
@@ -182,8 +193,9 @@ int main(void) {
 
   /* the bit-exact statistics converge from wrong values, fed back as by write-back */
   wrc_ns_model_t *m = wrc_ns_new();
-  wrc_ns_cfg_t cfg = {0, 4, 8};
+  wrc_ns_cfg_t cfg = {0, 4, 8, 0};
   wrc_ns_coef_t coef;
+  wrc_ns_coef_t zones[WRC_ZONES];
   for (int c = 0; c < 8; c++) {
     coef.p1[c] = c & 1 ? 200 : -200;
     coef.p2[c] = c & 2 ? 150 : -150;
@@ -234,6 +246,121 @@ int main(void) {
   free_sector(&d);
   check(wrc_ns_error(m) == NULL, "the model accepted every input");
   wrc_ns_free(m);
+
+  /*
+   * Record withholding on a fresh model: the estimate of each zone is tracked
+   * here from the reported SNRs by the chapter's rule, and every sector's
+   * record must be sent or withheld as that estimate says.
+   */
+  m = wrc_ns_new();
+  static const struct {
+    int zone;
+    double scale;
+    int margin;
+    int freeze;
+    int abort;
+  } plan[] = {
+      {0, 1.0, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 1.5, 4, 0, 0}, {2, 1.5, 4, 0, 0}, {0, 1.5, 4, 0, 0},
+      {0, 1.5, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 2.0, 0, 0, 0}, {0, 2.0, 4, 1, 0}, {0, 1.0, 4, 0, 1},
+      {0, 2.0, 15, 0, 0}, {0, 2.0, 2, 0, 0}, {0, 1.0, 4, 0, 0}, {2, 1.0, 1, 0, 0}, {0, 1.0, 4, 0, 0},
+  };
+  int estimate[WRC_ZONES] = {0, 0, 0, 0};
+  int known[WRC_ZONES] = {0, 0, 0, 0};
+  int wrong = 0;
+  int withheld = 0;
+  int sent = 0;
+  for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
+    wrc_ns_cfg_t rule = {plan[i].freeze, 4, 8, plan[i].margin};
+    int z = plan[i].zone;
+    noise_scale = plan[i].scale;
+    sector_zone = z;
+    make_sector(&d, 2048, 56, 16);
+    int delay = run_sector(m, &d, (int)i & 7, &coef, &rule, plan[i].abort, &out);
+    int snr = out.stat.snr;
+    int held = !plan[i].abort && !plan[i].freeze && rule.snr_margin != 0 && known[z] &&
+               snr < estimate[z] - 8 * rule.snr_margin;
+    int record = !plan[i].abort && !plan[i].freeze && !held;
+    int ok = delay == 12 && out.wb.valid == record && out.stat.valid == !plan[i].abort;
+    printf("     sector %u zone %d: snr %d/16 dB, estimate %s%d/16 dB, margin %d, record %s%s\n", i, z, snr,
+           known[z] ? "" : "unknown ", estimate[z], rule.snr_margin,
+           plan[i].abort ? "none (aborted)" : plan[i].freeze ? "none (frozen)" : held ? "withheld" : "sent",
+           ok ? "" : ", model differs");
+    wrong += !ok;
+    withheld += held;
+    sent += record;
+    if (!plan[i].abort && out.stat.bits > 0) {
+      estimate[z] = known[z] ? estimate[z] + (int)floor((snr - estimate[z]) / 4.0) : snr;
+      known[z] = 1;
+    }
+    free_sector(&d);
+  }
+  check(wrong == 0 && withheld >= 3 && sent >= 6,
+        "records are withheld below the zone's estimate by the margin, and the estimate follows every status");
+  check(wrc_ns_error(m) == NULL, "the model accepted every input");
+  wrc_ns_free(m);
+
+  /*
+   * A sector loses its statistics when a later sector of the same slot has
+   * completed the slot word that a beat needs before that beat: beat n needs
+   * word 1 + n / 8, and the later sector completes word j with its fr_ word
+   * 8j + 7 and every word with its eos word. The later sector writes after
+   * the first sector's last word and before its decisions.
+   */
+  static const struct {
+    int slot;
+    int words;              /* words of the later sector before the decisions, -1 for all */
+    int lost;
+    const char *what;
+  } overwrite_plan[] = {
+      {0, 15, 0, "a later sector in the same slot that has not completed word 1"},
+      {0, 16, 1, "a later sector in the same slot that has completed word 1"},
+      {1, -1, 0, "a later sector in another slot"},
+      {2, -1, 1, "a later sector in the same slot that has ended"},
+  };
+  noise_scale = 1.0;
+  sector_zone = 0;
+  for (int z = 0; z < WRC_ZONES; z++) zones[z] = coef;
+  wrc_ns_cfg_t plain = {0, 4, 8, 0};
+  for (unsigned i = 0; i < sizeof(overwrite_plan) / sizeof(overwrite_plan[0]); i++) {
+    m = wrc_ns_new();
+    sector_data_t first;
+    sector_data_t later;
+    make_sector(&first, 512, 56, 16);
+    make_sector(&later, 512, 56, 16);
+    wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+    wrc_word_t none;
+    memset(&none, 0, sizeof(none));
+    int total = 8 + 128 + 16;
+    int own = overwrite_plan[i].slot == 1 ? 0 : overwrite_plan[i].slot;
+    for (int w = 0; w < total; w++) {
+      wrc_word_t word = sector_word(&first, 1, w, 0);
+      wrc_ns_slot(m, own);
+      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+    }
+    int later_words = overwrite_plan[i].words < 0 ? total : overwrite_plan[i].words;
+    for (int w = 0; w < later_words; w++) {
+      wrc_word_t word = sector_word(&later, 2, w, 0);
+      wrc_ns_slot(m, overwrite_plan[i].slot);
+      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+    }
+    int presented = 0;
+    int discarded = 0;
+    for (int n = 0; n < 128 + 20; n++) {
+      wrc_ns_beat_t beat = {n < 128, 0, n < 128 ? 15 : 0, n == 0, n == 127};
+      for (int b = 0; b < 4 && n < 128; b++) beat.dec |= first.bits[4 * n + b + 4] << b;
+      wrc_ns_step(m, &none, &beat, 0, zones, &plain, 0, &out);
+      presented += out.stat.valid;
+      discarded += out.evt_discard && !out.stat.valid && !out.wb.valid;
+    }
+    int ok = overwrite_plan[i].lost ? discarded == 1 && presented == 0 : presented == 1 && discarded == 0;
+    char text[160];
+    snprintf(text, sizeof(text), "%s: the first sector is %s", overwrite_plan[i].what,
+             overwrite_plan[i].lost ? "discarded" : "reported");
+    check(ok && wrc_ns_error(m) == NULL, text);
+    free_sector(&first);
+    free_sector(&later);
+    wrc_ns_free(m);
+  }
 
   printf("noise model check: %s\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
