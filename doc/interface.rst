@@ -189,8 +189,9 @@ Acceptance
 Packets are taken one at a time, in their order on the stream. The first beat
 of a packet is examined while ``tvalid`` is high and before it is accepted,
 so a packet that must wait holds its first beat on the port with
-``s_axis_ext_tready`` low. ``tready`` comes from a register. It is low during
-reset, in the first cycle after the release, between packets, and while the
+``s_axis_ext_tready`` low. ``tready`` comes from a register. It is low from
+the first clock edge at which ``rst_n`` is low until the release, in the first
+cycle after the release, between packets, and while the
 first beat of a packet is being looked up, which takes two cycles from the
 cycle in which that beat is first presented.
 
@@ -313,10 +314,10 @@ Reset
 -----
 
 The block has one clock domain, and ``rst_n`` resets all of it. While
-``rst_n`` is low, ``s_axis_ext_tready``, ``m_axis_llr_tvalid`` and
-``m_axis_rllr_tvalid`` are low. ``s_apb_pready`` and ``irq`` are register
-outputs, so they are low from the first clock edge at which ``rst_n`` is low
-until the release, and the AFE codes take their reset values at that edge. An
+``rst_n`` is low, ``m_axis_llr_tvalid`` and ``m_axis_rllr_tvalid`` are low.
+``s_apb_pready``, ``s_axis_ext_tready`` and ``irq`` are register outputs, so
+they are low from the first clock edge at which ``rst_n`` is low until the
+release, and the AFE codes take their reset values at that edge. An
 APB access phase in the first cycle of a reset completes at that edge with the
 data of its setup cycle, and the reset then overwrites its write, as the
 register chapter states (APB access). A reset in the
@@ -327,7 +328,11 @@ A reset also frees every slot and empties the prior ring. A replay in
 progress ends: replay beats already transferred stay without ``tlast`` and
 the rest is discarded. An extrinsic packet in progress is abandoned, and the
 first beat presented after the release is taken as the first beat of a new
-packet. With no slot buffered it is dropped.
+packet. With no slot buffered it is dropped. ``s_axis_ext_tready`` keeps its
+value through the first cycle of a reset, so a beat presented in that cycle
+is accepted when ``tready`` is high. Such a beat belongs to the abandoned
+packet. It raises no event and leaves no prior, and a beat presented in a
+later cycle of the reset is not accepted.
 
 The first APB access and the first line-stream transfer are accepted in the
 first cycle after the release. ``s_axis_ext_tready`` is still low in that

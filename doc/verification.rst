@@ -377,10 +377,12 @@ units outside the sample path.
      - 3- and 5-sample cycles at a codeword boundary, design review R1
      - passes
    * - ``top_reset``
-     - reset in the middle of a sector, an APB read and an extrinsic beat
-       offered in the first cycle after the release (the read completes
-       without a wait state, the beat is accepted in the third cycle), later
-       sectors read normally
+     - reset in the middle of a sector and of a dropped extrinsic packet,
+       whose beats stay on the port through the reset (exactly one is
+       accepted, in the first cycle of the reset), then an APB read and an
+       extrinsic beat offered in the first cycle after the release (the read
+       completes without a wait state, the beat is accepted in the third
+       cycle), later sectors read normally
      - interface specification, Reset
      - passes
    * - ``top_registers``

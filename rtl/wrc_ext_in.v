@@ -326,8 +326,9 @@ module wrc_ext_in (
     end
   end
 
-  // gated so that no beat is taken in the first cycle of a reset
-  assign s_axis_ext_tready = ready_reg & rst_n;
+  // tready is a plain register, so a beat can still be taken in the first cycle of a reset.
+  // that beat belongs to the packet the reset abandons and changes nothing after the release.
+  assign s_axis_ext_tready = ready_reg;
   assign lookup_valid = lookup_now;
   assign lookup_tag = tag_reg;
   assign reserve_clear = reserve_clear_now;

@@ -141,13 +141,13 @@ module tb_ext_in;
     end
   end
 
-  // tready is low in reset and in the cycle after it
-  logic reset_seen;
+  // tready is a register, low from the first edge in reset and in the cycle after the release
+  logic reset_seen = 1'b0;
   always @(posedge clk) begin
     reset_seen <= !rst_n;
-    if (!rst_n || reset_seen) begin
+    if (reset_seen) begin
       checks++;
-      if (tready) fail("tready high in reset or in the first cycle after it");
+      if (tready) fail("tready high in reset after its first edge or in the first cycle after it");
     end
   end
 

@@ -16,8 +16,10 @@ module tb_axis_checker #(
   logic       in_packet;
   logic [7:0] packet_tag;
   logic       past_reset = 1'b0;
+  logic       reset_seen = 1'b0;
 
   always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
     if (!rst_n) begin
       in_packet  <= 1'b0;
       past_reset <= 1'b1;
@@ -43,8 +45,9 @@ module tb_axis_checker #(
     assert property (@(posedge clk) past_reset && !rst_n |-> !tvalid)
     else $error("%s: tvalid high while rst_n is low", NAME);
   end else begin : g_sink
+    // tready of a sink is a register, so it follows one edge into the reset
     a_reset_quiet :
-    assert property (@(posedge clk) past_reset && !rst_n |-> !tready)
+    assert property (@(posedge clk) past_reset && !rst_n && reset_seen |-> !tready)
     else $error("%s: tready high while rst_n is low", NAME);
   end
 

@@ -342,6 +342,8 @@ module tb_top;
   int           reset_until = 16;
   int           ext_offered = 0;
   int           ext_accepted = -1;
+  int           ext_reset_first = 0;
+  int           ext_reset_late = 0;
   int           llr_model = 0;
   int           converge_zone = -1;
   int           converge_after = 0;
@@ -399,12 +401,18 @@ module tb_top;
       sector_zone <= zone[1:0];
       cycle++;
 
-      // reset window, and one extrinsic beat offered from the first cycle after it
+      // reset window, beats taken while it lasts, and one extrinsic beat offered from the first
+      // cycle after it
       rst_n <= !(cycle >= reset_from && cycle < reset_until);
-      if (s_axis_ext_tvalid && s_axis_ext_tready && ext_accepted < 0) begin
-        ext_accepted = cycle - 1;
-        s_axis_ext_tvalid <= 1'b0;
-        s_axis_ext_tlast  <= 1'b0;
+      if (s_axis_ext_tvalid && s_axis_ext_tready) begin
+        if (!rst_n) begin
+          if (cycle - 1 == reset_from) ext_reset_first++;
+          else ext_reset_late++;
+        end else if (ext_offered == 2 && ext_accepted < 0) begin
+          ext_accepted = cycle - 1;
+          s_axis_ext_tvalid <= 1'b0;
+          s_axis_ext_tlast  <= 1'b0;
+        end
       end
       if (ext_offered == 1 && cycle == reset_until) begin
         ext_offered = 2;
@@ -512,11 +520,20 @@ module tb_top;
     end
   endtask
 
-  // a reset in mid-traffic, then an apb read and an extrinsic beat in the first cycle after it
+  // a reset in mid-traffic, then an apb read and an extrinsic beat in the first cycle after it.
+  // without the decoder model, a packet of an unknown tag is draining when the reset starts and
+  // stays on the port through the reset.
   task automatic run_reset_test();
     while (cycle < reset_until + reset_at) @(posedge clk);
     apb_wait_idle();
-    reset_from  = cycle + 2;
+    if (!ldpc.active) begin
+      s_axis_ext_tvalid <= 1'b1;
+      s_axis_ext_tlast  <= 1'b0;
+      s_axis_ext_tuser  <= 16'h00ed;
+      reset_from = cycle + 8;
+    end else begin
+      reset_from = cycle + 2;
+    end
     reset_until = reset_from + reset_cycles;
     reset_end   = reset_until;
     ext_offered = 1;
@@ -594,6 +611,15 @@ module tb_top;
         failures++;
       end else begin
         $display("reset: extrinsic beat offered in the first cycle after the release, accepted in the third");
+      end
+
+      // tready keeps its value for the first cycle of the reset, and the drain had it high
+      if (!ldpc.active && (ext_reset_first != 1 || ext_reset_late != 0)) begin
+        $display("RESET: %0d extrinsic beats accepted in the first cycle of the reset and %0d later in it, expected 1 and 0",
+                 ext_reset_first, ext_reset_late);
+        failures++;
+      end else if (!ldpc.active) begin
+        $display("reset: extrinsic beats offered through the reset, one accepted in its first cycle");
       end
     end
     if (apb_late != 0) begin
