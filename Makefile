@@ -64,24 +64,70 @@ clean:
 mutants:
 	@bash dv/mutants/run.sh
 
-# synthesis in the stock flow unit by unit from one config and sdc, then timing at the slow corner,
-# outside ci; the engine is synthesized once and left out of the bank as a black box
-SYN_WORK  := $(abspath $(BUILD))/syn
-SYN_UNITS := wrc_frontend wrc_timing wrc_aligner wrc_equalizer wrc_framer wrc_regs wrc_ext_in \
-	wrc_sova_engine wrc_detector_bank
-SYN_FLOW   = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(SYN_WORK)/$(1) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1)
+# synthesis in the stock flow from one config and sdc, then timing at the slow corner, outside ci.
+# synth runs every unit of wrc_top on its own, one at a time, and then times the whole design from
+# a top run that keeps the units as black boxes, linked from their netlists (wrc_top_linked).
+# the bank links its engine the same way. synth-top runs the whole design in one flow run.
+# each flow run is capped in memory (kilobytes) and wall-clock time, and a capped run fails.
+SYN_WORK         := $(abspath $(BUILD))/syn
+SYN_UNITS        := wrc_frontend wrc_timing wrc_equalizer wrc_aligner wrc_framer wrc_sample_buffer \
+	wrc_ext_in wrc_regs wrc_noise_stats wrc_sova_engine wrc_detector_bank
+SYN_TOP_UNITS    := $(filter-out wrc_sova_engine,$(SYN_UNITS))
+SYN_MEMORY_LIMIT ?= 14000000
+SYN_TIME_LIMIT   ?= 150m
 
-.PHONY: $(addprefix synth-,$(SYN_UNITS))
+# runs whose black boxes are linked from other runs' netlists
+SYN_LINKS_wrc_detector_bank := wrc_sova_engine
+SYN_LINKS_wrc_top_linked    := $(SYN_UNITS)
+SYN_NETLIST = $(SYN_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+syn_comma   := ,
+syn_space   := $(subst x, ,x)
+SYN_REPORT_ARGS = $(foreach run,$(1),$(run)$(if $(SYN_LINKS_$(run)),:$(subst $(syn_space),$(syn_comma),$(strip $(SYN_LINKS_$(run))))))
 
-synth: $(addprefix synth-,$(SYN_UNITS))
-	python3 syn/report.py $(SYN_WORK) $(SYN_UNITS) >$(SYN_WORK)/summary.txt
+# $(1) run name, $(2) top module, $(3) more flow variables
+SYN_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK)/$(1) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) $(3)
+
+define syn_run
+	@mkdir -p $(SYN_WORK)/$(1)
+	ulimit -v $(SYN_MEMORY_LIMIT); timeout $(SYN_TIME_LIMIT) $(call SYN_FLOW,$(1),$(2),$(3)) clean_synth synth \
+		>$(SYN_WORK)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYN_WORK)/$(1)/flow.log; exit 1; }
+	$(call syn_timing,$(1),$(2))
+endef
+
+define syn_timing
+	SYN_WORK=$(SYN_WORK)/$(1) SYN_TOP=$(2) SYN_NICKNAME=$(1) \
+		SYN_NETLISTS="$(foreach run,$(SYN_LINKS_$(1)),$(call SYN_NETLIST,$(run)))" \
+		SYN_LIBS="$$($(call SYN_FLOW,$(1),$(2)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		sta -no_init -exit syn/timing.tcl >$(SYN_WORK)/$(1)/sta.log 2>&1 \
+		|| { tail -n 30 $(SYN_WORK)/$(1)/sta.log; exit 1; }
+endef
+
+.PHONY: synth-top synth-summary $(addprefix synth-,$(SYN_UNITS) wrc_top_linked wrc_top)
+
+synth: $(addprefix synth-,$(SYN_UNITS) wrc_top_linked)
+	$(MAKE) --no-print-directory synth-summary
+
+synth-summary:
+	python3 syn/report.py $(SYN_WORK) $(call SYN_REPORT_ARGS,$(SYN_UNITS) wrc_top_linked) >$(SYN_WORK)/summary.txt
 	@cat $(SYN_WORK)/summary.txt
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
-	@mkdir -p $(SYN_WORK)/$*
-	$(call SYN_FLOW,$*) clean_synth synth >$(SYN_WORK)/$*/flow.log 2>&1 \
-		|| { tail -n 30 $(SYN_WORK)/$*/flow.log; exit 1; }
-	SYN_WORK=$(SYN_WORK)/$* SYN_TOP=$* SYN_LIBS="$$($(call SYN_FLOW,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-		sta -no_init -exit syn/timing.tcl >$(SYN_WORK)/$*/sta.log 2>&1 \
-		|| { tail -n 30 $(SYN_WORK)/$*/sta.log; exit 1; }
+	$(call syn_run,$*,$*)
+
+# the top's own logic, with the units linked from their netlists
+synth-wrc_top_linked:
+	$(call syn_run,wrc_top_linked,wrc_top,SYN_TOP_BLACKBOXES="$(SYN_TOP_UNITS)")
+
+synth-top: synth-wrc_top
+	python3 syn/report.py $(SYN_WORK) wrc_top >$(SYN_WORK)/summary_top.txt
+	@cat $(SYN_WORK)/summary_top.txt
+
+synth-wrc_top:
+	$(call syn_run,wrc_top,wrc_top)
+
+# timing again on the netlist of an earlier run
+SYN_RUN_TOPS := $(foreach unit,$(SYN_UNITS),$(unit)=$(unit)) wrc_top_linked=wrc_top wrc_top=wrc_top
+.PHONY: $(addprefix synth-timing-,$(SYN_UNITS) wrc_top_linked wrc_top)
+$(addprefix synth-timing-,$(SYN_UNITS) wrc_top_linked wrc_top): synth-timing-%:
+	$(call syn_timing,$*,$(patsubst $*=%,%,$(filter $*=%,$(SYN_RUN_TOPS))))

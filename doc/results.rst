@@ -471,17 +471,28 @@ times every data pin. ``syn/report.py`` turns the netlists and reports into
 the summary in ``<build>/syn/summary.txt`` and fails when a netlist or a
 report is missing or cannot be parsed.
 
-The whole of ``wrc_top`` could not be synthesized at once here. The flow
-gives every instance its own copy of its module, so the four engines are
-mapped four times, and a run of the whole design was stopped after 88
-minutes, still in technology mapping before ABC, on a machine shared with
-other jobs (load average about 20 on 8 cores). ``make synth`` therefore
-synthesizes the units separately from the same config and SDC:
-``wrc_sova_engine`` once, ``wrc_detector_bank`` with the engine as a black
-box, and every other unit of ``wrc_top``, which itself holds only wiring.
-The unit ports carry the delays of the top-level SDC, which budgets a path
-between units more tightly than the design needs, so the table also gives the
-worst path between registers inside each unit.
+The slang front end gives every instance its own copy of its module, so a
+run of the whole design maps the four engines four times. ``make synth``
+therefore synthesizes the units of ``wrc_top`` separately from the same
+config and SDC, one flow run at a time: ``wrc_sova_engine`` once,
+``wrc_detector_bank`` with its engines as black boxes, and every other unit.
+``syn/black_boxes.tcl`` drops the parameters that a black-box instance keeps
+from its RTL module, because the netlist readers of OpenROAD and OpenSTA
+reject them. The timing script links each black box from the netlist of its
+own run, so the bank is timed with its four engines. A last run
+(``wrc_top_linked``) synthesizes ``wrc_top`` with every unit as a black box
+and times the whole design from the linked unit netlists, which includes the
+paths between units. No logic is optimized across a unit boundary in this
+method. The unit ports carry the delays of the top-level SDC, which budgets a
+path between units more tightly than the design needs, so the table also
+gives the worst path between registers inside each unit. Every flow run is
+limited to 14 GB of virtual memory and 150 minutes (``SYN_MEMORY_LIMIT``,
+``SYN_TIME_LIMIT``), and a run that reaches either limit fails.
+
+``make synth-top`` synthesizes the whole of ``wrc_top`` in one flow run. The
+engine enters it as a black box, and ``syn/black_boxes.tcl`` reads the engine
+once for the four lanes, so the run maps one engine module that the four
+lanes share.
 
 .. list-table:: make synth, slow corner, slack in ps
    :header-rows: 1
@@ -580,14 +591,13 @@ no pipeline change was made to the engine, and its latency stays 37 cycles.
 With 114,547 cells the survivor unit alone is large, and four engines hold
 four of them.
 
-The detector bank and the whole engine did not finish in this run, because
-of the machine load. A run of the whole
-engine reached ABC for the last of its modules after 88 minutes and was then
-stopped, so the cells of each engine and of its branch-metric and ACS units
-are not measured yet. The run of the bank stops when the flow reads its
-netlist, because the black-box instance of the engine keeps its parameters,
-which the netlist reader of OpenROAD and OpenSTA rejects, so ``make synth``
-fails at that step until the bank is synthesized with its engines.
+An earlier run of the whole engine was stopped after 88 minutes in ABC, on
+its last module. The engine holds no memory that the flow refuses and is not
+flattened into the bank. Its run spends most of its time in ABC with the
+flow's speed script on the branch-metric and survivor units, and with the
+machine shared by other jobs the wall-clock time is several times the CPU
+time. The bank's run keeps its four engines as black boxes, and its timing
+links the netlist of the engine's own run, so the bank is timed with them.
 
 The register-file macros are unchanged by this work. The coefficient table
 pool stores 16 table sets of 1,152 bits in one ``wrc_ram_1r1w``, which maps

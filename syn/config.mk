@@ -33,9 +33,20 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE   =
 
-# the bank is timed without its engines, which are synthesized once on their own
-# keep_hierarchy has no size estimate for a black box, so the bank keeps every module
+# black boxes are timed from the netlists of their own runs, linked by syn/timing.tcl. the bank
+# leaves its engines out, and the linked top leaves out every unit (SYN_TOP_BLACKBOXES).
+# the one-run top reads the engine once for its four lanes (SYN_SHARED_MODULES).
 ifeq ($(DESIGN_NAME),wrc_detector_bank)
-export SYNTH_BLACKBOXES        = wrc_sova_engine
-export SYNTH_MINIMUM_KEEP_SIZE =
+export SYNTH_BLACKBOXES = wrc_sova_engine
+endif
+ifeq ($(DESIGN_NAME),wrc_top)
+ifneq ($(SYN_TOP_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(SYN_TOP_BLACKBOXES)
+else
+export SYNTH_BLACKBOXES   = wrc_sova_engine
+export SYN_SHARED_MODULES = wrc_sova_engine
+endif
+endif
+ifneq ($(SYNTH_BLACKBOXES),)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/black_boxes.tcl
 endif

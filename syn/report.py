@@ -65,16 +65,33 @@ def tree(modules, name, prefix, depth, memo, rows):
             tree(modules, kind, prefix + instance + "/", depth + 1, memo, rows)
 
 
+PIN = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \((\S+)\)$")
+
+
 def parse_paths(path):
+    # logic levels are the cells between the launching and the capturing instance
     paths = []
     start = end = None
+    cells = []
     for line in read(path).splitlines():
         if line.startswith("Startpoint:"):
             start = line.split()[1]
+            cells = []
         elif line.startswith("Endpoint:"):
             end = line.split()[1]
         elif line.rstrip().endswith(("slack (VIOLATED)", "slack (MET)")):
-            paths.append((float(line.split()[0]), start, end))
+            instances = []
+            for name in cells:
+                if not instances or instances[-1] != name:
+                    instances.append(name)
+            levels = max(len(instances) - 2, 0)
+            paths.append((float(line.split()[0]), start, end, levels))
+        else:
+            match = PIN.match(line)
+            if match and match.group(2) not in ("in", "out"):
+                cells.append(match.group(1).rsplit("/", 1)[0])
+            elif match:
+                cells.append(match.group(1))
     if not paths:
         fail(f"no path parsed from {path}")
     return paths
@@ -94,23 +111,34 @@ def main():
     if not units:
         fail("no unit named")
     summary = []
-    macro_total = collections.Counter()
     trees = []
     worst = []
     first = []
-    for unit in units:
+    macro_lines = []
+    for argument in units:
+        # a run may link the netlists of other runs for its black boxes
+        unit, _, links = argument.partition(":")
         results = os.path.join(work, unit, "results/asap7", unit, "base")
         reports = os.path.join(work, unit, "reports/asap7", unit, "base")
         modules = parse_netlist(os.path.join(results, "1_2_yosys.v"))
-        if unit not in modules:
-            fail(f"{unit} is not in its netlist")
+        used = {kind for cells_of in modules.values() for kind, _ in cells_of}
+        roots = [name for name in modules if name not in used]
+        if len(roots) != 1:
+            fail(f"the netlist of {unit} has {len(roots)} top modules")
+        top = roots[0]
+        for link in filter(None, links.split(",")):
+            linked = parse_netlist(os.path.join(work, link, "results/asap7", link, "base", "1_2_yosys.v"))
+            for name, cells_of in linked.items():
+                if modules.get(name) and modules[name] != cells_of:
+                    fail(f"module {name} differs between the netlists of {unit} and {link}")
+                modules[name] = cells_of
         memo = {}
-        cells, macros = totals(modules, unit, memo)
+        cells, macros = totals(modules, top, memo)
         if cells == 0:
             fail(f"the netlist of {unit} has no standard cell")
-        macro_total.update(macros)
+        macro_lines.append((unit, macros))
         rows = []
-        tree(modules, unit, "", 0, memo, rows)
+        tree(modules, top, "", 0, memo, rows)
         trees.append((unit, rows))
 
         text = read(os.path.join(reports, "sta_summary.txt"))
@@ -124,9 +152,9 @@ def main():
                         internal, failing, figures[("tns", "max")], figures[("worst slack", "min")]))
         paths = parse_paths(os.path.join(reports, "sta_setup_paths.txt"))
         first.append((unit,) + min(paths))
-        for slack, start, end in paths:
+        for slack, start, end, levels in paths:
             if slack < 0:
-                worst.append((slack, unit, start, end))
+                worst.append((slack, unit, start, end, levels))
 
     print(f"{'unit':<20} {'cells':>9} {'macros':>6} {'setup wns':>10} {'reg-reg':>8} "
           f"{'failing':>7} {'tns':>10} {'hold wns':>9}")
@@ -135,8 +163,9 @@ def main():
         print(f"{unit:<20} {cells:>9} {macro_count:>6} {wns:>10.1f} {internal_text:>8} "
               f"{failing:>7} {tns:>10.1f} {hold:>9.1f}")
     print()
-    print("macros: " + (", ".join(f"{count} {kind}" for kind, count in sorted(macro_total.items()))
-                        or "none"))
+    for unit, macros in macro_lines:
+        print(f"macros of {unit}: " + (", ".join(f"{count} {kind}" for kind, count in sorted(macros.items()))
+                                       or "none"))
     for unit, rows in trees:
         if not rows:
             continue
@@ -146,13 +175,14 @@ def main():
             print(f"  {'  ' * depth + instance:<50} {kind.split('$')[0]:<36} {count:>9} {macro_count:>6}")
     print()
     print("worst path of each unit")
-    for unit, slack, start, end in first:
-        print(f"{slack:>8.1f}  {unit:<20} {start} -> {end}")
+    print(f"{'slack':>8} {'levels':>6}  {'unit':<20} startpoint -> endpoint")
+    for unit, slack, start, end, levels in first:
+        print(f"{slack:>8.1f} {levels:>6}  {unit:<20} {start} -> {end}")
     print()
-    print("failing paths")
-    print(f"{'slack':>8}  {'unit':<20} startpoint -> endpoint")
-    for slack, unit, start, end in sorted(worst)[:40]:
-        print(f"{slack:>8.1f}  {unit:<20} {start} -> {end}")
+    print("failing paths, worst endpoint first")
+    print(f"{'slack':>8} {'levels':>6}  {'unit':<20} startpoint -> endpoint")
+    for slack, unit, start, end, levels in sorted(worst)[:40]:
+        print(f"{slack:>8.1f} {levels:>6}  {unit:<20} {start} -> {end}")
     if not worst:
         print("no failing path")
 

@@ -1,10 +1,15 @@
 set top $::env(SYN_TOP)
-set results $::env(SYN_WORK)/results/asap7/$top/base
-set reports $::env(SYN_WORK)/reports/asap7/$top/base
+set nickname $::env(SYN_NICKNAME)
+set results $::env(SYN_WORK)/results/asap7/$nickname/base
+set reports $::env(SYN_WORK)/reports/asap7/$nickname/base
 
 # slow corner, standard cells first so that the units are picoseconds
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
+}
+# netlists of the black boxes first, from their own runs
+foreach netlist $::env(SYN_NETLISTS) {
+  read_verilog $netlist
 }
 read_verilog $results/1_2_yosys.v
 link_design $top
