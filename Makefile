@@ -76,7 +76,8 @@ SYN_TOP_UNITS    := $(filter-out wrc_sova_engine,$(SYN_UNITS))
 SYN_MEMORY_LIMIT ?= 14000000
 SYN_TIME_LIMIT   ?= 150m
 
-# runs whose black boxes are linked from other runs' netlists
+# runs whose black boxes are linked from other runs' netlists. openroad has no master for a black
+# box, so these runs stop at the netlist and leave out the flow's database step.
 SYN_LINKS_wrc_detector_bank := wrc_sova_engine
 SYN_LINKS_wrc_top_linked    := $(SYN_UNITS)
 SYN_NETLIST = $(SYN_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -90,7 +91,8 @@ SYN_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/
 
 define syn_run
 	@mkdir -p $(SYN_WORK)/$(1)
-	ulimit -v $(SYN_MEMORY_LIMIT); timeout $(SYN_TIME_LIMIT) $(call SYN_FLOW,$(1),$(2),$(3)) clean_synth synth \
+	ulimit -v $(SYN_MEMORY_LIMIT); timeout $(SYN_TIME_LIMIT) $(call SYN_FLOW,$(1),$(2),$(3)) clean_synth \
+		$(if $(SYN_LINKS_$(1)),$(call SYN_NETLIST,$(1)),synth) \
 		>$(SYN_WORK)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYN_WORK)/$(1)/flow.log; exit 1; }
 	$(call syn_timing,$(1),$(2))
 endef

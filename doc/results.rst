@@ -479,7 +479,9 @@ config and SDC, one flow run at a time: ``wrc_sova_engine`` once,
 ``syn/black_boxes.tcl`` drops the parameters that a black-box instance keeps
 from its RTL module, because the netlist readers of OpenROAD and OpenSTA
 reject them. The timing script links each black box from the netlist of its
-own run, so the bank is timed with its four engines. A last run
+own run, so the bank is timed with its four engines. OpenROAD has no master
+for a black box, so a run with black boxes stops at the netlist and leaves
+out the flow's database step. A last run
 (``wrc_top_linked``) synthesizes ``wrc_top`` with every unit as a black box
 and times the whole design from the linked unit netlists, which includes the
 paths between units. No logic is optimized across a unit boundary in this
@@ -596,8 +598,7 @@ its last module. The engine holds no memory that the flow refuses and is not
 flattened into the bank. Its run spends most of its time in ABC with the
 flow's speed script on the branch-metric and survivor units, and with the
 machine shared by other jobs the wall-clock time is several times the CPU
-time. The bank's run keeps its four engines as black boxes, and its timing
-links the netlist of the engine's own run, so the bank is timed with them.
+time.
 
 The register-file macros are unchanged by this work. The coefficient table
 pool stores 16 table sets of 1,152 bits in one ``wrc_ram_1r1w``, which maps

@@ -64,6 +64,9 @@ foreach black_box $::env(SYNTH_BLACKBOXES) {
     puts "black box $black_box: [llength $instances] instances"
   }
 
+  # keep_hierarchy -min_cost has no size for a black box, and a kept module is not costed
+  setattr -mod -set keep_hierarchy 1 =$black_box
+
   set unset_args {}
   foreach name $names {
     lappend unset_args -unset $name
