@@ -140,7 +140,8 @@ Ports
    * - ``evt_adapt_limit``
      - out
      - 1
-     - an LMS update was clamped at the range of a working value
+     - an LMS update was clamped at the range of a working value, or the
+       code of the dependent tap was clamped
 
 The ``eq_*`` stream has one word for every ``tr_*`` word, in order, so it has
 bubbles exactly where ``tr_*`` has them. ``te_*`` and ``dd_*`` have one record
@@ -242,11 +243,13 @@ Adaptation
 ----------
 
 The working set is 16 taps ``W[j]`` (24-bit two's complement, the tap code
-times 4096 plus twelve fraction bits), of which 13 adapt and taps 7, 8 and 9
-are held, and the
-target ``G1``, ``G2`` (20-bit two's complement, the code times 4096). The codes
-that the filter, the detector and the loop errors use are ``c[j] = W[j] >>>
-12``, ``g1 = G1 >>> 12`` and ``g2 = G2 >>> 12``.
+times 4096 plus twelve fraction bits) and the target ``G1``, ``G2`` (20-bit
+two's complement, the code times 4096). Taps 7, 8 and 9 (the cursor and both
+its neighbours) are held. The other 13 taps are the adapted taps, and one of
+them, the dependent tap ``r``, follows the others through the gain constraint
+below instead of adapting on its own. The codes that the filter, the detector
+and the loop errors use are ``c[j] = W[j] >>> 12`` for every tap except ``r``,
+``g1 = G1 >>> 12`` and ``g2 = G2 >>> 12``.
 
 For each word, over its lanes ``i < eq_count`` with positions ``m``, the sign of
 the error of a usable position is ``u[m] = sgn(D[m])`` when ``ok[m]``, and 0
@@ -256,31 +259,73 @@ otherwise. The word gives
 | ``T1 = sum of u[m] * a[m-1]``, ``T2 = sum of u[m] * a[m-2]``
 
 where ``x`` are the same input values the filter used. ``S[j]`` fits 11 bits
-and ``T1``, ``T2`` fit 4 bits. The update of the word is
+and ``T1``, ``T2`` fit 4 bits. With the constraint signs ``q[j]`` below, the
+corrected gradient of an adapted tap other than ``r`` is
+``S'[j] = S[j] - q[j] * q[r] * S[r]`` (12 bits), and ``S'[j] = S[j]`` when the
+sector has no dependent tap. The update of the word is
 
-| ``W[j] = sat24(W[j] - ((S[j] * 4096) >>> tap_shift))`` for every ``j``
-  except 7, 8 and 9, when the taps adapt
+| ``W[j] = sat24(W[j] - ((S'[j] * 4096) >>> tap_shift))`` for every adapted
+  tap except ``r``, when the taps adapt
 | ``G1 = sat20(G1 + ((T1 * 4096) >>> target_shift))`` and
   ``G2 = sat20(G2 + ((T2 * 4096) >>> target_shift))``, when the target adapts
 
-with the shifts and enables latched at the commit. For a word on the ``tr_*``
-inputs in cycle ``t`` the update is applied at the end of cycle ``t + 9``. It is
-skipped when, in that cycle, ``cfg_eq_freeze`` is high, a commit takes place,
-or the word's SEQ differs from the SEQ latched at the last commit. A word
-therefore uses every update of the words that were on the ``tr_*`` inputs at
-least nine cycles before it. ``evt_adapt_limit`` is high in cycle ``t + 10``
-when an applied update was clamped by ``sat24`` or ``sat20``.
+with the shifts and enables latched at the commit. ``W[r]`` and the held taps
+keep their committed values. For a word on the ``tr_*`` inputs in cycle ``t``
+the update is applied at the end of cycle ``t + 9``. It is skipped when, in
+that cycle, ``cfg_eq_freeze`` is high, a commit takes place, or the word's SEQ
+differs from the SEQ latched at the last commit. A word therefore uses every
+update of the words that were on the ``tr_*`` inputs at least nine cycles
+before it, except in tap ``r``, which follows three cycles later.
+``evt_adapt_limit`` is high in cycle ``t + 10`` when an applied update was
+clamped by ``sat24`` or ``sat20``.
 
-Taps 7, 8 and 9 (the cursor and both its neighbours) stay at their committed
-codes. A shift of the sampling phase by a fraction of a bit, matched by an
-opposite fractional delay of the taps, leaves the output unchanged, so an
-unconstrained update and the timing loop would share a direction that neither
-restores, and write-back would carry the drift from sector to sector. The
-asymmetry of the main lobe sets the filter's delay. Holding the cursor and one
-neighbour leaves the other neighbour free to move it, so both are held, and
-the monic target fixes the gain. Because every
-usable position needs ``tr_track``, the erasure of any sample in its span, or
-an asperity flagged by the front end, stops the adaptation for that position.
+Gain constraint
+~~~~~~~~~~~~~~~
+
+A shift of the sampling phase by a fraction of a bit, matched by an opposite
+fractional delay of the taps, leaves the output unchanged, so an unconstrained
+update and the timing loop would share a direction that neither restores. The
+held taps set the filter's delay and, with the monic target, its gain at the
+cursor. They do not stop a second shared direction. The front end's AGC
+scales the equalizer input so that the output matches the ideal levels, while
+the LMS, which minimizes the error, prefers a smaller output. With the cursor
+held, the LMS shrinks the output through the adapted taps, the AGC raises the
+VGA code in answer, and the two walk away together. The adapted taps next to
+the held ones grow, the filter boosts the noise above a quarter of the bit
+rate, and the sampling phase settles away from the phase that acquisition
+finds. Within a sector the walk is slow, but the write-back carries it from
+sector to sector until sectors lose sync. Removing the share of each update
+that scales the adapted taps along their own direction stops the walk, so the
+signed sum of the adapted taps is held exactly.
+
+At the commit, each adapted tap takes the sign of its committed code,
+``q[j] = sgn(p[j])``, where ``p[j]`` is the tap code taken from the zone. The
+constraint sum is
+
+``H = sum of q[j] * p[j] = sum of |p[j]|`` over the 13 adapted taps
+
+and the dependent tap ``r`` is the adapted tap with the largest ``|p[j]|``,
+the lowest ``j`` among equal magnitudes. For the rest of the sector
+``sum of q[j] * c[j]`` over the adapted taps stays equal to ``H``. The code of
+tap ``r`` held in cycle ``v`` is
+
+``c[r] = sat12(q[r] * (H - sum of q[j] * c[j]))``
+
+with the sum over the adapted taps other than ``r`` and the codes ``c[j]`` as
+held in cycle ``v - 3``. Where cycle ``v - 3`` is at or before the commit, the
+committed codes stand in for them, so ``c[r] = p[r]`` until three cycles after
+the first applied update. ``H`` fits 15 bits and the bracket 17 bits.
+``evt_adapt_limit`` is also high in every cycle in which ``c[r]`` is clamped
+by ``sat12``.
+
+When every adapted tap is committed at zero (``H = 0``), the sector has no
+dependent tap, every adapted tap adapts with ``S'[j] = S[j]``, and no sum is
+held. The first write-back of such a zone gives it nonzero taps, and the next
+sector of the zone is constrained.
+
+Because every usable position needs ``tr_track``, the erasure of any sample
+in its span, or an asperity flagged by the front end, stops the adaptation for
+that position.
 
 The detector bank uses the target committed at the sector start (``eq_desc``),
 so target adaptation within a sector leaves a small mismatch between the two
@@ -293,32 +338,36 @@ When a word with SOS is on the ``tr_*`` inputs in cycle ``t`` (``tr_valid``
 high), the unit commits the zone in the word's ZONE field at the end of cycle
 ``t``: ``W[j] = 4096 * taps[j]``, ``G1 = 4096 * g1`` and ``G2 = 4096 * g2`` from
 ``zone_taps``, ``zone_g1`` and ``zone_g2``. The shifts of that zone, the two
-enables and the word's SEQ are latched in the same cycle. The SOS word is the
-first to be filtered with the new set, and ``eq_desc`` carries the committed
-target from the SOS word to the next commit.
+enables, the word's SEQ and the constraint (``q[j]``, ``H`` and ``r``) are
+latched in the same cycle. The SOS word is the first to be filtered with the
+new set, and ``eq_desc`` carries the committed target from the SOS word to the
+next commit.
 
 When the EOS word reaches its update cycle ``t + 9`` and its SEQ equals the
 latched SEQ, the record is formed from the working set at the end of that
-cycle, after the EOS word's own update, and ``wb_valid`` is high in cycle
-``t + 10`` with ``wb_seq`` (the EOS word's SEQ), ``wb_taps[j] = W[j] >>> 12``
-and ``wb_g1``, ``wb_g2`` likewise. The usable positions in the two words after
-the EOS word still update the working set, but not the record, and the next
-commit replaces the set. When the next sector's SOS word is on the ``tr_*``
-inputs before or in the EOS word's update cycle, the earlier sector writes back
-nothing. The register block applies the record only after a
-sector that found sync without abort, and only when CTRL.WB_EQ is set.
+cycle, after the EOS word's own update. ``wb_valid`` is high in cycle
+``t + 13`` with ``wb_seq`` (the EOS word's SEQ), ``wb_g1 = G1 >>> 12`` and
+``wb_g2 = G2 >>> 12`` and ``wb_taps[j] = W[j] >>> 12`` of that working set.
+Tap ``r`` of the record is formed from the other codes of the record with the
+rule and the constraint of the record's own sector, so every record satisfies
+``sum of q[j] * wb_taps[j] = H`` over the adapted taps unless the clamp acted.
+The usable positions in the two words after the EOS word still update the
+working set, but not the record, and the next commit replaces the set. When
+the next sector's SOS word is on the ``tr_*`` inputs before or in the EOS
+word's update cycle, the earlier sector writes back nothing. The register
+block applies the record only after a sector that found sync without abort,
+and only when CTRL.WB_EQ is set.
 
-The held taps stop the drift within a sector, but not across sectors: with the
-equalizer's write-back on, the small change that each sector leaves in the
-adapted taps builds up over tens of sectors of one zone until the timing loop
-no longer holds the phase. Software should therefore leave CTRL.WB_EQ at 0 and
-let each sector adapt from its zone's programmed taps, until a constraint that
-also holds across sectors replaces this one.
+Committing a written-back record gives back the same codes, because the
+fraction bits start from zero, and the same ``H``, because the record holds
+the sum. ``H`` changes from one sector of a zone to the next only when an
+adapted tap changes sign or the clamp acts, and the adapted taps therefore
+cannot carry the gain away across sectors. The equalizer write-back can stay
+on with the LMS running.
 
-With adaptation off or frozen the working set holds the committed codes, so
-the filter equals the static FIR of the committed taps bit for bit. Committing
-a written-back record gives back the same codes, because the fraction bits
-start from zero.
+With adaptation off or frozen the working set holds the committed codes and
+``c[r] = p[r]``, so the filter equals the static FIR of the committed taps bit
+for bit.
 
 Latency
 -------
@@ -344,11 +393,16 @@ Latency
    * - ``t + 7``
      - error sums and LMS sums
    * - ``t + 8``
-     - ``te_*`` and ``dd_*`` records, LMS step scaling
+     - ``te_*`` and ``dd_*`` records, corrected gradients and LMS step
+       scaling
    * - ``t + 9``
      - update of the working set at the end of the cycle
    * - ``t + 10``
-     - ``wb_*`` record, ``evt_adapt_limit``
+     - ``evt_adapt_limit`` of the update, signed sum of the record's codes
+   * - ``t + 11``, ``t + 12``
+     - sum of the record's codes, tap ``r`` of the record
+   * - ``t + 13``
+     - ``wb_*`` record
 
 A sample therefore reaches ``te_*`` and ``dd_*`` about ten cycles after the
 ``tr_*`` word that carried it (eight cycles plus the two words of look-ahead
@@ -438,7 +492,8 @@ Status events
    * - ``evt_saturation``
      - with the ``eq_*`` word that has a saturated lane
    * - ``evt_adapt_limit``
-     - in the cycle after an update clamped a working value
+     - in the cycle after an update clamped a working value, and in every
+       cycle in which the dependent tap's code is clamped
 
 Reset
 -----
@@ -447,8 +502,8 @@ Reset
 (``x = 0``, ``E = 1``, ``K = 0``), the detector feedback (``d = 0``), the state
 that the next word takes from the previous one (``y``, ``L`` and ``ok`` of the
 last position, all zero), the working set (every tap and the target zero),
-the latched SEQ, shifts and enables and the committed target that ``eq_desc``
-carries (zero), so a word in flight at the reset
+the latched SEQ, shifts and enables, the constraint (no dependent tap) and the
+committed target that ``eq_desc`` carries (zero), so a word in flight at the reset
 never leaves. The first word after the release is taken in the first cycle
 with ``rst_n`` high.
 
@@ -463,4 +518,5 @@ while the adaptation of the sector is off (both enables latched at 0) or
 ``cfg_eq_freeze`` has been high since the commit, it asserts that every lane of
 every ``eq_*`` word equals the static FIR of the committed taps. It also
 asserts that taps 7, 8 and 9 of the working set never differ from their
-committed codes.
+committed codes, and that every write-back record of a constrained sector
+holds the constraint sum ``H`` unless the dependent tap's code was clamped.
