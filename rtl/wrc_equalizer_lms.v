@@ -52,6 +52,7 @@ module wrc_equalizer_lms (
   localparam LINE_DELAY = 6;
   localparam NEWEST = 15;
   localparam GRADIENT_W = 11;
+  localparam CORRECTED_W = GRADIENT_W + 1;
   localparam TARGET_GRADIENT_W = 4;
   localparam SHIFT_W = 5;
   localparam HELD_FIRST = 7;
@@ -169,6 +170,60 @@ module wrc_equalizer_lms (
     end
   end
 
+  // gain constraint
+  wire [191:0] work_codes;
+  wire         constrained;
+  wire [  3:0] dependent;
+  wire [ 15:0] sign_nonzero;
+  wire [ 15:0] sign_negative;
+  wire         dependent_valid;
+  wire [ 11:0] dependent_code;
+  wire         dependent_clamped;
+  wire [ 11:0] dependent_code_next;
+
+  wrc_equalizer_gain u_gain (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .commit             (commit),
+      .codes              (work_codes),
+      .constrained        (constrained),
+      .dependent          (dependent),
+      .sign_nonzero       (sign_nonzero),
+      .sign_negative      (sign_negative),
+      .dependent_valid    (dependent_valid),
+      .dependent_code     (dependent_code),
+      .dependent_clamped  (dependent_clamped),
+      .dependent_code_next(dependent_code_next)
+  );
+
+  // gradients corrected for the dependent tap
+  reg signed [GRADIENT_W-1:0] dependent_gradient;
+  reg signed [ CORRECTED_W-1:0] corrected[0:TAPS-1];
+
+  always @* begin : p_corrected
+    integer tap;
+
+    dependent_gradient = gradient_reg[0];
+    for (tap = 1; tap < TAPS; tap = tap + 1) begin
+      if (dependent == tap[3:0]) begin
+        dependent_gradient = gradient_reg[tap];
+      end
+    end
+
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin
+      corrected[tap] = $signed({gradient_reg[tap][GRADIENT_W-1], gradient_reg[tap]});
+      if (constrained && sign_nonzero[tap] && dependent != tap[3:0]) begin
+        if (sign_negative[tap] == sign_negative[dependent]) begin
+          corrected[tap] = corrected[tap] -
+              $signed({dependent_gradient[GRADIENT_W-1], dependent_gradient});
+        end else begin
+          corrected[tap] = corrected[tap] +
+              $signed({dependent_gradient[GRADIENT_W-1], dependent_gradient});
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin : p_step
     integer tap;
 
@@ -176,10 +231,7 @@ module wrc_equalizer_lms (
       step_seq_reg <= gradient_seq_reg;
       step_eos_reg <= gradient_eos_reg;
       for (tap = 0; tap < TAPS; tap = tap + 1) begin
-        step_reg[tap] <= $signed(
-            {{(WORK_W - GRADIENT_W - FRACTION) {gradient_reg[tap][GRADIENT_W-1]}},
-             gradient_reg[tap], {FRACTION{1'b0}}}
-        ) >>> tap_shift_reg;
+        step_reg[tap] <= $signed({corrected[tap], {FRACTION{1'b0}}}) >>> tap_shift_reg;
       end
       g1_step_reg <= $signed(
           {{(TARGET_WORK_W - TARGET_GRADIENT_W - FRACTION) {g1_gradient_reg[TARGET_GRADIENT_W-1]}},
@@ -214,7 +266,8 @@ module wrc_equalizer_lms (
       work_next[tap] = work_reg[tap];
       tap_sum = $signed({work_reg[tap][WORK_W-1], work_reg[tap]}) -
           $signed({step_reg[tap][WORK_W-1], step_reg[tap]});
-      if (apply && adapt_taps_reg && (tap < HELD_FIRST || tap > HELD_LAST)) begin
+      if (apply && adapt_taps_reg && (tap < HELD_FIRST || tap > HELD_LAST) &&
+          !(constrained && dependent == tap[3:0])) begin
         if (tap_sum > WORK_MAX) begin
           work_next[tap] = $signed(WORK_MAX[WORK_W-1:0]);
           limit_next = 1'b1;
@@ -257,6 +310,10 @@ module wrc_equalizer_lms (
     end
   end
 
+  localparam RECORD_DELAY = 3;
+
+  reg  [RECORD_DELAY-1:0] record_delay_reg;
+  wire                  record_ready = record_delay_reg[RECORD_DELAY-1];
   reg                  wb_valid_reg;
   reg  [WRC_SEQ_W-1:0] wb_seq_reg;
   reg  [        191:0] wb_taps_reg;
@@ -278,11 +335,13 @@ module wrc_equalizer_lms (
       target_shift_reg <= {SHIFT_W{1'b0}};
       adapt_taps_reg   <= 1'b0;
       adapt_target_reg <= 1'b0;
+      record_delay_reg <= {RECORD_DELAY{1'b0}};
       wb_valid_reg     <= 1'b0;
       limit_reg        <= 1'b0;
     end else begin
-      wb_valid_reg <= record;
-      limit_reg    <= limit_next;
+      record_delay_reg <= {record_delay_reg[RECORD_DELAY-2:0], record};
+      wb_valid_reg     <= record_ready;
+      limit_reg        <= limit_next;
       if (commit) begin
         for (tap = 0; tap < TAPS; tap = tap + 1) begin
           work_reg[tap] <= $signed({commit_taps[tap*TAP_W+:TAP_W], {FRACTION{1'b0}}});
@@ -315,12 +374,25 @@ module wrc_equalizer_lms (
       wb_g1_reg <= g1_work_next[TARGET_WORK_W-1:FRACTION];
       wb_g2_reg <= g2_work_next[TARGET_WORK_W-1:FRACTION];
     end
+
+    // the dependent tap of the record comes from the codes of the record's working set
+    if (record_ready && constrained) begin
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        if (dependent == tap[3:0]) begin
+          wb_taps_reg[tap*TAP_W+:TAP_W] <= dependent_code_next;
+        end
+      end
+    end
   end
 
   genvar code;
   generate
     for (code = 0; code < TAPS; code = code + 1) begin : g_code
-      assign taps[code*TAP_W+:TAP_W] = work_reg[code][WORK_W-1:FRACTION];
+      localparam [3:0] TAP_INDEX = code;
+
+      assign work_codes[code*TAP_W+:TAP_W] = work_reg[code][WORK_W-1:FRACTION];
+      assign taps[code*TAP_W+:TAP_W] = (dependent_valid && dependent == TAP_INDEX) ?
+          dependent_code : work_reg[code][WORK_W-1:FRACTION];
     end
   endgenerate
 
@@ -330,6 +402,6 @@ module wrc_equalizer_lms (
   assign wb_taps         = wb_taps_reg;
   assign wb_g1           = wb_g1_reg;
   assign wb_g2           = wb_g2_reg;
-  assign evt_adapt_limit = limit_reg;
+  assign evt_adapt_limit = limit_reg || (dependent_valid && dependent_clamped);
 
 endmodule

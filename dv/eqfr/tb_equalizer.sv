@@ -105,6 +105,16 @@ module tb_equalizer;
   bit adapt_target;
   int desc_target;
 
+  // gain constraint of the sector
+  bit constrained;
+  int dependent;
+  int sign_of[TAPS];
+  int constraint_sum;
+  int committed_code[TAPS];
+  int commit_cycle;
+  int held_codes[int][TAPS];
+  int filter_codes[TAPS];
+
   typedef struct {
     int cycle;
     bit valid;
@@ -146,7 +156,7 @@ module tb_equalizer;
   record_t records[$];
   update_t updates[$];
   wb_t     writebacks[$];
-  int      limit_cycles[$];
+  bit      limit_at[int];
 
   int cycle = 0;
   int errors = 0;
@@ -202,6 +212,20 @@ module tb_equalizer;
     return int'($signed(v));
   endfunction
 
+  function automatic bit adapted(int j);
+    return j < 7 || j > 9;
+  endfunction
+
+  // code of the dependent tap formed from the other codes, with its clamp
+  function automatic int dependent_code(int codes[TAPS], output bit clamped);
+    int sum = 0;
+    int value;
+    for (int j = 0; j < TAPS; j++) if (adapted(j) && j != dependent) sum += sign_of[j] * codes[j];
+    value = sign_of[dependent] * (constraint_sum - sum);
+    clamped = value != sat(value, 12);
+    return sat(value, 12);
+  endfunction
+
   task automatic reference_reset();
     x_of.delete();
     erase_of.delete();
@@ -219,11 +243,20 @@ module tb_equalizer;
     adapt_taps = 0;
     adapt_target = 0;
     desc_target = 0;
+    constrained = 0;
+    dependent = 0;
+    constraint_sum = 0;
+    commit_cycle = -100;
+    for (int j = 0; j < TAPS; j++) begin
+      sign_of[j] = 0;
+      committed_code[j] = 0;
+    end
+    held_codes.delete();
     words.delete();
     records.delete();
     updates.delete();
     writebacks.delete();
-    limit_cycles.delete();
+    limit_at.delete();
   endtask
 
   // one clock cycle of the reference, in the order the chapter gives
@@ -239,8 +272,11 @@ module tb_equalizer;
         if (adapt_taps) begin
           for (int j = 0; j < TAPS; j++) begin
             int next;
-            if (j >= 7 && j <= 9) continue;
-            next = work[j] - ((u.gradient[j] * 4096) >>> tap_shift);
+            int gradient = u.gradient[j];
+            if (!adapted(j)) continue;
+            if (constrained && j == dependent) continue;
+            if (constrained) gradient -= sign_of[j] * sign_of[dependent] * u.gradient[dependent];
+            next = work[j] - ((gradient * 4096) >>> tap_shift);
             if (next != sat(next, 24)) clamped = 1;
             work[j] = sat(next, 24);
           end
@@ -255,12 +291,16 @@ module tb_equalizer;
           g2_work = sat(next, 20);
         end
       end
-      if (clamped) limit_cycles.push_back(cycle + 1);
+      if (clamped) limit_at[cycle+1] = 1;
       if (u.eos && !commit && u.seq == seq_latched) begin
         wb_t w;
-        w.cycle = cycle + 1;
+        int codes[TAPS];
+        bit unused_clamp;
+        w.cycle = cycle + 4;
         w.seq = u.seq;
-        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(code12(work[j]));
+        for (int j = 0; j < TAPS; j++) codes[j] = code12(work[j]);
+        if (constrained) codes[dependent] = dependent_code(codes, unused_clamp);
+        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(codes[j]);
         w.g1 = 8'(code12(g1_work));
         w.g2 = 8'(code12(g2_work));
         writebacks.push_back(w);
@@ -279,6 +319,33 @@ module tb_equalizer;
       adapt_taps = cfg_eq_adapt_taps;
       adapt_target = cfg_eq_adapt_target;
       desc_target = int'(zone_g1[8*zone+:8]) | (int'(zone_g2[8*zone+:8]) << 8);
+      constraint_sum = 0;
+      dependent = 0;
+      for (int j = 0; j < TAPS; j++) begin
+        committed_code[j] = work[j] >>> 12;
+        sign_of[j] = adapted(j) ? level_sign(committed_code[j]) : 0;
+        constraint_sum += sign_of[j] * committed_code[j];
+      end
+      for (int j = 0; j < TAPS; j++) begin
+        int magnitude = committed_code[j] < 0 ? -committed_code[j] : committed_code[j];
+        int best = committed_code[dependent] < 0 ? -committed_code[dependent] : committed_code[dependent];
+        if (adapted(j) && (!adapted(dependent) || magnitude > best)) dependent = j;
+      end
+      constrained = constraint_sum != 0;
+      commit_cycle = cycle;
+    end
+
+    // codes held in the next cycle; the dependent tap follows the codes of three cycles earlier
+    for (int j = 0; j < TAPS; j++) held_codes[cycle+1][j] = code12(work[j]);
+    held_codes.delete(cycle - 4);
+    for (int j = 0; j < TAPS; j++) filter_codes[j] = held_codes[cycle+1][j];
+    if (constrained) begin
+      int source[TAPS];
+      bit clamped;
+      for (int j = 0; j < TAPS; j++)
+        source[j] = (cycle - 2 <= commit_cycle) ? committed_code[j] : held_codes[cycle-2][j];
+      filter_codes[dependent] = dependent_code(source, clamped);
+      if (clamped) limit_at[cycle+1] = 1;
     end
 
     if (tr_valid) reference_word();
@@ -333,7 +400,7 @@ module tb_equalizer;
       bit ok;
       int sign;
 
-      for (int j = 0; j < TAPS; j++) acc += code12(work[j]) * sample_x(m + 8 - j);
+      for (int j = 0; j < TAPS; j++) acc += filter_codes[j] * sample_x(m + 8 - j);
       q = (acc + 512) >>> 10;
       if (sample_erase(m)) y = -128;
       else y = (q > 127) ? 127 : (q < -127) ? -127 : q;
@@ -382,7 +449,7 @@ module tb_equalizer;
     bit want_word = (words.size() > 0 && words[0].cycle == cycle);
     bit want_record = (records.size() > 0 && records[0].cycle == cycle);
     bit want_wb = (writebacks.size() > 0 && writebacks[0].cycle == cycle);
-    bit want_limit = (limit_cycles.size() > 0 && limit_cycles[0] == cycle);
+    bit want_limit = limit_at.exists(cycle);
 
     if (eq_valid !== want_word) begin
       errors++;
@@ -446,7 +513,7 @@ module tb_equalizer;
                                 evt_adapt_limit, want_limit);
     end
     if (want_limit) begin
-      void'(limit_cycles.pop_front());
+      limit_at.delete(cycle);
       limit_events++;
     end
   endtask
