@@ -179,6 +179,9 @@ struct wrc_dchain {
   double committed_g1;
   double committed_g2;
   int eq_seq;
+  double eq_sign[WRC_DM_TAPS];
+  double eq_sum;
+  int eq_dependent;
   double zone_taps[WRC_DM_TAPS];
   double zone_g1;
   double zone_g2;
@@ -270,6 +273,7 @@ wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
   ch->count_n = 255;
   ch->sos_cycle = -1000;
   ch->load_cycle = -1;
+  ch->eq_dependent = -1;
   ch->instant = calloc(INSTANT_QUEUE, sizeof(wrc_dchain_instant_t));
   for (int j = 0; j < WRC_DM_TAPS; j++) ch->zone_taps[j] = cfg->taps[j];
   ch->zone_g1 = cfg->g1;
@@ -305,6 +309,12 @@ void wrc_dchain_free(wrc_dchain_t *ch) {
 void wrc_dchain_codes(const wrc_dchain_t *ch, int *vga, int *offset) {
   *vga = ch->vga_code[(ch->cycle - 1) & RING_MASK];
   *offset = ch->offset_code[(ch->cycle - 1) & RING_MASK];
+}
+
+void wrc_dchain_zone(const wrc_dchain_t *ch, double taps[WRC_DM_TAPS], double *g1, double *g2) {
+  memcpy(taps, ch->zone_taps, sizeof(ch->zone_taps));
+  *g1 = ch->zone_g1;
+  *g2 = ch->zone_g2;
 }
 
 int wrc_dchain_pop_sector(wrc_dchain_t *ch, wrc_dchain_sector_t *out) {
@@ -806,10 +816,17 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
     int same = due->seq == ch->eq_seq;
     if (!commit && same) {
       if (cfg->adapt_taps) {
+        /* the dependent tap keeps the signed sum of the adapted taps, the others take the corrected gradient */
+        int r = ch->eq_dependent;
+        double held = 0.0;
         for (int j = 0; j < WRC_DM_TAPS; j++) {
-          if (j >= 7 && j <= 9) continue;
-          ch->work_taps[j] -= due->sum_taps[j] * pow2(-cfg->tap_shift);
+          if ((j >= 7 && j <= 9) || j == r) continue;
+          double gradient = due->sum_taps[j];
+          if (r >= 0) gradient -= ch->eq_sign[j] * ch->eq_sign[r] * due->sum_taps[r];
+          ch->work_taps[j] -= gradient * pow2(-cfg->tap_shift);
+          held += ch->eq_sign[j] * ch->work_taps[j];
         }
+        if (r >= 0) ch->work_taps[r] = ch->eq_sign[r] * (ch->eq_sum - held);
       }
       if (cfg->adapt_target) {
         ch->work_g1 += due->sum_g1 * pow2(-cfg->target_shift);
@@ -827,6 +844,15 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
   due->valid = 0;
   if (commit) {
     for (int j = 0; j < WRC_DM_TAPS; j++) ch->work_taps[j] = ch->zone_taps[j];
+    ch->eq_sum = 0.0;
+    ch->eq_dependent = -1;
+    for (int j = 0; j < WRC_DM_TAPS; j++) {
+      double p = ch->zone_taps[j];
+      ch->eq_sign[j] = j >= 7 && j <= 9 ? 0.0 : p > 0.0 ? 1.0 : p < 0.0 ? -1.0 : 0.0;
+      ch->eq_sum += ch->eq_sign[j] * p;
+      if (ch->eq_sign[j] != 0.0 && (ch->eq_dependent < 0 || fabs(p) > fabs(ch->zone_taps[ch->eq_dependent])))
+        ch->eq_dependent = j;
+    }
     ch->work_g1 = ch->zone_g1;
     ch->work_g2 = ch->zone_g2;
     ch->committed_g1 = ch->zone_g1;

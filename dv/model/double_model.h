@@ -112,6 +112,8 @@ int wrc_dchain_pop_sector(wrc_dchain_t *chain, wrc_dchain_sector_t *out);
 void wrc_dchain_sector_free(wrc_dchain_sector_t *sector);
 int wrc_dchain_pop_instant(wrc_dchain_t *chain, wrc_dchain_instant_t *out);
 void wrc_dchain_codes(const wrc_dchain_t *chain, int *vga, int *offset);
+/* the zone's taps and target as the next sector will commit them */
+void wrc_dchain_zone(const wrc_dchain_t *chain, double taps[WRC_DM_TAPS], double *g1, double *g2);
 
 /* taps and target for the tanh channel at pw50, noise in saturation units */
 int wrc_dchain_design(wrc_dchain_cfg_t *cfg, double pw50, double noise_sigma, unsigned seed);

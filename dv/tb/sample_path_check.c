@@ -146,6 +146,57 @@ static void check_equalizer(void) {
     words++;
   }
   check(words == 100 && errors == 0, "static equalizer equals the convolution", errors, 0);
+
+  /* an adapting sector writes back a record that keeps the signed sum of the adapted taps */
+  wrc_eq_reset(m);
+  for (int z = 0; z < WRC_ZONES; z++) {
+    zone[z].tap_shift = 9;
+  }
+  cfg.freeze = 0;
+  int sum = 0;
+  for (int j = 0; j < WRC_EQ_TAPS; j++) {
+    sum += j < WRC_EQ_CURSOR - 1 || j > WRC_EQ_CURSOR + 1 ? abs(reference_taps[j]) : 0;
+  }
+  int records = 0;
+  int record_cycle = -1;
+  int moved = 0;
+  int held = 1;
+  int kept_sum = 0;
+  for (int cycle = 0; cycle < 120; cycle++) {
+    wrc_word_t in;
+    memset(&in, 0, sizeof(in));
+    if (cycle < 100) {
+      in.valid = 1;
+      in.count = 3 + rand() % 3;
+      in.sb = wrc_sb_sector(3, 1, 9) | (cycle == 0 ? 1u << WRC_SB_SOS : 0) | (cycle == 99 ? 1u << WRC_SB_EOS : 0);
+      for (int i = 0; i < in.count; i++) {
+        in.data[i] = rand() % 201 - 100;
+        in.track[i] = 1;
+      }
+    }
+    wrc_eq_out_t out;
+    wrc_eq_step(m, &in, zone, &cfg, &out);
+    if (!out.wb.valid) {
+      continue;
+    }
+    records++;
+    record_cycle = cycle;
+    kept_sum = 0;
+    for (int j = 0; j < WRC_EQ_TAPS; j++) {
+      int sign = (reference_taps[j] > 0) - (reference_taps[j] < 0);
+      if (j >= WRC_EQ_CURSOR - 1 && j <= WRC_EQ_CURSOR + 1) {
+        held &= out.wb.set.taps[j] == reference_taps[j];
+      } else {
+        kept_sum += sign * out.wb.set.taps[j];
+        moved += out.wb.set.taps[j] != reference_taps[j];
+      }
+    }
+  }
+  check(records == 1 && record_cycle == 99 + 13, "one record, thirteen cycles after the eos word", record_cycle,
+        99 + 13);
+  check(held, "held taps in the record", held, 1);
+  check(moved > 0, "adapted taps moved", moved, 1);
+  check(kept_sum == sum, "signed sum of the adapted taps in the record", kept_sum, sum);
   wrc_eq_free(m);
 }
 
