@@ -52,17 +52,22 @@ module wrc_equalizer_lms (
   localparam LINE_DELAY = 6;
   localparam NEWEST = 15;
   localparam GRADIENT_W = 11;
-  localparam CORRECTED_W = GRADIENT_W + 1;
   localparam TARGET_GRADIENT_W = 4;
+  localparam DIFFERENCE_W = TARGET_GRADIENT_W + 1;
   localparam SHIFT_W = 5;
+  localparam TARGET_SUM_W = WRC_TARGET_W + 1;
+  localparam TAPS_W = TAPS * TAP_W;
   localparam HELD_FIRST = 7;
   localparam HELD_LAST = 9;
   localparam signed [TARGET_GRADIENT_W-1:0] ONE = 1;
 
-  localparam signed [WORK_W:0] WORK_MAX = (1 <<< (WORK_W - 1)) - 1;
-  localparam signed [WORK_W:0] WORK_MIN = -(1 <<< (WORK_W - 1));
+  localparam signed [WORK_W+1:0] WORK_MAX = (1 <<< (WORK_W - 1)) - 1;
+  localparam signed [WORK_W+1:0] WORK_MIN = -(1 <<< (WORK_W - 1));
   localparam signed [TARGET_WORK_W:0] TARGET_MAX = (1 <<< (TARGET_WORK_W - 1)) - 1;
   localparam signed [TARGET_WORK_W:0] TARGET_MIN = -(1 <<< (TARGET_WORK_W - 1));
+  localparam signed [TAP_W:0] CODE_MAX = (1 <<< (TAP_W - 1)) - 1;
+  localparam signed [TARGET_SUM_W:0] TARGET_CODE_MAX = (1 <<< (WRC_TARGET_W - 1)) - 1;
+  localparam signed [TARGET_SUM_W:0] TARGET_CODE_MIN = -(1 <<< (WRC_TARGET_W - 1));
 
   // line delay to the error signs
   reg [LINE_W-1:0] line_delay_reg[0:LINE_DELAY-1];
@@ -123,8 +128,7 @@ module wrc_equalizer_lms (
   reg        [         WRC_SEQ_W-1:0] gradient_seq_reg;
   reg                                gradient_eos_reg;
   reg signed [       GRADIENT_W-1:0] gradient_reg        [0:TAPS-1];
-  reg signed [TARGET_GRADIENT_W-1:0] g1_gradient_reg;
-  reg signed [TARGET_GRADIENT_W-1:0] g2_gradient_reg;
+  reg signed [     DIFFERENCE_W-1:0] difference_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -140,8 +144,8 @@ module wrc_equalizer_lms (
     if (s_valid) begin
       gradient_seq_reg <= s_seq;
       gradient_eos_reg <= s_eos;
-      g1_gradient_reg  <= g1_gradient_next;
-      g2_gradient_reg  <= g2_gradient_next;
+      difference_reg   <= $signed({g1_gradient_next[TARGET_GRADIENT_W-1], g1_gradient_next}) -
+          $signed({g2_gradient_next[TARGET_GRADIENT_W-1], g2_gradient_next});
       for (tap = 0; tap < TAPS; tap = tap + 1) begin
         gradient_reg[tap] <= gradient_next[tap];
       end
@@ -160,67 +164,12 @@ module wrc_equalizer_lms (
   reg                               step_eos_reg;
   reg signed [        WORK_W-1:0] step_reg         [0:TAPS-1];
   reg signed [ TARGET_WORK_W-1:0] g1_step_reg;
-  reg signed [ TARGET_WORK_W-1:0] g2_step_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       step_valid_reg <= 1'b0;
     end else begin
       step_valid_reg <= gradient_valid_reg;
-    end
-  end
-
-  // gain constraint
-  wire [191:0] work_codes;
-  wire         constrained;
-  wire [  3:0] dependent;
-  wire [ 15:0] sign_nonzero;
-  wire [ 15:0] sign_negative;
-  wire         dependent_valid;
-  wire [ 11:0] dependent_code;
-  wire         dependent_clamped;
-  wire [ 11:0] dependent_code_next;
-
-  wrc_equalizer_gain u_gain (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .commit             (commit),
-      .codes              (work_codes),
-      .constrained        (constrained),
-      .dependent          (dependent),
-      .sign_nonzero       (sign_nonzero),
-      .sign_negative      (sign_negative),
-      .dependent_valid    (dependent_valid),
-      .dependent_code     (dependent_code),
-      .dependent_clamped  (dependent_clamped),
-      .dependent_code_next(dependent_code_next)
-  );
-
-  // gradients corrected for the dependent tap
-  reg signed [GRADIENT_W-1:0] dependent_gradient;
-  reg signed [ CORRECTED_W-1:0] corrected[0:TAPS-1];
-
-  always @* begin : p_corrected
-    integer tap;
-
-    dependent_gradient = gradient_reg[0];
-    for (tap = 1; tap < TAPS; tap = tap + 1) begin
-      if (dependent == tap[3:0]) begin
-        dependent_gradient = gradient_reg[tap];
-      end
-    end
-
-    for (tap = 0; tap < TAPS; tap = tap + 1) begin
-      corrected[tap] = $signed({gradient_reg[tap][GRADIENT_W-1], gradient_reg[tap]});
-      if (constrained && sign_nonzero[tap] && dependent != tap[3:0]) begin
-        if (sign_negative[tap] == sign_negative[dependent]) begin
-          corrected[tap] = corrected[tap] -
-              $signed({dependent_gradient[GRADIENT_W-1], dependent_gradient});
-        end else begin
-          corrected[tap] = corrected[tap] +
-              $signed({dependent_gradient[GRADIENT_W-1], dependent_gradient});
-        end
-      end
     end
   end
 
@@ -231,16 +180,15 @@ module wrc_equalizer_lms (
       step_seq_reg <= gradient_seq_reg;
       step_eos_reg <= gradient_eos_reg;
       for (tap = 0; tap < TAPS; tap = tap + 1) begin
-        step_reg[tap] <= $signed({corrected[tap], {FRACTION{1'b0}}}) >>> tap_shift_reg;
+        step_reg[tap] <= $signed(
+            {{(WORK_W - GRADIENT_W - FRACTION) {gradient_reg[tap][GRADIENT_W-1]}},
+             gradient_reg[tap], {FRACTION{1'b0}}}
+        ) >>> tap_shift_reg;
       end
       g1_step_reg <= $signed(
-          {{(TARGET_WORK_W - TARGET_GRADIENT_W - FRACTION) {g1_gradient_reg[TARGET_GRADIENT_W-1]}},
-           g1_gradient_reg, {FRACTION{1'b0}}}
-      ) >>> target_shift_reg;
-      g2_step_reg <= $signed(
-          {{(TARGET_WORK_W - TARGET_GRADIENT_W - FRACTION) {g2_gradient_reg[TARGET_GRADIENT_W-1]}},
-           g2_gradient_reg, {FRACTION{1'b0}}}
-      ) >>> target_shift_reg;
+          {{(TARGET_WORK_W - DIFFERENCE_W - FRACTION) {difference_reg[DIFFERENCE_W-1]}},
+           difference_reg, {FRACTION{1'b0}}}
+      ) >>> ({1'b0, target_shift_reg} + 1'b1);
     end
   end
 
@@ -248,12 +196,23 @@ module wrc_equalizer_lms (
   reg signed [       WORK_W-1:0] work_reg      [0:TAPS-1];
   reg signed [       WORK_W-1:0] work_next     [0:TAPS-1];
   reg signed [TARGET_WORK_W-1:0] g1_work_reg;
-  reg signed [TARGET_WORK_W-1:0] g2_work_reg;
   reg signed [TARGET_WORK_W-1:0] g1_work_next;
-  reg signed [TARGET_WORK_W-1:0] g2_work_next;
-  reg signed [         WORK_W:0] tap_sum;
+  reg signed [ TARGET_SUM_W-1:0] target_sum_reg;
+  reg signed [       WORK_W+1:0] tap_sum;
   reg signed [  TARGET_WORK_W:0] target_sum;
+  reg signed [   TARGET_SUM_W:0] g2_next;
   reg                            limit_next;
+
+  // leakage from the working set of the cycle before the update
+  reg signed [WORK_W-1:0] leak_reg[0:TAPS-1];
+
+  always @(posedge clk) begin : p_leak
+    integer tap;
+
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin
+      leak_reg[tap] <= work_reg[tap] >>> tap_shift_reg;
+    end
+  end
 
   wire apply = step_valid_reg && step_seq_reg == seq_reg && !cfg_freeze && !commit;
   wire record = step_valid_reg && step_eos_reg && step_seq_reg == seq_reg && !commit;
@@ -264,10 +223,10 @@ module wrc_equalizer_lms (
     limit_next = 1'b0;
     for (tap = 0; tap < TAPS; tap = tap + 1) begin
       work_next[tap] = work_reg[tap];
-      tap_sum = $signed({work_reg[tap][WORK_W-1], work_reg[tap]}) -
-          $signed({step_reg[tap][WORK_W-1], step_reg[tap]});
-      if (apply && adapt_taps_reg && (tap < HELD_FIRST || tap > HELD_LAST) &&
-          !(constrained && dependent == tap[3:0])) begin
+      tap_sum = $signed({{2{work_reg[tap][WORK_W-1]}}, work_reg[tap]}) -
+          $signed({{2{step_reg[tap][WORK_W-1]}}, step_reg[tap]}) -
+          $signed({{2{leak_reg[tap][WORK_W-1]}}, leak_reg[tap]});
+      if (apply && adapt_taps_reg && (tap < HELD_FIRST || tap > HELD_LAST)) begin
         if (tap_sum > WORK_MAX) begin
           work_next[tap] = $signed(WORK_MAX[WORK_W-1:0]);
           limit_next = 1'b1;
@@ -281,7 +240,8 @@ module wrc_equalizer_lms (
     end
 
     g1_work_next = g1_work_reg;
-    g2_work_next = g2_work_reg;
+    target_sum   = {(TARGET_WORK_W + 1) {1'b0}};
+    g2_next      = {(TARGET_SUM_W + 1) {1'b0}};
     if (apply && adapt_target_reg) begin
       target_sum = $signed({g1_work_reg[TARGET_WORK_W-1], g1_work_reg}) +
           $signed({g1_step_reg[TARGET_WORK_W-1], g1_step_reg});
@@ -294,26 +254,17 @@ module wrc_equalizer_lms (
       end else begin
         g1_work_next = $signed(target_sum[TARGET_WORK_W-1:0]);
       end
-      target_sum = $signed({g2_work_reg[TARGET_WORK_W-1], g2_work_reg}) +
-          $signed({g2_step_reg[TARGET_WORK_W-1], g2_step_reg});
-      if (target_sum > TARGET_MAX) begin
-        g2_work_next = $signed(TARGET_MAX[TARGET_WORK_W-1:0]);
-        limit_next   = 1'b1;
-      end else if (target_sum < TARGET_MIN) begin
-        g2_work_next = $signed(TARGET_MIN[TARGET_WORK_W-1:0]);
-        limit_next   = 1'b1;
-      end else begin
-        g2_work_next = $signed(target_sum[TARGET_WORK_W-1:0]);
+
+      // g2 follows the committed sum
+      g2_next = $signed({target_sum_reg[TARGET_SUM_W-1], target_sum_reg}) -
+          $signed({{2{g1_work_next[TARGET_WORK_W-1]}}, g1_work_next[TARGET_WORK_W-1:FRACTION]});
+      if (g2_next > TARGET_CODE_MAX || g2_next < TARGET_CODE_MIN) begin
+        limit_next = 1'b1;
       end
-    end else begin
-      target_sum = {(TARGET_WORK_W + 1) {1'b0}};
     end
   end
 
-  localparam RECORD_DELAY = 3;
-
-  reg  [RECORD_DELAY-1:0] record_delay_reg;
-  wire                  record_ready = record_delay_reg[RECORD_DELAY-1];
+  reg                  record_reg;
   reg                  wb_valid_reg;
   reg  [WRC_SEQ_W-1:0] wb_seq_reg;
   reg  [        191:0] wb_taps_reg;
@@ -329,25 +280,26 @@ module wrc_equalizer_lms (
         work_reg[tap] <= {WORK_W{1'b0}};
       end
       g1_work_reg      <= {TARGET_WORK_W{1'b0}};
-      g2_work_reg      <= {TARGET_WORK_W{1'b0}};
+      target_sum_reg   <= {TARGET_SUM_W{1'b0}};
       seq_reg          <= {WRC_SEQ_W{1'b0}};
       tap_shift_reg    <= {SHIFT_W{1'b0}};
       target_shift_reg <= {SHIFT_W{1'b0}};
       adapt_taps_reg   <= 1'b0;
       adapt_target_reg <= 1'b0;
-      record_delay_reg <= {RECORD_DELAY{1'b0}};
+      record_reg       <= 1'b0;
       wb_valid_reg     <= 1'b0;
       limit_reg        <= 1'b0;
     end else begin
-      record_delay_reg <= {record_delay_reg[RECORD_DELAY-2:0], record};
-      wb_valid_reg     <= record_ready;
-      limit_reg        <= limit_next;
+      record_reg   <= record;
+      wb_valid_reg <= record_reg;
+      limit_reg    <= limit_next;
       if (commit) begin
         for (tap = 0; tap < TAPS; tap = tap + 1) begin
           work_reg[tap] <= $signed({commit_taps[tap*TAP_W+:TAP_W], {FRACTION{1'b0}}});
         end
         g1_work_reg      <= $signed({commit_target[0+:WRC_TARGET_W], {FRACTION{1'b0}}});
-        g2_work_reg      <= $signed({commit_target[WRC_TARGET_W+:WRC_TARGET_W], {FRACTION{1'b0}}});
+        target_sum_reg   <= $signed({commit_target[WRC_TARGET_W-1], commit_target[0+:WRC_TARGET_W]}) +
+            $signed({commit_target[2*WRC_TARGET_W-1], commit_target[WRC_TARGET_W+:WRC_TARGET_W]});
         seq_reg          <= commit_seq;
         tap_shift_reg    <= commit_tap_shift;
         target_shift_reg <= commit_target_shift;
@@ -358,50 +310,83 @@ module wrc_equalizer_lms (
           work_reg[tap] <= work_next[tap];
         end
         g1_work_reg <= g1_work_next;
-        g2_work_reg <= g2_work_next;
       end
     end
   end
 
-  always @(posedge clk) begin : p_record
+  // record, rounded to the nearest code
+  reg signed [        TAP_W:0] rounded_tap;
+  reg signed [ TARGET_SUM_W:0] rounded_g1;
+  reg signed [ TARGET_SUM_W:0] rounded_g2;
+  reg        [       TAPS_W-1:0] record_taps;
+  reg        [WRC_TARGET_W-1:0] record_g1;
+  reg        [WRC_TARGET_W-1:0] record_g2;
+
+  always @* begin : p_round
     integer tap;
 
-    if (record) begin
-      wb_seq_reg <= step_seq_reg;
-      for (tap = 0; tap < TAPS; tap = tap + 1) begin
-        wb_taps_reg[tap*TAP_W+:TAP_W] <= work_next[tap][WORK_W-1:FRACTION];
-      end
-      wb_g1_reg <= g1_work_next[TARGET_WORK_W-1:FRACTION];
-      wb_g2_reg <= g2_work_next[TARGET_WORK_W-1:FRACTION];
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin
+      rounded_tap = $signed({work_reg[tap][WORK_W-1], work_reg[tap][WORK_W-1:FRACTION]}) +
+          $signed({{TAP_W{1'b0}}, work_reg[tap][FRACTION-1]});
+      record_taps[tap*TAP_W+:TAP_W] = (rounded_tap > CODE_MAX) ? CODE_MAX[TAP_W-1:0] :
+          rounded_tap[TAP_W-1:0];
     end
 
-    // the dependent tap of the record comes from the codes of the record's working set
-    if (record_ready && constrained) begin
-      for (tap = 0; tap < TAPS; tap = tap + 1) begin
-        if (dependent == tap[3:0]) begin
-          wb_taps_reg[tap*TAP_W+:TAP_W] <= dependent_code_next;
-        end
-      end
+    rounded_g1 = $signed({{2{g1_work_reg[TARGET_WORK_W-1]}}, g1_work_reg[TARGET_WORK_W-1:FRACTION]}) +
+        $signed({{(WRC_TARGET_W + 1) {1'b0}}, g1_work_reg[FRACTION-1]});
+    record_g1 = (rounded_g1 > TARGET_CODE_MAX) ? TARGET_CODE_MAX[WRC_TARGET_W-1:0] :
+        rounded_g1[WRC_TARGET_W-1:0];
+    rounded_g2 = $signed({target_sum_reg[TARGET_SUM_W-1], target_sum_reg}) -
+        $signed({{2{record_g1[WRC_TARGET_W-1]}}, record_g1});
+    if (rounded_g2 > TARGET_CODE_MAX) begin
+      record_g2 = TARGET_CODE_MAX[WRC_TARGET_W-1:0];
+    end else if (rounded_g2 < TARGET_CODE_MIN) begin
+      record_g2 = TARGET_CODE_MIN[WRC_TARGET_W-1:0];
+    end else begin
+      record_g2 = rounded_g2[WRC_TARGET_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record) begin
+      wb_seq_reg <= step_seq_reg;
+    end
+    if (record_reg) begin
+      wb_taps_reg <= record_taps;
+      wb_g1_reg   <= record_g1;
+      wb_g2_reg   <= record_g2;
+    end
+  end
+
+  // working codes, g2 from the committed sum
+  reg signed [TARGET_SUM_W:0] g2_difference;
+  reg        [WRC_TARGET_W-1:0] g2_code;
+
+  always @* begin
+    g2_difference = $signed({target_sum_reg[TARGET_SUM_W-1], target_sum_reg}) -
+        $signed({{2{g1_work_reg[TARGET_WORK_W-1]}}, g1_work_reg[TARGET_WORK_W-1:FRACTION]});
+    if (g2_difference > TARGET_CODE_MAX) begin
+      g2_code = TARGET_CODE_MAX[WRC_TARGET_W-1:0];
+    end else if (g2_difference < TARGET_CODE_MIN) begin
+      g2_code = TARGET_CODE_MIN[WRC_TARGET_W-1:0];
+    end else begin
+      g2_code = g2_difference[WRC_TARGET_W-1:0];
     end
   end
 
   genvar code;
   generate
     for (code = 0; code < TAPS; code = code + 1) begin : g_code
-      localparam [3:0] TAP_INDEX = code;
-
-      assign work_codes[code*TAP_W+:TAP_W] = work_reg[code][WORK_W-1:FRACTION];
-      assign taps[code*TAP_W+:TAP_W] = (dependent_valid && dependent == TAP_INDEX) ?
-          dependent_code : work_reg[code][WORK_W-1:FRACTION];
+      assign taps[code*TAP_W+:TAP_W] = work_reg[code][WORK_W-1:FRACTION];
     end
   endgenerate
 
-  assign target          = {g2_work_reg[TARGET_WORK_W-1:FRACTION], g1_work_reg[TARGET_WORK_W-1:FRACTION]};
+  assign target          = {g2_code, g1_work_reg[TARGET_WORK_W-1:FRACTION]};
   assign wb_valid        = wb_valid_reg;
   assign wb_seq          = wb_seq_reg;
   assign wb_taps         = wb_taps_reg;
   assign wb_g1           = wb_g1_reg;
   assign wb_g2           = wb_g2_reg;
-  assign evt_adapt_limit = limit_reg || (dependent_valid && dependent_clamped);
+  assign evt_adapt_limit = limit_reg;
 
 endmodule

@@ -128,11 +128,11 @@ Ports
    * - ``wb_taps``
      - out
      - 192
-     - working tap codes, tap ``j`` in bits ``12j+11:12j``
+     - working taps rounded to codes, tap ``j`` in bits ``12j+11:12j``
    * - ``wb_g1``, ``wb_g2``
      - out
      - 8, 8
-     - working target codes
+     - working target rounded to codes
    * - ``evt_saturation``
      - out
      - 1
@@ -140,8 +140,7 @@ Ports
    * - ``evt_adapt_limit``
      - out
      - 1
-     - an LMS update was clamped at the range of a working value, or the
-       code of the dependent tap was clamped
+     - an LMS update was clamped at the range of a working value
 
 The ``eq_*`` stream has one word for every ``tr_*`` word, in order, so it has
 bubbles exactly where ``tr_*`` has them. ``te_*`` and ``dd_*`` have one record
@@ -243,13 +242,12 @@ Adaptation
 ----------
 
 The working set is 16 taps ``W[j]`` (24-bit two's complement, the tap code
-times 4096 plus twelve fraction bits) and the target ``G1``, ``G2`` (20-bit
-two's complement, the code times 4096). Taps 7, 8 and 9 (the cursor and both
-its neighbours) are held. The other 13 taps are the adapted taps, and one of
-them, the dependent tap ``r``, follows the others through the gain constraint
-below instead of adapting on its own. The codes that the filter, the detector
-and the loop errors use are ``c[j] = W[j] >>> 12`` for every tap except ``r``,
-``g1 = G1 >>> 12`` and ``g2 = G2 >>> 12``.
+times 4096 plus twelve fraction bits) and the target value ``G1`` (20-bit two's
+complement, the code times 4096). Taps 7, 8 and 9 (the cursor and both its
+neighbours) are held, and the other 13 taps are the adapted taps. The codes
+that the filter, the detector and the loop errors use are ``c[j] = W[j] >>>
+12``, ``g1 = G1 >>> 12`` and ``g2 = sat8(h - g1)``, where ``h`` is the sum of
+the two committed target codes.
 
 For each word, over its lanes ``i < eq_count`` with positions ``m``, the sign of
 the error of a usable position is ``u[m] = sgn(D[m])`` when ``ok[m]``, and 0
@@ -259,69 +257,53 @@ otherwise. The word gives
 | ``T1 = sum of u[m] * a[m-1]``, ``T2 = sum of u[m] * a[m-2]``
 
 where ``x`` are the same input values the filter used. ``S[j]`` fits 11 bits
-and ``T1``, ``T2`` fit 4 bits. With the constraint signs ``q[j]`` below, the
-corrected gradient of an adapted tap other than ``r`` is
-``S'[j] = S[j] - q[j] * q[r] * S[r]`` (12 bits), and ``S'[j] = S[j]`` when the
-sector has no dependent tap. The update of the word is
+and ``T1 - T2`` fits 5 bits. The update of the word is
 
-| ``W[j] = sat24(W[j] - ((S'[j] * 4096) >>> tap_shift))`` for every adapted
-  tap except ``r``, when the taps adapt
-| ``G1 = sat20(G1 + ((T1 * 4096) >>> target_shift))`` and
-  ``G2 = sat20(G2 + ((T2 * 4096) >>> target_shift))``, when the target adapts
+| ``W[j] = sat24(W[j] - ((S[j] * 4096) >>> tap_shift) - V[j])`` for every
+  adapted tap, when the taps adapt
+| ``G1 = sat20(G1 + (((T1 - T2) * 4096) >>> (target_shift + 1)))``, when the
+  target adapts
 
-with the shifts and enables latched at the commit. ``W[r]`` and the held taps
-keep their committed values. For a word on the ``tr_*`` inputs in cycle ``t``
-the update is applied at the end of cycle ``t + 9``. It is skipped when, in
-that cycle, ``cfg_eq_freeze`` is high, a commit takes place, or the word's SEQ
-differs from the SEQ latched at the last commit. A word therefore uses every
-update of the words that were on the ``tr_*`` inputs at least nine cycles
-before it, except in tap ``r``, which follows three cycles later.
-``evt_adapt_limit`` is high in cycle ``t + 10`` when an applied update was
-clamped by ``sat24`` or ``sat20``.
+with the shifts and enables latched at the commit. ``V[j] = W[j] >>>
+tap_shift`` is the leakage of tap ``j``, formed from ``W[j]`` as held in
+the cycle before the update. A shift of 24 or more gives 0 for a positive
+``W[j]`` and -1 for a negative one. For a word on the ``tr_*`` inputs in cycle
+``t`` the update is applied at the end of cycle ``t + 9``. It is skipped when,
+in that cycle, ``cfg_eq_freeze`` is high, a commit takes place, or the word's
+SEQ differs from the SEQ latched at the last commit. A word therefore uses
+every update of the words that were on the ``tr_*`` inputs at least nine
+cycles before it. ``evt_adapt_limit`` is high in cycle ``t + 10`` when an
+applied update was clamped by ``sat24`` or ``sat20``, or left ``g2`` clamped
+by ``sat8``.
 
-Gain constraint
-~~~~~~~~~~~~~~~
+Constraints
+~~~~~~~~~~~
 
 A shift of the sampling phase by a fraction of a bit, matched by an opposite
 fractional delay of the taps, leaves the output unchanged, so an unconstrained
 update and the timing loop would share a direction that neither restores. The
-held taps set the filter's delay and, with the monic target, its gain at the
-cursor. They do not stop a second shared direction. The front end's AGC
-scales the equalizer input so that the output matches the ideal levels, while
-the LMS, which minimizes the error, prefers a smaller output. With the cursor
-held, the LMS shrinks the output through the adapted taps, the AGC raises the
-VGA code in answer, and the two walk away together. The adapted taps next to
-the held ones grow, the filter boosts the noise above a quarter of the bit
-rate, and the sampling phase settles away from the phase that acquisition
-finds. Within a sector the walk is slow, but the write-back carries it from
-sector to sector until sectors lose sync. Removing the share of each update
-that scales the adapted taps along their own direction stops the walk, so the
-signed sum of the adapted taps is held exactly.
+held taps fix the filter's delay and, with the monic target, its gain at the
+cursor.
 
-At the commit, each adapted tap takes the sign of its committed code,
-``q[j] = sgn(p[j])``, where ``p[j]`` is the tap code taken from the zone. The
-constraint sum is
+They leave a second shared direction open. The front end's AGC scales the
+equalizer input so that the output matches the ideal levels, while the LMS,
+which minimizes the error, prefers a smaller output. With the cursor held, the
+LMS shrinks the output through the adapted taps and through the target, the
+AGC raises the VGA code in answer, and the two walk away together. The adapted
+taps next to the held ones grow, the filter boosts the noise above a quarter
+of the bit rate, ``g1`` grows, and the sampling phase settles away from the
+phase that acquisition finds. Within a sector the walk is slow, but the
+write-back carries it from sector to sector until sectors lose sync. Two
+constraints close it:
 
-``H = sum of q[j] * p[j] = sum of |p[j]|`` over the 13 adapted taps
-
-and the dependent tap ``r`` is the adapted tap with the largest ``|p[j]|``,
-the lowest ``j`` among equal magnitudes. For the rest of the sector
-``sum of q[j] * c[j]`` over the adapted taps stays equal to ``H``. The code of
-tap ``r`` held in cycle ``v`` is
-
-``c[r] = sat12(q[r] * (H - sum of q[j] * c[j]))``
-
-with the sum over the adapted taps other than ``r`` and the codes ``c[j]`` as
-held in cycle ``v - 3``. Where cycle ``v - 3`` is at or before the commit, the
-committed codes stand in for them, so ``c[r] = p[r]`` until three cycles after
-the first applied update. ``H`` fits 15 bits and the bracket 17 bits.
-``evt_adapt_limit`` is also high in every cycle in which ``c[r]`` is clamped
-by ``sat12``.
-
-When every adapted tap is committed at zero (``H = 0``), the sector has no
-dependent tap, every adapted tap adapts with ``S'[j] = S[j]``, and no sum is
-held. The first write-back of such a zone gives it nonzero taps, and the next
-sector of the zone is constrained.
+* The leakage pulls every adapted tap towards zero by ``2^-tap_shift`` of its
+  value in each applied update. Zero does not move from sector to sector,
+  so the taps that a zone carries forward settle where the gradient balances
+  the leakage, whatever the history. Because the leakage scales with the step,
+  that point does not depend on ``tap_shift``.
+* The target adapts only along ``g1 - g2`` and keeps ``g1 + g2`` at its
+  committed sum ``h``, which fixes the largest ideal level ``64 + g1 + g2``
+  that the AGC matches.
 
 Because every usable position needs ``tr_track``, the erasure of any sample
 in its span, or an asperity flagged by the front end, stops the adaptation for
@@ -336,38 +318,32 @@ Commit and write-back
 
 When a word with SOS is on the ``tr_*`` inputs in cycle ``t`` (``tr_valid``
 high), the unit commits the zone in the word's ZONE field at the end of cycle
-``t``: ``W[j] = 4096 * taps[j]``, ``G1 = 4096 * g1`` and ``G2 = 4096 * g2`` from
-``zone_taps``, ``zone_g1`` and ``zone_g2``. The shifts of that zone, the two
-enables, the word's SEQ and the constraint (``q[j]``, ``H`` and ``r``) are
-latched in the same cycle. The SOS word is the first to be filtered with the
-new set, and ``eq_desc`` carries the committed target from the SOS word to the
-next commit.
+``t``: ``W[j] = 4096 * taps[j]`` and ``G1 = 4096 * g1`` from ``zone_taps`` and
+``zone_g1``, and ``h = g1 + g2`` from ``zone_g1`` and ``zone_g2``. The shifts of
+that zone, the two enables and the word's SEQ are latched in the same cycle.
+The SOS word is the first to be filtered with the new set, and ``eq_desc``
+carries the committed target from the SOS word to the next commit.
 
 When the EOS word reaches its update cycle ``t + 9`` and its SEQ equals the
 latched SEQ, the record is formed from the working set at the end of that
-cycle, after the EOS word's own update. ``wb_valid`` is high in cycle
-``t + 13`` with ``wb_seq`` (the EOS word's SEQ), ``wb_g1 = G1 >>> 12`` and
-``wb_g2 = G2 >>> 12`` and ``wb_taps[j] = W[j] >>> 12`` of that working set.
-Tap ``r`` of the record is formed from the other codes of the record with the
-rule and the constraint of the record's own sector, so every record satisfies
-``sum of q[j] * wb_taps[j] = H`` over the adapted taps unless the clamp acted.
-The usable positions in the two words after the EOS word still update the
-working set, but not the record, and the next commit replaces the set. When
-the next sector's SOS word is on the ``tr_*`` inputs before or in the EOS
-word's update cycle, the earlier sector writes back nothing. The register
-block applies the record only after a sector that found sync without abort,
-and only when CTRL.WB_EQ is set.
+cycle, after the EOS word's own update, and ``wb_valid`` is high in cycle
+``t + 11``. The record rounds to the nearest code, so the fraction bits do not
+bias the zone from one sector to the next:
 
-Committing a written-back record gives back the same codes, because the
-fraction bits start from zero, and the same ``H``, because the record holds
-the sum. ``H`` changes from one sector of a zone to the next only when an
-adapted tap changes sign or the clamp acts, and the adapted taps therefore
-cannot carry the gain away across sectors. The equalizer write-back can stay
-on with the LMS running.
+| ``wb_taps[j] = sat12((W[j] + 2048) >>> 12)``
+| ``wb_g1 = sat8((G1 + 2048) >>> 12)`` and ``wb_g2 = sat8(h - wb_g1)``
 
-With adaptation off or frozen the working set holds the committed codes and
-``c[r] = p[r]``, so the filter equals the static FIR of the committed taps bit
-for bit.
+and ``wb_seq`` is the EOS word's SEQ. The usable positions in the two words
+after the EOS word still update the working set, but not the record, and the
+next commit replaces the set. When the next sector's SOS word is on the
+``tr_*`` inputs before or in the EOS word's update cycle, the earlier sector
+writes back nothing. The register block applies the record only after a
+sector that found sync without abort, and only when CTRL.WB_EQ is set. With
+the constraints, the equalizer write-back can stay on with the LMS running.
+
+With adaptation off or frozen the working set holds the committed codes, so
+the filter equals the static FIR of the committed taps bit for bit, and a
+record gives back the committed codes.
 
 Latency
 -------
@@ -393,15 +369,12 @@ Latency
    * - ``t + 7``
      - error sums and LMS sums
    * - ``t + 8``
-     - ``te_*`` and ``dd_*`` records, corrected gradients and LMS step
-       scaling
+     - ``te_*`` and ``dd_*`` records, LMS step scaling, leakage
    * - ``t + 9``
      - update of the working set at the end of the cycle
    * - ``t + 10``
-     - ``evt_adapt_limit`` of the update, signed sum of the record's codes
-   * - ``t + 11``, ``t + 12``
-     - sum of the record's codes, tap ``r`` of the record
-   * - ``t + 13``
+     - ``evt_adapt_limit``, rounding of the record
+   * - ``t + 11``
      - ``wb_*`` record
 
 A sample therefore reaches ``te_*`` and ``dd_*`` about ten cycles after the
@@ -448,14 +421,15 @@ Configuration fields
      - zone
      - 14
      - no
-     - tap step, ``2^-shift`` code per unit of ``S[j]``
+     - tap step, ``2^-shift`` code per unit of ``S[j]``, and leakage
+       ``2^-shift`` of each adapted tap per update
    * - ``eq_target_shift``
      - 5
      - no
      - zone
      - 13
      - no
-     - target step, ``2^-shift`` code per unit of ``T1``, ``T2``
+     - target step, ``2^-(shift + 1)`` code per unit of ``T1 - T2``
    * - ``eq_adapt_taps``
      - 1
      - no
@@ -492,8 +466,7 @@ Status events
    * - ``evt_saturation``
      - with the ``eq_*`` word that has a saturated lane
    * - ``evt_adapt_limit``
-     - in the cycle after an update clamped a working value, and in every
-       cycle in which the dependent tap's code is clamped
+     - in the cycle after an update clamped a working value
 
 Reset
 -----
@@ -502,7 +475,7 @@ Reset
 (``x = 0``, ``E = 1``, ``K = 0``), the detector feedback (``d = 0``), the state
 that the next word takes from the previous one (``y``, ``L`` and ``ok`` of the
 last position, all zero), the working set (every tap and the target zero),
-the latched SEQ, shifts and enables, the constraint (no dependent tap) and the
+the latched SEQ, shifts and enables, the committed target sum ``h`` and the
 committed target that ``eq_desc`` carries (zero), so a word in flight at the reset
 never leaves. The first word after the release is taken in the first cycle
 with ``rst_n`` high.
@@ -518,5 +491,5 @@ while the adaptation of the sector is off (both enables latched at 0) or
 ``cfg_eq_freeze`` has been high since the commit, it asserts that every lane of
 every ``eq_*`` word equals the static FIR of the committed taps. It also
 asserts that taps 7, 8 and 9 of the working set never differ from their
-committed codes, and that every write-back record of a constrained sector
-holds the constraint sum ``H`` unless the dependent tap's code was clamped.
+committed codes, and that ``g1 + g2`` of every write-back record equals the
+committed sum unless ``sat8`` acted.

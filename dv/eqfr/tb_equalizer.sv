@@ -97,23 +97,14 @@ module tb_equalizer;
 
   int work[TAPS];
   int g1_work;
-  int g2_work;
+  int target_sum;
+  int held_before[TAPS];
   int seq_latched;
   int tap_shift;
   int target_shift;
   bit adapt_taps;
   bit adapt_target;
   int desc_target;
-
-  // gain constraint of the sector
-  bit constrained;
-  int dependent;
-  int sign_of[TAPS];
-  int constraint_sum;
-  int committed_code[TAPS];
-  int commit_cycle;
-  int held_codes[int][TAPS];
-  int filter_codes[TAPS];
 
   typedef struct {
     int cycle;
@@ -156,7 +147,7 @@ module tb_equalizer;
   record_t records[$];
   update_t updates[$];
   wb_t     writebacks[$];
-  bit      limit_at[int];
+  int      limit_cycles[$];
 
   int cycle = 0;
   int errors = 0;
@@ -212,20 +203,6 @@ module tb_equalizer;
     return int'($signed(v));
   endfunction
 
-  function automatic bit adapted(int j);
-    return j < 7 || j > 9;
-  endfunction
-
-  // code of the dependent tap formed from the other codes, with its clamp
-  function automatic int dependent_code(int codes[TAPS], output bit clamped);
-    int sum = 0;
-    int value;
-    for (int j = 0; j < TAPS; j++) if (adapted(j) && j != dependent) sum += sign_of[j] * codes[j];
-    value = sign_of[dependent] * (constraint_sum - sum);
-    clamped = value != sat(value, 12);
-    return sat(value, 12);
-  endfunction
-
   task automatic reference_reset();
     x_of.delete();
     erase_of.delete();
@@ -236,33 +213,36 @@ module tb_equalizer;
     ok_of.delete();
     for (int j = 0; j < TAPS; j++) work[j] = 0;
     g1_work = 0;
-    g2_work = 0;
+    target_sum = 0;
+    for (int j = 0; j < TAPS; j++) held_before[j] = 0;
     seq_latched = 0;
     tap_shift = 0;
     target_shift = 0;
     adapt_taps = 0;
     adapt_target = 0;
     desc_target = 0;
-    constrained = 0;
-    dependent = 0;
-    constraint_sum = 0;
-    commit_cycle = -100;
-    for (int j = 0; j < TAPS; j++) begin
-      sign_of[j] = 0;
-      committed_code[j] = 0;
-    end
-    held_codes.delete();
     words.delete();
     records.delete();
     updates.delete();
     writebacks.delete();
-    limit_at.delete();
+    limit_cycles.delete();
   endtask
 
   // one clock cycle of the reference, in the order the chapter gives
+  function automatic int g2_code(int g1);
+    return sat(target_sum - g1, 8);
+  endfunction
+
   task automatic reference_cycle();
     bit commit;
+    int leak_source[TAPS];
     commit = tr_valid && tr_sb[0];
+
+    // the leakage takes the working set of the cycle before the update
+    for (int j = 0; j < TAPS; j++) begin
+      leak_source[j] = held_before[j];
+      held_before[j] = work[j];
+    end
 
     // update due at the end of this cycle
     if (updates.size() > 0 && updates[0].cycle == cycle) begin
@@ -272,37 +252,29 @@ module tb_equalizer;
         if (adapt_taps) begin
           for (int j = 0; j < TAPS; j++) begin
             int next;
-            int gradient = u.gradient[j];
-            if (!adapted(j)) continue;
-            if (constrained && j == dependent) continue;
-            if (constrained) gradient -= sign_of[j] * sign_of[dependent] * u.gradient[dependent];
-            next = work[j] - ((gradient * 4096) >>> tap_shift);
+            if (j >= 7 && j <= 9) continue;
+            next = work[j] - ((u.gradient[j] * 4096) >>> tap_shift) - (leak_source[j] >>> tap_shift);
             if (next != sat(next, 24)) clamped = 1;
             work[j] = sat(next, 24);
           end
         end
         if (adapt_target) begin
           int next;
-          next = g1_work + ((u.g1_gradient * 4096) >>> target_shift);
+          next = g1_work + (((u.g1_gradient - u.g2_gradient) * 4096) >>> (target_shift + 1));
           if (next != sat(next, 20)) clamped = 1;
           g1_work = sat(next, 20);
-          next = g2_work + ((u.g2_gradient * 4096) >>> target_shift);
-          if (next != sat(next, 20)) clamped = 1;
-          g2_work = sat(next, 20);
+          if (target_sum - code12(g1_work) != g2_code(code12(g1_work))) clamped = 1;
         end
       end
-      if (clamped) limit_at[cycle+1] = 1;
+      if (clamped) limit_cycles.push_back(cycle + 1);
       if (u.eos && !commit && u.seq == seq_latched) begin
         wb_t w;
-        int codes[TAPS];
-        bit unused_clamp;
-        w.cycle = cycle + 4;
+        int rounded_g1 = sat((g1_work + 2048) >>> 12, 8);
+        w.cycle = cycle + 2;
         w.seq = u.seq;
-        for (int j = 0; j < TAPS; j++) codes[j] = code12(work[j]);
-        if (constrained) codes[dependent] = dependent_code(codes, unused_clamp);
-        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(codes[j]);
-        w.g1 = 8'(code12(g1_work));
-        w.g2 = 8'(code12(g2_work));
+        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(sat((work[j] + 2048) >>> 12, 12));
+        w.g1 = 8'(rounded_g1);
+        w.g2 = 8'(g2_code(rounded_g1));
         writebacks.push_back(w);
       end
     end
@@ -312,40 +284,13 @@ module tb_equalizer;
       int zone = int'(tr_sb[13:12]);
       for (int j = 0; j < TAPS; j++) work[j] = int'($signed(zone_taps[192*zone+12*j+:12])) * 4096;
       g1_work = signed8(zone_g1[8*zone+:8]) * 4096;
-      g2_work = signed8(zone_g2[8*zone+:8]) * 4096;
+      target_sum = signed8(zone_g1[8*zone+:8]) + signed8(zone_g2[8*zone+:8]);
       seq_latched = int'(tr_sb[11:9]);
       tap_shift = int'(zone_eq_tap_shift[5*zone+:5]);
       target_shift = int'(zone_eq_target_shift[5*zone+:5]);
       adapt_taps = cfg_eq_adapt_taps;
       adapt_target = cfg_eq_adapt_target;
       desc_target = int'(zone_g1[8*zone+:8]) | (int'(zone_g2[8*zone+:8]) << 8);
-      constraint_sum = 0;
-      dependent = 0;
-      for (int j = 0; j < TAPS; j++) begin
-        committed_code[j] = work[j] >>> 12;
-        sign_of[j] = adapted(j) ? level_sign(committed_code[j]) : 0;
-        constraint_sum += sign_of[j] * committed_code[j];
-      end
-      for (int j = 0; j < TAPS; j++) begin
-        int magnitude = committed_code[j] < 0 ? -committed_code[j] : committed_code[j];
-        int best = committed_code[dependent] < 0 ? -committed_code[dependent] : committed_code[dependent];
-        if (adapted(j) && (!adapted(dependent) || magnitude > best)) dependent = j;
-      end
-      constrained = constraint_sum != 0;
-      commit_cycle = cycle;
-    end
-
-    // codes held in the next cycle; the dependent tap follows the codes of three cycles earlier
-    for (int j = 0; j < TAPS; j++) held_codes[cycle+1][j] = code12(work[j]);
-    held_codes.delete(cycle - 4);
-    for (int j = 0; j < TAPS; j++) filter_codes[j] = held_codes[cycle+1][j];
-    if (constrained) begin
-      int source[TAPS];
-      bit clamped;
-      for (int j = 0; j < TAPS; j++)
-        source[j] = (cycle - 2 <= commit_cycle) ? committed_code[j] : held_codes[cycle-2][j];
-      filter_codes[dependent] = dependent_code(source, clamped);
-      if (clamped) limit_at[cycle+1] = 1;
     end
 
     if (tr_valid) reference_word();
@@ -355,7 +300,7 @@ module tb_equalizer;
     int first = x_of.size();
     int count = int'(tr_count);
     int g1 = code12(g1_work);
-    int g2 = code12(g2_work);
+    int g2 = g2_code(code12(g1_work));
     word_t w;
     record_t r;
     update_t u;
@@ -400,7 +345,7 @@ module tb_equalizer;
       bit ok;
       int sign;
 
-      for (int j = 0; j < TAPS; j++) acc += filter_codes[j] * sample_x(m + 8 - j);
+      for (int j = 0; j < TAPS; j++) acc += code12(work[j]) * sample_x(m + 8 - j);
       q = (acc + 512) >>> 10;
       if (sample_erase(m)) y = -128;
       else y = (q > 127) ? 127 : (q < -127) ? -127 : q;
@@ -449,7 +394,7 @@ module tb_equalizer;
     bit want_word = (words.size() > 0 && words[0].cycle == cycle);
     bit want_record = (records.size() > 0 && records[0].cycle == cycle);
     bit want_wb = (writebacks.size() > 0 && writebacks[0].cycle == cycle);
-    bit want_limit = limit_at.exists(cycle);
+    bit want_limit = (limit_cycles.size() > 0 && limit_cycles[0] == cycle);
 
     if (eq_valid !== want_word) begin
       errors++;
@@ -513,7 +458,7 @@ module tb_equalizer;
                                 evt_adapt_limit, want_limit);
     end
     if (want_limit) begin
-      limit_at.delete(cycle);
+      void'(limit_cycles.pop_front());
       limit_events++;
     end
   endtask
@@ -550,7 +495,8 @@ module tb_equalizer;
       zone_g1[8*zone+:8] = wild ? 8'($urandom) : 8'(int'($urandom_range(80)) - 16);
       zone_g2[8*zone+:8] = wild ? 8'($urandom) : 8'(int'($urandom_range(40)) - 20);
       zone_eq_tap_shift[5*zone+:5] = 5'(wild ? $urandom_range(31) : 4 + $urandom_range(8));
-      zone_eq_target_shift[5*zone+:5] = 5'(wild ? $urandom_range(31) : 4 + $urandom_range(8));
+      // the leakage keeps the taps off their range, so the clamps are reached through the target
+      zone_eq_target_shift[5*zone+:5] = 5'(wild ? $urandom_range(3) : 4 + $urandom_range(8));
     end
   endtask
 

@@ -18,6 +18,8 @@ module wrc_equalizer_checker (
     input logic         te_valid,
     input logic         dd_valid,
     input logic [767:0] zone_taps,
+    input logic [ 31:0] zone_g1,
+    input logic [ 31:0] zone_g2,
     input logic         cfg_eq_adapt_taps,
     input logic         cfg_eq_adapt_target,
     input logic         cfg_eq_freeze,
@@ -25,6 +27,10 @@ module wrc_equalizer_checker (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [191:0] work_taps,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         wb_valid,
+    input logic [  2:0] wb_seq,
+    input logic [  7:0] wb_g1,
+    input logic [  7:0] wb_g2,
     input logic         evt_saturation
 );
 
@@ -35,6 +41,9 @@ module wrc_equalizer_checker (
   localparam logic [3:0] SETTLED = 4'd10;
 
   logic       [  3:0] settled_reg;
+
+  // committed target sum of each sector in flight, by SEQ
+  logic signed [ 8:0] target_sum_reg    [8];
   logic               tr_open_reg;
 
   // reference filter state
@@ -109,6 +118,8 @@ module wrc_equalizer_checker (
         end
       end
       if (tr_valid && tr_sb[0]) begin
+        target_sum_reg[tr_sb[11:9]] <= 9'($signed(zone_g1[8*int'(zone)+:8])) +
+            9'($signed(zone_g2[8*int'(zone)+:8]));
         committed_reg <= taps_now;
         fixed_reg     <= !(cfg_eq_adapt_taps || cfg_eq_adapt_target);
         frozen_reg    <= 1'b1;
@@ -187,6 +198,13 @@ module wrc_equalizer_checker (
       work_taps[12*7+:36] == committed_reg[12*7+:36])
   else $error("wrc_equalizer: tap 7, 8 or 9 moved away from its committed code");
 
+  // a record keeps the committed target sum unless g2 was clamped
+  a_record_target_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_g2 != 8'h7f && wb_g2 != 8'h80 |->
+                   9'($signed(wb_g1)) + 9'($signed(wb_g2)) == target_sum_reg[wb_seq])
+  else $error("wrc_equalizer: record target %0d + %0d leaves the committed sum %0d", $signed(wb_g1),
+              $signed(wb_g2), target_sum_reg[wb_seq]);
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_erased_decides_zero :
     assert property (@(posedge clk) disable iff (!rst_n) eq_valid && eq_data[8*lane+:8] == 8'h80 |->
@@ -218,9 +236,15 @@ bind wrc_equalizer wrc_equalizer_checker u_equalizer_checker (
     .te_valid           (te_valid),
     .dd_valid           (dd_valid),
     .zone_taps          (zone_taps),
+    .zone_g1            (zone_g1),
+    .zone_g2            (zone_g2),
     .cfg_eq_adapt_taps  (cfg_eq_adapt_taps),
     .cfg_eq_adapt_target(cfg_eq_adapt_target),
     .cfg_eq_freeze      (cfg_eq_freeze),
     .work_taps          (work_taps),
+    .wb_valid           (wb_valid),
+    .wb_seq             (wb_seq),
+    .wb_g1              (wb_g1),
+    .wb_g2              (wb_g2),
     .evt_saturation     (evt_saturation)
 );
