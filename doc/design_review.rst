@@ -53,15 +53,19 @@ built yet says so, and its test does not exist yet.
        LMS share a direction that drifts.
      - high
      - The LMS holds the cursor tap and both its neighbours (taps 7, 8 and 9)
-       at their committed codes, and the target stays monic. This stops the
-       drift within a sector but not across sectors, so the equalizer
-       chapter leaves the equalizer write-back (CTRL.WB_EQ) off.
-     - ``unit_equalizer`` (held taps against the model), ``eqfr_equalizer``
-       (held-tap assertion and the held taps of the write-back record against
-       an independent reference), ``spath_slip_plus`` and ``spath_slip_minus``
-       (LMS on, timing write-back on), and the 200-sector run of
-       ``make target-slip-lms``. The drift across sectors with the equalizer
-       write-back on is measured in the results document.
+       at their committed codes, and the target stays monic. Across sectors
+       the AGC and the adapted taps shared a second direction, so the adapted
+       taps now leak towards zero by ``2^-tap_shift`` of their value in every
+       update, the target keeps ``g1 + g2`` at its committed sum, and the
+       write-back record rounds to the nearest code. The written-back state
+       then has one fixed point, and the equalizer write-back can stay on.
+     - ``eqfr_equalizer`` (held taps, leakage, target sum and the rounded
+       record against an independent reference of the chapter, and the
+       checker's record-sum assertion), ``unit_equalizer`` (against the
+       model), ``spath_slip_plus`` and ``spath_slip_minus`` (LMS on, timing
+       write-back on), and the 200-sector same-zone run with the LMS and the
+       equalizer write-back on (``make target-r4-wb``), which checks the
+       chapter's bounds on the taps' phase delay and the sampling phase.
    * - R5
      - A gate fall inside a window overlap leaves two windows open, and the
        second never closes.

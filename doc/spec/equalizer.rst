@@ -305,6 +305,17 @@ constraints close it:
   committed sum ``h``, which fixes the largest ideal level ``64 + g1 + g2``
   that the AGC matches.
 
+With the constraints, a zone read sector after sector with the LMS and the
+equalizer write-back on stays within these bounds, which the long write-back
+run of design-review finding R4 checks over 200 sectors at the BER 1e-3 point
+and 0.3 % frequency offset:
+
+* The phase delay of the written-back taps at the preamble frequency,
+  ``-arg(C) / (pi / 2)`` samples with ``C = sum of c[j] * exp(-i * pi / 2 *
+  (j - 8))``, stays within 0.1 sample of that of the programmed taps.
+* The mean timing error of the tracking instants of every sector stays within
+  0.1 T of zero, and no cycle slips.
+
 Because every usable position needs ``tr_track``, the erasure of any sample
 in its span, or an asperity flagged by the front end, stops the adaptation for
 that position.

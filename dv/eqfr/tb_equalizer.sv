@@ -536,6 +536,45 @@ module tb_equalizer;
     tr_count = 3'($urandom);
   endtask
 
+  // one erased lane between kept ones, so a decision follows a 1 and an erasure
+  task automatic drive_isolated_erasure(logic [21:0] sb);
+    tr_valid = 1'b1;
+    tr_count = 3'd4;
+    tr_sb = sb;
+    tr_track = 5'b01111;
+    tr_erase = 5'b00100;
+    for (int i = 0; i < 4; i++) tr_data[8*i+:8] = 8'(channel_sample());
+    tr_data[39:32] = 8'($urandom);
+    @(negedge clk);
+    tr_valid = 1'b0;
+    tr_erase = '0;
+  endtask
+
+  // a zone whose only nonzero tap sits one code below the top of its range and
+  // climbs by one fraction step per update until the working value reaches its maximum
+  task automatic drive_climb(int index);
+    logic [21:0] fields = {8'($urandom), 2'd3, 3'(index), 9'd0};
+    for (int tap = 0; tap < TAPS; tap++) zone_taps[192*3+12*tap+:12] = 12'(tap == 0 ? 2047 : 0);
+    zone_g1[8*3+:8] = 8'd0;
+    zone_g2[8*3+:8] = 8'd0;
+    zone_eq_tap_shift[5*3+:5] = 5'd31;
+    cfg_eq_adapt_taps   = 1'b1;
+    cfg_eq_adapt_target = 1'b0;
+    cfg_eq_freeze       = 1'b0;
+    for (int k = 0; k < 4300; k++) begin
+      tr_valid = 1'b1;
+      tr_count = 3'd4;
+      tr_sb    = fields | (k == 0 ? 22'h1 : 22'h0);
+      tr_track = k >= 8 ? 5'b11111 : 5'b00000;
+      tr_erase = '0;
+      tr_data  = {8'd0, 8'd15, 8'd15, 8'd15, 8'd15};
+      @(negedge clk);
+    end
+    tr_valid = 1'b0;
+    drive_word(fields | 22'h2, 1'b0, 0);
+    for (int k = 0; k < 8; k++) drive_word(fields, 1'b0, 0);
+  endtask
+
   task automatic drive_sector(int index);
     int words = 20 + $urandom_range(300);
     int acquire = 4 + $urandom_range(20);
@@ -574,14 +613,22 @@ module tb_equalizer;
     rst_n = 1'b1;
     // words right after the release
     for (int k = 0; k < 6; k++) drive_word(22'($urandom) & 22'h3ffc00, 1'b0, 0);
+    drive_climb(7);
     for (int s = 0; s < SECTORS; s++) begin
       if (s == RESET_SECTOR) begin
-        // reset in the middle of traffic, then a word in the first cycle after it
-        for (int k = 0; k < 30; k++) drive_word(22'h0, 1'b1, 0);
+        // reset in the middle of traffic with an EOS word in every stage, then a
+        // word in the first cycle after it
+        for (int k = 0; k < 30; k++) drive_word(22'h2, 1'b1, 0);
         rst_n = 1'b0;
-        drive_word(22'h0, 1'b1, 0);
-        drive_word(22'h0, 1'b1, 0);
+        drive_word(22'h2, 1'b1, 0);
+        drive_word(22'h2, 1'b1, 0);
         rst_n = 1'b1;
+        // before the first commit: the reset target decides, and an EOS word of
+        // SEQ 0 gives a record of the reset working set
+        for (int k = 0; k < 6; k++) drive_word(22'h0, 1'b1, 0);
+        for (int k = 0; k < 4; k++) drive_isolated_erasure(22'h0);
+        drive_word(22'h2, 1'b1, 0);
+        for (int k = 0; k < 4; k++) drive_word(22'h0, 1'b0, 0);
       end
       drive_sector(s);
     end
