@@ -179,9 +179,7 @@ struct wrc_dchain {
   double committed_g1;
   double committed_g2;
   int eq_seq;
-  double eq_sign[WRC_DM_TAPS];
-  double eq_sum;
-  int eq_dependent;
+  double eq_target_sum;
   double zone_taps[WRC_DM_TAPS];
   double zone_g1;
   double zone_g2;
@@ -273,7 +271,6 @@ wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
   ch->count_n = 255;
   ch->sos_cycle = -1000;
   ch->load_cycle = -1;
-  ch->eq_dependent = -1;
   ch->instant = calloc(INSTANT_QUEUE, sizeof(wrc_dchain_instant_t));
   for (int j = 0; j < WRC_DM_TAPS; j++) ch->zone_taps[j] = cfg->taps[j];
   ch->zone_g1 = cfg->g1;
@@ -816,21 +813,16 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
     int same = due->seq == ch->eq_seq;
     if (!commit && same) {
       if (cfg->adapt_taps) {
-        /* the dependent tap keeps the signed sum of the adapted taps, the others take the corrected gradient */
-        int r = ch->eq_dependent;
-        double held = 0.0;
+        /* every adapted tap leaks towards zero by the step */
         for (int j = 0; j < WRC_DM_TAPS; j++) {
-          if ((j >= 7 && j <= 9) || j == r) continue;
-          double gradient = due->sum_taps[j];
-          if (r >= 0) gradient -= ch->eq_sign[j] * ch->eq_sign[r] * due->sum_taps[r];
-          ch->work_taps[j] -= gradient * pow2(-cfg->tap_shift);
-          held += ch->eq_sign[j] * ch->work_taps[j];
+          if (j >= 7 && j <= 9) continue;
+          ch->work_taps[j] -= (due->sum_taps[j] + ch->work_taps[j]) * pow2(-cfg->tap_shift);
         }
-        if (r >= 0) ch->work_taps[r] = ch->eq_sign[r] * (ch->eq_sum - held);
       }
       if (cfg->adapt_target) {
-        ch->work_g1 += due->sum_g1 * pow2(-cfg->target_shift);
-        ch->work_g2 += due->sum_g2 * pow2(-cfg->target_shift);
+        /* the target moves along g1 - g2 and keeps g1 + g2 */
+        ch->work_g1 += (due->sum_g1 - due->sum_g2) * pow2(-cfg->target_shift - 1);
+        ch->work_g2 = ch->eq_target_sum - ch->work_g1;
       }
     }
     if (due->eos && same && !commit) {
@@ -844,15 +836,7 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
   due->valid = 0;
   if (commit) {
     for (int j = 0; j < WRC_DM_TAPS; j++) ch->work_taps[j] = ch->zone_taps[j];
-    ch->eq_sum = 0.0;
-    ch->eq_dependent = -1;
-    for (int j = 0; j < WRC_DM_TAPS; j++) {
-      double p = ch->zone_taps[j];
-      ch->eq_sign[j] = j >= 7 && j <= 9 ? 0.0 : p > 0.0 ? 1.0 : p < 0.0 ? -1.0 : 0.0;
-      ch->eq_sum += ch->eq_sign[j] * p;
-      if (ch->eq_sign[j] != 0.0 && (ch->eq_dependent < 0 || fabs(p) > fabs(ch->zone_taps[ch->eq_dependent])))
-        ch->eq_dependent = j;
-    }
+    ch->eq_target_sum = ch->zone_g1 + ch->zone_g2;
     ch->work_g1 = ch->zone_g1;
     ch->work_g2 = ch->zone_g2;
     ch->committed_g1 = ch->zone_g1;

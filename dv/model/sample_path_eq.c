@@ -12,8 +12,8 @@
 #define EQ_TAP_MAX ((1 << 23) - 1)
 #define EQ_TARGET_MAX ((1 << 19) - 1)
 #define EQ_CODE_MAX ((1 << 11) - 1)
-#define EQ_DEPENDENT_DELAY 3
-#define EQ_RECORD_DELAY 4
+#define EQ_TARGET_CODE_MAX 127
+#define EQ_RECORD_DELAY 2
 #define EQ_RING 4
 
 /* what one input word leaves for later cycles */
@@ -42,10 +42,11 @@ struct wrc_eq_model {
   int last_level;
   int last_ok;
 
-  /* working set with its fraction bits, and what the commit latched */
+  /* working set with its fraction bits, the taps held a cycle earlier, and what the commit latched */
   int64_t work_taps[WRC_EQ_TAPS];
+  int64_t earlier_taps[WRC_EQ_TAPS];
   int64_t work_g1;
-  int64_t work_g2;
+  int target_sum;
   int committed_g1;
   int committed_g2;
   int tap_shift;
@@ -53,15 +54,6 @@ struct wrc_eq_model {
   int adapt_taps;
   int adapt_target;
   int seq;
-
-  /* gain constraint latched at the commit: signs, signed sum and dependent tap (-1 for none) */
-  int sign[WRC_EQ_TAPS];
-  int sum;
-  int dependent;
-  int committed_dependent;
-  int64_t commit_cycle;
-  int held_sum[EQ_RING];    /* signed sum of the other adapted codes held after each cycle */
-  int dependent_code;       /* code of the dependent tap held in the coming cycle */
 
   eq_slot_t slot[EQ_SLOTS];
   wrc_eq_wb_t record[EQ_RING];
@@ -96,8 +88,6 @@ void wrc_eq_reset(wrc_eq_model_t *m) {
   for (int n = 0; n < EQ_HISTORY; n++) {
     m->erased[n] = 1;
   }
-  m->dependent = -1;
-  m->commit_cycle = cycle - 1;
   for (int i = 0; i < EQ_RING; i++) {
     m->record_due[i] = -1;
   }
@@ -127,26 +117,14 @@ static int64_t clamp(int64_t value, int64_t limit, int *clamped) {
 
 static int sign(int value) { return (value > 0) - (value < 0); }
 
-static int adapted(int j) { return j < WRC_EQ_CURSOR - 1 || j > WRC_EQ_CURSOR + 1; }
-
-/* signed sum of the adapted codes other than the dependent tap */
-static int others_sum(const wrc_eq_model_t *m, const int codes[WRC_EQ_TAPS]) {
-  int total = 0;
-  for (int j = 0; j < WRC_EQ_TAPS; j++) {
-    if (adapted(j) && j != m->dependent) {
-      total += m->sign[j] * codes[j];
-    }
-  }
-  return total;
-}
-
-/* the dependent tap's code from the sum of the others, and whether sat12 acted */
-static int dependent_code(const wrc_eq_model_t *m, int others, int *clamped) {
-  int64_t value = (int64_t)m->sign[m->dependent] * (m->sum - others);
+/* g2 follows g1 so that g1 + g2 keeps the committed sum */
+static int second_target_code(int sum, int g1, int *clamped) {
   int limited = 0;
-  value = clamp(value, EQ_CODE_MAX, &limited);
-  *clamped = limited;
-  return (int)value;
+  int g2 = (int)clamp((int64_t)sum - g1, EQ_TARGET_CODE_MAX, &limited);
+  if (clamped) {
+    *clamped = limited;
+  }
+  return g2;
 }
 
 int wrc_eq_filter(const int taps[WRC_EQ_TAPS], const int x[WRC_EQ_TAPS], int *saturated) {
@@ -178,32 +156,28 @@ void wrc_eq_codes(const wrc_eq_model_t *m, wrc_eq_set_t *set) {
   for (int j = 0; j < WRC_EQ_TAPS; j++) {
     set->taps[j] = (int)floor_shift(m->work_taps[j], 12);
   }
-  if (m->dependent >= 0) {
-    set->taps[m->dependent] = m->dependent_code;
-  }
   set->g1 = (int)floor_shift(m->work_g1, 12);
-  set->g2 = (int)floor_shift(m->work_g2, 12);
+  set->g2 = second_target_code(m->target_sum, set->g1, NULL);
 }
 
-/* the update of a word, at the end of its update cycle */
+/* the update of a word, at the end of its update cycle, with the leakage of the taps held a cycle earlier */
 static void apply_update(wrc_eq_model_t *m, const eq_slot_t *slot, int *clamped) {
   if (m->adapt_taps) {
-    int r = m->dependent;
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
-      if (!adapted(j) || j == r) {
+      if (j >= WRC_EQ_CURSOR - 1 && j <= WRC_EQ_CURSOR + 1) {
         continue;
       }
-      int gradient = slot->sum_taps[j];
-      if (r >= 0) {
-        gradient -= m->sign[j] * m->sign[r] * slot->sum_taps[r];
-      }
-      int64_t step = floor_shift((int64_t)gradient * 4096, m->tap_shift);
-      m->work_taps[j] = clamp(m->work_taps[j] - step, EQ_TAP_MAX, clamped);
+      int64_t step = floor_shift((int64_t)slot->sum_taps[j] * 4096, m->tap_shift);
+      int64_t leak = floor_shift(m->earlier_taps[j], m->tap_shift);
+      m->work_taps[j] = clamp(m->work_taps[j] - step - leak, EQ_TAP_MAX, clamped);
     }
   }
   if (m->adapt_target) {
-    m->work_g1 = clamp(m->work_g1 + floor_shift((int64_t)slot->sum_g1 * 4096, m->target_shift), EQ_TARGET_MAX, clamped);
-    m->work_g2 = clamp(m->work_g2 + floor_shift((int64_t)slot->sum_g2 * 4096, m->target_shift), EQ_TARGET_MAX, clamped);
+    int64_t step = floor_shift((int64_t)(slot->sum_g1 - slot->sum_g2) * 4096, m->target_shift + 1);
+    m->work_g1 = clamp(m->work_g1 + step, EQ_TARGET_MAX, clamped);
+    int g2_clamped;
+    second_target_code(m->target_sum, (int)floor_shift(m->work_g1, 12), &g2_clamped);
+    *clamped |= g2_clamped;
   }
 }
 
@@ -212,7 +186,7 @@ static void commit(wrc_eq_model_t *m, const wrc_eq_set_t *zone, const wrc_eq_cfg
     m->work_taps[j] = 4096LL * zone->taps[j];
   }
   m->work_g1 = 4096LL * zone->g1;
-  m->work_g2 = 4096LL * zone->g2;
+  m->target_sum = zone->g1 + zone->g2;
   m->committed_g1 = zone->g1;
   m->committed_g2 = zone->g2;
   m->tap_shift = zone->tap_shift;
@@ -220,17 +194,6 @@ static void commit(wrc_eq_model_t *m, const wrc_eq_set_t *zone, const wrc_eq_cfg
   m->adapt_taps = cfg->adapt_taps != 0;
   m->adapt_target = cfg->adapt_target != 0;
   m->seq = seq;
-
-  m->sum = 0;
-  m->dependent = -1;
-  for (int j = 0; j < WRC_EQ_TAPS; j++) {
-    m->sign[j] = adapted(j) ? sign(zone->taps[j]) : 0;
-    m->sum += m->sign[j] * zone->taps[j];
-    if (m->sign[j] != 0 && (m->dependent < 0 || abs(zone->taps[j]) > abs(zone->taps[m->dependent]))) {
-      m->dependent = j;
-    }
-  }
-  m->committed_dependent = m->dependent >= 0 ? zone->taps[m->dependent] : 0;
 }
 
 /* filter, detector, loop errors and lms sums of one word, with the working set of the next cycle */
@@ -327,6 +290,8 @@ void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *tr, const wrc_eq_set_t zon
   wrc_eq_peek(m, out);
   m->record[m->cycle % EQ_RING].valid = 0;
   m->limit_next = 0;
+  int64_t held[WRC_EQ_TAPS];
+  memcpy(held, m->work_taps, sizeof(held));
 
   /* end of the cycle: the update of the word nine cycles back, its record, then the commit */
   eq_slot_t *due = &m->slot[(m->cycle - EQ_UPDATE_DELAY) & EQ_SLOT_MASK];
@@ -339,47 +304,25 @@ void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *tr, const wrc_eq_set_t zon
       m->limit_next = clamped;
     }
     if (due->eos && same && !commit_now) {
-      /* the record's dependent tap follows from the record's own codes */
-      wrc_eq_wb_t *record = &m->record[(m->cycle + EQ_RECORD_DELAY) % EQ_RING];
+      /* the record rounds to the nearest code */
+      int slot_index = (int)((m->cycle + EQ_RECORD_DELAY) % EQ_RING);
+      wrc_eq_wb_t *record = &m->record[slot_index];
       memset(record, 0, sizeof(*record));
       record->valid = 1;
       record->seq = due->seq;
+      int ignored = 0;
       for (int j = 0; j < WRC_EQ_TAPS; j++) {
-        record->set.taps[j] = (int)floor_shift(m->work_taps[j], 12);
+        record->set.taps[j] = (int)clamp(floor_shift(m->work_taps[j] + 2048, 12), EQ_CODE_MAX, &ignored);
       }
-      record->set.g1 = (int)floor_shift(m->work_g1, 12);
-      record->set.g2 = (int)floor_shift(m->work_g2, 12);
-      if (m->dependent >= 0) {
-        int clamped;
-        record->set.taps[m->dependent] = dependent_code(m, others_sum(m, record->set.taps), &clamped);
-      }
-      m->record_due[(m->cycle + EQ_RECORD_DELAY) % EQ_RING] = m->cycle + EQ_RECORD_DELAY;
+      record->set.g1 = (int)clamp(floor_shift(m->work_g1 + 2048, 12), EQ_TARGET_CODE_MAX, &ignored);
+      record->set.g2 = second_target_code(m->target_sum, record->set.g1, NULL);
+      m->record_due[slot_index] = m->cycle + EQ_RECORD_DELAY;
     }
   }
   if (commit_now) {
     commit(m, &zone[wrc_sb_zone(tr->sb)], cfg, wrc_sb_seq(tr->sb));
-    m->commit_cycle = m->cycle;
   }
-
-  /*
-   * The dependent tap held in the next cycle follows the other codes as held
-   * three cycles before it; up to the commit the committed codes stand in.
-   */
-  if (m->dependent >= 0) {
-    int codes[WRC_EQ_TAPS];
-    for (int j = 0; j < WRC_EQ_TAPS; j++) {
-      codes[j] = (int)floor_shift(m->work_taps[j], 12);
-    }
-    int64_t source = m->cycle - EQ_DEPENDENT_DELAY;
-    if (source < m->commit_cycle) {
-      m->dependent_code = m->committed_dependent;
-    } else {
-      int clamped;
-      m->dependent_code = dependent_code(m, m->held_sum[source % EQ_RING], &clamped);
-      m->limit_next |= clamped;
-    }
-    m->held_sum[m->cycle % EQ_RING] = others_sum(m, codes);
-  }
+  memcpy(m->earlier_taps, held, sizeof(held));
 
   eq_slot_t *slot = &m->slot[m->cycle & EQ_SLOT_MASK];
   memset(slot, 0, sizeof(*slot));

@@ -147,21 +147,17 @@ static void check_equalizer(void) {
   }
   check(words == 100 && errors == 0, "static equalizer equals the convolution", errors, 0);
 
-  /* an adapting sector writes back a record that keeps the signed sum of the adapted taps */
+  /* an adapting sector: held taps, the target sum and the record's cycle */
   wrc_eq_reset(m);
   for (int z = 0; z < WRC_ZONES; z++) {
     zone[z].tap_shift = 9;
   }
   cfg.freeze = 0;
-  int sum = 0;
-  for (int j = 0; j < WRC_EQ_TAPS; j++) {
-    sum += j < WRC_EQ_CURSOR - 1 || j > WRC_EQ_CURSOR + 1 ? abs(reference_taps[j]) : 0;
-  }
   int records = 0;
   int record_cycle = -1;
   int moved = 0;
   int held = 1;
-  int kept_sum = 0;
+  int target_sum = 0;
   for (int cycle = 0; cycle < 120; cycle++) {
     wrc_word_t in;
     memset(&in, 0, sizeof(in));
@@ -181,22 +177,62 @@ static void check_equalizer(void) {
     }
     records++;
     record_cycle = cycle;
-    kept_sum = 0;
+    target_sum = out.wb.set.g1 + out.wb.set.g2;
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
-      int sign = (reference_taps[j] > 0) - (reference_taps[j] < 0);
       if (j >= WRC_EQ_CURSOR - 1 && j <= WRC_EQ_CURSOR + 1) {
         held &= out.wb.set.taps[j] == reference_taps[j];
       } else {
-        kept_sum += sign * out.wb.set.taps[j];
         moved += out.wb.set.taps[j] != reference_taps[j];
       }
     }
   }
-  check(records == 1 && record_cycle == 99 + 13, "one record, thirteen cycles after the eos word", record_cycle,
-        99 + 13);
+  check(records == 1 && record_cycle == 99 + 11, "one record, eleven cycles after the eos word", record_cycle,
+        99 + 11);
   check(held, "held taps in the record", held, 1);
   check(moved > 0, "adapted taps moved", moved, 1);
-  check(kept_sum == sum, "signed sum of the adapted taps in the record", kept_sum, sum);
+  check(target_sum == reference_g1 + reference_g2, "target sum in the record", target_sum,
+        reference_g1 + reference_g2);
+
+  /*
+   * Without usable positions only the leakage acts: 60 words in consecutive
+   * cycles, each update taking 1/16 of the tap as held one cycle earlier.
+   */
+  wrc_eq_reset(m);
+  for (int z = 0; z < WRC_ZONES; z++) {
+    zone[z].tap_shift = 4;
+  }
+  int leaked = 0;
+  int leak_errors = 0;
+  for (int cycle = 0; cycle < 80; cycle++) {
+    wrc_word_t in;
+    memset(&in, 0, sizeof(in));
+    if (cycle < 60) {
+      in.valid = 1;
+      in.count = 4;
+      in.sb = wrc_sb_sector(5, 1, 9) | (cycle == 0 ? 1u << WRC_SB_SOS : 0) | (cycle == 59 ? 1u << WRC_SB_EOS : 0);
+      for (int i = 0; i < in.count; i++) {
+        in.data[i] = rand() % 201 - 100;
+      }
+    }
+    wrc_eq_out_t out;
+    wrc_eq_step(m, &in, zone, &cfg, &out);
+    if (!out.wb.valid) {
+      continue;
+    }
+    leaked++;
+    for (int j = 0; j < WRC_EQ_TAPS; j++) {
+      int64_t now = 4096LL * reference_taps[j];
+      int64_t earlier = now;
+      for (int update = 0; update < 60 && (j < WRC_EQ_CURSOR - 1 || j > WRC_EQ_CURSOR + 1); update++) {
+        int64_t next = now - (int64_t)floor((double)earlier / 16.0);
+        earlier = now;
+        now = next;
+      }
+      int expected = (int)floor((double)(now + 2048) / 4096.0);
+      leak_errors += out.wb.set.taps[j] != expected;
+    }
+  }
+  check(leaked == 1 && leak_errors == 0, "leakage alone, record of every tap", leak_errors, 0);
   wrc_eq_free(m);
 }
 
