@@ -628,7 +628,7 @@ module tb_equalizer;
         for (int k = 0; k < 6; k++) drive_word(22'h0, 1'b1, 0);
         for (int k = 0; k < 4; k++) drive_isolated_erasure(22'h0);
         drive_word(22'h2, 1'b1, 0);
-        for (int k = 0; k < 4; k++) drive_word(22'h0, 1'b0, 0);
+        for (int k = 0; k < 12; k++) drive_word(22'h0, 1'b0, 0);
       end
       drive_sector(s);
     end

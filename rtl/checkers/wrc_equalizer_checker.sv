@@ -103,6 +103,7 @@ module wrc_equalizer_checker (
       committed_reg <= '0;
       fixed_reg     <= 1'b1;
       frozen_reg    <= 1'b1;
+      for (int i = 0; i < 8; i++) target_sum_reg[i] <= '0;
       for (int i = 0; i < HISTORY; i++) begin
         history_reg[i]       <= '0;
         history_erase_reg[i] <= 1'b1;
