@@ -417,13 +417,24 @@ first read predicts the phase at the scored bits 80 to 95 (blocks 19 to 22.8
 of the window) from the fitted line, which multiplies the variance by
 ``22 * (1/22 + mean((x - 10.5)^2) / 885.5)`` = 3.7 for the scored positions
 ``x``, so the bound is 0.041 T at 18.17 dB and 0.021 T at 24 dB. A first read
-at the BER 1e-3 point therefore sits at the 0.04 T target with no margin. A
-learned frequency is limited by its residual error ``de``, which moves the
-phase by ``4 de`` T per word from the window centre, about 0.004 T per 0.01 %
-at the scored bits. The learned word is the integrator at the end of a sector,
-whose error is far below 0.01 %. At exactly -0.3 % the ratio of samples per bit is 0.3009 %
-away from one, so the learned word stops at the clamp, 9 LSB short, and the
-tracking integrator makes up the rest in every sector.
+at the BER 1e-3 point therefore sits at the 0.04 T target with no margin.
+
+A learned frequency adds its residual error ``de``, which moves the phase by
+``4 de`` T per word from the window centre, that is ``41.5 de`` T at the
+centre of the scored bits (0.004 T per 0.01 %). The learned word is the
+integrator at the end of the zone's previous sector. After a long sector its
+error is far below 0.01 %, but a short sector that itself started from a
+frequency fit can end with the integrator still settling, and its word then
+carries a few hundredths of a percent into the next sector. The load error
+without noise (below) adds in quadrature to both bounds. At exactly -0.3 % the
+ratio of samples per bit is 0.3009 % away from one, so the learned word stops
+at the clamp, 9 LSB short, and the tracking integrator makes up the rest in
+every sector.
+
+A sector loads a learned frequency only when the zone's word is learned at its
+SOS. The timing record of a sector reaches the register block after the
+sector's sync result, so with short codewords and short gaps the next sector
+of the zone can open before it and is then a first read as well.
 
 Without noise the estimate is still not exact. Baud-rate sampling folds the
 third harmonic of the 2T pattern onto its fundamental with a phase that
