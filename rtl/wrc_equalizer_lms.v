@@ -200,7 +200,6 @@ module wrc_equalizer_lms (
   reg signed [ TARGET_SUM_W-1:0] target_sum_reg;
   reg signed [       WORK_W+1:0] tap_sum;
   reg signed [  TARGET_WORK_W:0] target_sum;
-  reg signed [   TARGET_SUM_W:0] g2_next;
   reg                            limit_next;
 
   // leakage from the working set of the cycle before the update
@@ -241,7 +240,6 @@ module wrc_equalizer_lms (
 
     g1_work_next = g1_work_reg;
     target_sum   = {(TARGET_WORK_W + 1) {1'b0}};
-    g2_next      = {(TARGET_SUM_W + 1) {1'b0}};
     if (apply && adapt_target_reg) begin
       target_sum = $signed({g1_work_reg[TARGET_WORK_W-1], g1_work_reg}) +
           $signed({g1_step_reg[TARGET_WORK_W-1], g1_step_reg});
@@ -254,17 +252,11 @@ module wrc_equalizer_lms (
       end else begin
         g1_work_next = $signed(target_sum[TARGET_WORK_W-1:0]);
       end
-
-      // g2 follows the committed sum
-      g2_next = $signed({target_sum_reg[TARGET_SUM_W-1], target_sum_reg}) -
-          $signed({{2{g1_work_next[TARGET_WORK_W-1]}}, g1_work_next[TARGET_WORK_W-1:FRACTION]});
-      if (g2_next > TARGET_CODE_MAX || g2_next < TARGET_CODE_MIN) begin
-        limit_next = 1'b1;
-      end
     end
   end
 
   reg                  record_reg;
+  reg                  target_applied_reg;
   reg                  wb_valid_reg;
   reg  [WRC_SEQ_W-1:0] wb_seq_reg;
   reg  [        191:0] wb_taps_reg;
@@ -287,10 +279,12 @@ module wrc_equalizer_lms (
       adapt_taps_reg   <= 1'b0;
       adapt_target_reg <= 1'b0;
       record_reg       <= 1'b0;
+      target_applied_reg <= 1'b0;
       wb_valid_reg     <= 1'b0;
       limit_reg        <= 1'b0;
     end else begin
       record_reg   <= record;
+      target_applied_reg <= apply && adapt_target_reg;
       wb_valid_reg <= record_reg;
       limit_reg    <= limit_next;
       if (commit) begin
@@ -361,16 +355,19 @@ module wrc_equalizer_lms (
   // working codes, g2 from the committed sum
   reg signed [TARGET_SUM_W:0] g2_difference;
   reg        [WRC_TARGET_W-1:0] g2_code;
+  reg                           g2_clamped;
 
   always @* begin
     g2_difference = $signed({target_sum_reg[TARGET_SUM_W-1], target_sum_reg}) -
         $signed({{2{g1_work_reg[TARGET_WORK_W-1]}}, g1_work_reg[TARGET_WORK_W-1:FRACTION]});
+    g2_clamped = 1'b1;
     if (g2_difference > TARGET_CODE_MAX) begin
       g2_code = TARGET_CODE_MAX[WRC_TARGET_W-1:0];
     end else if (g2_difference < TARGET_CODE_MIN) begin
       g2_code = TARGET_CODE_MIN[WRC_TARGET_W-1:0];
     end else begin
-      g2_code = g2_difference[WRC_TARGET_W-1:0];
+      g2_code    = g2_difference[WRC_TARGET_W-1:0];
+      g2_clamped = 1'b0;
     end
   end
 
@@ -387,6 +384,7 @@ module wrc_equalizer_lms (
   assign wb_taps         = wb_taps_reg;
   assign wb_g1           = wb_g1_reg;
   assign wb_g2           = wb_g2_reg;
-  assign evt_adapt_limit = limit_reg;
+  // the g2 clamp of an update shows in the cycle after it, from the registered g1
+  assign evt_adapt_limit = limit_reg || (target_applied_reg && g2_clamped);
 
 endmodule
