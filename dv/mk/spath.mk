@@ -5,12 +5,13 @@ SPATH_BUILD := $(BUILD)/spath
 SPATH_R14_LIMIT := 0.04
 
 # top level on the shared sample-path binary
-TESTS += top_static_fir top_lms_asperity top_zone_targets top_learned_hold
+TESTS += top_static_fir top_lms_asperity top_zone_targets top_learned_hold top_wb_eq_same_zone
 
 $(eval $(call sp_top_test,top_static_fir,static_fir.case,41,+test=stream +fir_check))
 $(eval $(call sp_top_test,top_lms_asperity,lms_asperity.case,42,+test=stream))
 $(eval $(call sp_top_test,top_zone_targets,zone_targets.case,43,+test=stream))
 $(eval $(call sp_top_test,top_learned_hold,learned_hold.case,44,+test=stream))
+$(eval $(call sp_top_test,top_wb_eq_same_zone,wb_eq_same_zone.case,45,+test=stream +llr_model=1))
 
 # top level on the target binary, with the llr stream against the models
 TESTS += spath_slip_plus spath_slip_minus spath_lms_detuned spath_r15_last_sector spath_r15_abort

@@ -41,6 +41,18 @@ typedef struct {
   uint32_t changed_value;
 } hold_t;
 
+/* a register that must take several values over the run, so a write-back is seen to land */
+#define MOVES_MAX 8
+#define MOVES_VALUES 64
+
+typedef struct {
+  int addr;
+  int wanted;
+  int reads;
+  int distinct;
+  uint32_t value[MOVES_VALUES];
+} moves_t;
+
 typedef struct {
   wrc_channel_cfg_t channel_cfg;
   wrc_afe_cfg_t afe_cfg;
@@ -57,6 +69,8 @@ typedef struct {
   int gap_count;
   hold_t hold[HOLD_MAX];
   int hold_count;
+  moves_t moves[MOVES_MAX];
+  int moves_count;
   char error[256];
 } dpi_state_t;
 
@@ -348,6 +362,18 @@ static int apply_gap(void *target, const char *key, double value) {
   return 0;
 }
 
+static int apply_moves(void *target, const char *key, double value) {
+  moves_t *moves = target;
+  if (!strcmp(key, "addr")) {
+    moves->addr = (int)value;
+  } else if (!strcmp(key, "values")) {
+    moves->wanted = (int)value;
+  } else {
+    return -1;
+  }
+  return 0;
+}
+
 static int apply_hold(void *target, const char *key, double value) {
   hold_t *hold = target;
   if (!strcmp(key, "addr")) {
@@ -430,7 +456,7 @@ long long sp_asperity_bit(int index) {
 
 /*
  * A case file holds lines of "channel", "sector", "sectors" (random ones),
- * "asperity", "write", "poll", "race" and "run", each followed by key=value
+ * "asperity", "write", "poll", "hold", "moves", "race" and "run", each followed by key=value
  * pairs. Channel lines come first; the channel opens at the first sector or
  * asperity line. Returns the run length in cycles, or -1.
  */
@@ -502,6 +528,18 @@ int sp_case_load(const char *path) {
         memset(entry, 0, sizeof(*entry));
         entry->kind = SCRIPT_POLL;
         entry->addr = hold->addr;
+      }
+    } else if (!strcmp(keyword, "moves")) {
+      if (state.moves_count == MOVES_MAX || state.script_count == SCRIPT_MAX) {
+        status = -1;
+      } else {
+        moves_t *moves = &state.moves[state.moves_count++];
+        memset(moves, 0, sizeof(*moves));
+        status = parse_pairs(rest, apply_moves, moves);
+        script_t *entry = &state.script[state.script_count++];
+        memset(entry, 0, sizeof(*entry));
+        entry->kind = SCRIPT_POLL;
+        entry->addr = moves->addr;
       }
     } else if (!strcmp(keyword, "write") || !strcmp(keyword, "poll") || !strcmp(keyword, "race")) {
       if (state.script_count == SCRIPT_MAX) {
@@ -627,6 +665,20 @@ int sp_script_entry(int index, int *kind, int *addr, int *data, int *cycle) {
  * which spans the sector's own write-back and nothing of its neighbours.
  */
 void sp_hold_read(int64_t cycle, int addr, uint32_t value) {
+  for (int i = 0; i < state.moves_count; i++) {
+    moves_t *moves = &state.moves[i];
+    if (moves->addr != addr) {
+      continue;
+    }
+    moves->reads++;
+    int seen = 0;
+    for (int k = 0; k < moves->distinct; k++) {
+      seen |= moves->value[k] == value;
+    }
+    if (!seen && moves->distinct < MOVES_VALUES) {
+      moves->value[moves->distinct++] = value;
+    }
+  }
   for (int i = 0; i < state.hold_count; i++) {
     hold_t *hold = &state.hold[i];
     const wrc_sector_t *sec = wrc_channel_sector(state.channel, hold->sector);
@@ -650,6 +702,13 @@ void sp_hold_read(int64_t cycle, int addr, uint32_t value) {
 
 int sp_hold_report(void) {
   int bad = 0;
+  for (int i = 0; i < state.moves_count; i++) {
+    const moves_t *moves = &state.moves[i];
+    printf("%s 0x%03x: %d distinct values in %d reads, at least %d wanted\n",
+           moves->distinct < moves->wanted ? "MOVES" : "moves", moves->addr, moves->distinct, moves->reads,
+           moves->wanted);
+    bad += moves->distinct < moves->wanted;
+  }
   for (int i = 0; i < state.hold_count; i++) {
     const hold_t *hold = &state.hold[i];
     if (hold->reads < 2) {
