@@ -226,6 +226,17 @@ Rows M51 to M57 were added later and were run one at a time with
 were killed, M54 survived its test and is proved equivalent, M51 survived and
 is waived, and M53 did not build.
 
+The equalizer's tap leakage and target rule changed ``wrc_equalizer_lms.v``.
+M31 was pointed to its new line, and M85 to M90 were drawn for the file and
+run alone (``bash dv/mutants/run.sh M31 M85 M86 M87 M88 M89 M90``). M85 needs
+a tap that reaches the top of its range exactly, and M88 to M90 act only
+between a reset and the first commit, so the testbench gained a sector that
+climbs one tap to its limit and a reset with an EOS word in every stage,
+isolated erasures and a record before the first commit. M87 changes the
+lower clamp of the record's ``g2`` from ``<`` to ``<=``, and a difference
+equal to the limit gives the limit through either branch, so it is proved
+equivalent with eqy.
+
 Rows M61 to M70 came later and were run one at a time
 (``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above).
 
@@ -615,7 +626,7 @@ numbers below are those of the current RTL.
    * - M31
      - equalizer-lms
      - control
-     - ``wrc_equalizer_lms.v:129``
+     - ``wrc_equalizer_lms.v:134``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-eqfr_equalizer``
@@ -674,5 +685,53 @@ numbers below are those of the current RTL.
      - ``wrc_equalizer.v:195``
      - ``if (zone == zone_index[WRC_ZONE_W-1:0]) begin``
      - ``if (zone != zone_index[WRC_ZONE_W-1:0]) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M85
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:229``
+     - ``if (tap_sum > WORK_MAX) begin``
+     - ``if (tap_sum >= WORK_MAX) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M86
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:270``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M87
+     - equalizer-lms
+     - control
+     - ``wrc_equalizer_lms.v:337``
+     - ``end else if (rounded_g2 < TARGET_CODE_MIN) begin``
+     - ``end else if (rounded_g2 <= TARGET_CODE_MIN) begin``
+     - ``test-eqfr_equalizer``
+     - equivalent
+   * - M88
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer_lms.v:276``
+     - ``seq_reg          <= {WRC_SEQ_W{1'b0}};``
+     - ``seq_reg          <= {WRC_SEQ_W{1'b1}};``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M89
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer_lms.v:274``
+     - ``g1_work_reg      <= {TARGET_WORK_W{1'b0}};``
+     - ``g1_work_reg      <= {TARGET_WORK_W{1'b1}};``
+     - ``test-eqfr_equalizer``
+     - killed
+   * - M90
+     - equalizer-lms
+     - data
+     - ``wrc_equalizer_lms.v:170``
+     - ``step_valid_reg <= 1'b0;``
+     - ``step_valid_reg <= 1'b1;``
      - ``test-eqfr_equalizer``
      - killed
