@@ -63,9 +63,12 @@ built yet says so, and its test does not exist yet.
        record against an independent reference of the chapter, and the
        checker's record-sum assertion), ``unit_equalizer`` (against the
        model), ``spath_slip_plus`` and ``spath_slip_minus`` (LMS on, timing
-       write-back on), and the 200-sector same-zone run with the LMS and the
-       equalizer write-back on (``make target-r4-wb``), which checks the
-       chapter's bounds on the taps' phase delay and the sampling phase.
+       write-back on), ``top_wb_eq_same_zone`` (seven same-zone sectors with
+       the LMS and the equalizer write-back on, every stream, LLR and live
+       tap read against the model), and the 200-sector same-zone run with the
+       LMS and the equalizer write-back on (``make target-r4-wb``), which
+       checks the chapter's bounds on the taps' phase delay and the sampling
+       phase.
    * - R5
      - A gate fall inside a window overlap leaves two windows open, and the
        second never closes.

@@ -202,7 +202,8 @@ A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
 words are delivered with ``adc_valid`` low, which raises the erasure as an
 asperity would) and a register that must read one value from 600 cycles
 after a sector's gate rise to 600 cycles after the next sector's (``hold``,
-at least two reads in the window). With ``+fir_check`` the testbench also
+at least two reads in the window), or a polled register that must show at
+least a given number of distinct values over the run (``moves``). With ``+fir_check`` the testbench also
 convolves the design's own ``tr_*`` samples with the taps committed at each
 SOS and compares every ``eq_*`` lane with the result, independent of the
 model's equalizer.
@@ -235,10 +236,25 @@ with the whole closed-loop model run from the channel alone, including its
 register model, so that write-back between sectors is modelled. It measures
 the timing error of every interpolation instant from ``tr_index`` and
 ``tr_mu`` against the channel's true sample times, counts cycle slips after
-preamble bit 96, splits the acquisition error into the first sector of a run
-(a first read, with the frequency fit) and the later ones (a learned
-frequency, through the timing write-back), and checks that an aborted packet
+preamble bit 96, splits the acquisition error into first reads and sectors
+that start from a learned frequency, by the zone's learned flag as the timing
+unit latched it at the sector's start (with short codewords a sector can
+start before its predecessor's record lands, and is then a first read), and
+checks that an aborted packet
 holds at least every bit whose cell ended before the gate fell.
+
+With ``+watch_taps=1`` the harness reads the 16 live taps and the target of
+zone 0 over APB after every packet that closes, which is after that sector's
+write-back. With ``+e2e=1`` every word read must equal the register model of
+the closed-loop model. It keeps two figures, the phase delay of the read taps
+at the preamble frequency (as the equalizer chapter defines it, against that
+of the programmed taps) and the sampling phase of every sector, which is the
+mean timing error of its instants from preamble bit 96 to the gate fall, in
+``T``. ``+delay_bound`` and ``+phase_bound`` set the bounds on both, and a run
+with the watch on and either bound missing fails. The energy centroid of the
+taps, ``sum(j * c[j]^2) / sum(c[j]^2)``, is reported beside them. The
+double-precision model prints the same figures per sector with ``-watch 1``,
+from its zone taps after the write-back.
 
 Tests
 -----
@@ -314,11 +330,16 @@ units outside the sample path.
      - equalizer against an independent reference of its chapter written in
        the testbench: filter, rounding, saturation, erasures, tentative
        detector, ``te_*`` and ``dd_*`` sums, LMS with its update nine cycles
-       later, clamps, freeze, commit, write-back with the same-cycle commit
-       rule, a reset in mid-traffic; random and full-range taps, words of 3,
-       4 and 5 samples, erasure bursts, bubbles
-     - Equalizer chapter, static-FIR invariant (checker), design review R4
-       (held taps in every write-back)
+       later, tap leakage, the target kept at its committed sum, clamps (a
+       directed sector that climbs one tap to the top of its range), freeze,
+       commit, the rounded write-back two cycles after the update with the
+       same-cycle commit rule, a reset in mid-traffic with an EOS word in
+       every stage and the reset target, SEQ and record before the first
+       commit; random and full-range taps, words of 3, 4 and 5 samples,
+       erasure bursts and isolated erasures, bubbles
+     - Equalizer chapter, static-FIR invariant and record target sum
+       (checker), design review R4 (held taps, leakage and target sum in
+       every write-back)
      - passes
    * - ``fe_aligner_smoke``, ``eqfr_framer``
      - aligner against a behavioural model of its chapter on the ``eq_*``
@@ -441,6 +462,17 @@ units outside the sample path.
        sector and a sector with an ADC gap, whose learned word must not change
        (``hold``), then a normal sector
      - design review R13
+     - see Status
+   * - ``top_wb_eq_same_zone``
+     - seven 4,096-bit sectors of zone 0 at 21 dB and +0.2 %, the LMS on taps
+       and target from adapted taps 30 % smaller than the reference, timing
+       and equalizer write-back on: every stream and record in both modes,
+       the 16 live taps, the target and FREQ_INIT of zone 0 polled and
+       compared with the register model, every LLR and ``ns_*`` beat against
+       the detector model (``+llr_model=1``), and live taps 6 and 11 seen
+       with at least three values (``moves``), so the written-back sets land
+       and each sector starts from its predecessor's record
+     - Equalizer, Constraints and Commit and write-back; design review R4
      - see Status
    * - ``spath_slip_plus``, ``spath_slip_minus``
      - three 36,864-bit sectors at +0.3 % and -0.3 % at 18.2 dB with the LMS
@@ -782,6 +814,22 @@ the chapter states. The held-register check was shown to fail when the ADC gap o
 ``top_learned_hold`` is removed, because the sector then writes its
 frequency back.
 
+The equalizer's leakage and fixed target sum were taken into the bit-exact
+and double-precision models from the equalizer chapter. On that design
+``unit_equalizer``, ``sample_path_model``, every top-level test of
+``dv/mk/sample_path.mk`` and ``dv/mk/spath.mk`` (``top_wb_eq_same_zone``
+included) and the ``spath_slip_plus``, ``spath_slip_minus``,
+``spath_lms_detuned``, ``spath_r15_last_sector`` and ``spath_r15_abort``
+runs pass. The ``moves`` check of ``top_wb_eq_same_zone`` was shown to fail
+with the equalizer write-back off. ``make target-r4-wb`` runs the
+200-sector same-zone sequence at +0.3 % and -0.3 % with the timing and
+equalizer write-back on, and fails on a slip, a sector without sync, a tap
+delay or sampling phase past the chapter's bounds, or a live-bank read that
+differs from the register model when ``E2E=1``. It was run with ``E2E=0``,
+because a run with the closed-loop model beside it did not fit the time
+available. ``make target-slip-first-read`` repeats the slip run with every
+sector a first read (timing write-back off).
+
 The tests of the noise feature were run on the design of the branch with
 the noise statistics and the asperity detector wired, each directly from the
 shared top-level binary, together with every earlier top-level test, which
@@ -808,10 +856,7 @@ With the reset equalizer (a pass-through filter and the target ``1 + D``)
 the decision-directed tracking loop drifts on the reference channel, so the
 tests that need a locked loop over a long sector or a meaningful learned
 frequency program the reference equalizer. The stream comparison does not
-depend on it. The acquisition split of the target harness takes the first
-sector of a run as the first read and the later ones as starting from a
-learned frequency, which holds only with the timing write-back on, as in
-every acquisition run. The register model
+depend on it. The register model
 does not predict the detector and extrinsic status sources, the
 LLR-overflow counter or the drop tags. The noise-statistics model in the
 top-level testbench is timed by the design's ``ns_*`` beats, because the

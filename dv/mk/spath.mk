@@ -58,7 +58,11 @@ test-spath_r14_noise_free: det-top
 	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/noise_free PHASES=16 LIMIT=$(SPATH_R14_LIMIT) bash dv/targets/targets.sh noise-free
 
 # targets of the issue, outside make test
-.PHONY: target-acquisition-all target-slip-lms target-ber-lms target-ber-detuned
+.PHONY: target-acquisition-all target-slip-lms target-ber-lms target-ber-detuned target-r4-wb target-slip-first-read
+
+# r4 bounds: move of the taps' 2T phase delay (samples) and sector mean timing error (T)
+SPATH_R4_DELAY := 0.1
+SPATH_R4_PHASE := 0.1
 
 target-acquisition-all: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_24 SNR=24 bash dv/targets/targets.sh acquisition; \
@@ -72,3 +76,12 @@ target-ber-lms: det-top det-double
 
 target-ber-detuned: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_ber_detuned ADAPT=detuned bash dv/targets/targets.sh ber
+
+# one zone read 200 times with the lms and the timing and equalizer write-back on, at +0.3 % and -0.3 %
+target-r4-wb: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_r4_wb DELAY_BOUND=$(SPATH_R4_DELAY) PHASE_BOUND=$(SPATH_R4_PHASE) \
+		bash dv/targets/targets.sh r4-wb
+
+# the slip run with every sector a first read (timing write-back off)
+target-slip-first-read: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_first SNR=18.2 ADAPT_SLIP="+adapt=3" bash dv/targets/targets.sh slip

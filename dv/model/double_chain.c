@@ -637,6 +637,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       rec->seq = ch->timing_seq;
       rec->index = ch->count_n + j;
       rec->time = ch->time0[adc_m & RING_MASK] + x[j] * ch->period[adc_m & RING_MASK];
+      rec->first_read = ch->first_read;
       int next = (ch->instant_tail + 1) % INSTANT_QUEUE;
       if (next != ch->instant_head) ch->instant_tail = next;
     }

@@ -100,6 +100,7 @@ typedef struct {
   int seq;
   int index;                /* N, instants since the sector's first */
   double time;              /* in bit periods */
+  int first_read;           /* the sector fits its frequency */
 } wrc_dchain_instant_t;
 
 typedef struct wrc_dchain wrc_dchain_t;

@@ -82,13 +82,48 @@ static int loop_field(wrc_dchain_cfg_t *cfg, const char *text) {
   return -1;
 }
 
+/* phase delay of a tap set at the 2T frequency, in samples after the cursor */
+static double tap_delay_2t(const double *taps) {
+  double re = 0.0;
+  double im = 0.0;
+  for (int j = 0; j < WRC_DM_TAPS; j++) {
+    re += taps[j] * cos(-M_PI / 2.0 * (j - 8));
+    im += taps[j] * sin(-M_PI / 2.0 * (j - 8));
+  }
+  return -atan2(im, re) / (M_PI / 2.0);
+}
+
+/* energy centroid of a tap set, in tap positions */
+static double tap_centroid(const double *taps) {
+  double moment = 0.0;
+  double energy = 0.0;
+  for (int j = 0; j < WRC_DM_TAPS; j++) {
+    moment += j * taps[j] * taps[j];
+    energy += taps[j] * taps[j];
+  }
+  return energy > 0.0 ? moment / energy : 0.0;
+}
+
+static double tap_centroid_int(const int *taps) {
+  double values[WRC_DM_TAPS];
+  for (int j = 0; j < WRC_DM_TAPS; j++) values[j] = taps[j];
+  return tap_centroid(values);
+}
+
+static double tap_delay_2t_int(const int *taps) {
+  double values[WRC_DM_TAPS];
+  for (int j = 0; j < WRC_DM_TAPS; j++) values[j] = taps[j];
+  return tap_delay_2t(values);
+}
+
 /* double-precision model of the sample path and detector on the target channel */
 static void usage(void) {
   fprintf(stderr,
           "usage: double_main [-snr dB] [-jitter share] [-offset o] [-phase p] [-sectors n]\n"
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
-          "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n");
+          "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
+          "                   [-watch 0|1]\n");
 }
 
 int main(int argc, char **argv) {
@@ -110,6 +145,7 @@ int main(int argc, char **argv) {
   int loops = 0;
   int np_adapt = 0;
   int skip = 0;
+  int watch = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -128,6 +164,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-loop") && loops < 32) loop[loops++] = argv[i + 1];
     else if (!strcmp(argv[i], "-ns-adapt")) np_adapt = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-skip")) skip = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-watch")) watch = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
@@ -198,6 +235,17 @@ int main(int argc, char **argv) {
   long slips = 0;
   int64_t *last_bit = malloc((size_t)sectors * sizeof(int64_t));
   for (int s = 0; s < sectors; s++) last_bit[s] = -1;
+  int *slipped = calloc((size_t)sectors, sizeof(int));
+  int slip_sectors = 0;
+  double *phase_sum = calloc((size_t)sectors, sizeof(double));
+  long *phase_count = calloc((size_t)sectors, sizeof(long));
+  double centroid_start = tap_centroid_int(cfg.taps);
+  double centroid_worst = 0.0;
+  double delay_start = tap_delay_2t_int(cfg.taps);
+  double delay_worst = 0.0;
+  double phase_low = 0.0;
+  double phase_high = 0.0;
+  int phase_sectors = 0;
   int next_sector = 0;
   int64_t limit = 2000 + (int64_t)sectors * (length + 600) / 3;
   for (int64_t cycle = 0; cycle < limit && decoded < sectors; cycle++) {
@@ -212,13 +260,21 @@ int main(int argc, char **argv) {
         double nearest = floor(instant.time + 0.5);
         if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
           wrc_stat_add(&acq, instant.time - nearest);
-          wrc_stat_add(s == 0 ? &acq_first : &acq_learned, instant.time - nearest);
+          wrc_stat_add(instant.first_read ? &acq_first : &acq_learned, instant.time - nearest);
           break;
         }
         /* after acquisition every instant lands on the next bit */
         if (nearest > sec->start_bit + 96 && nearest < sec->end_bit) {
-          if (last_bit[s] >= 0 && (int64_t)nearest != last_bit[s] + 1) slips++;
+          if (last_bit[s] >= 0 && (int64_t)nearest != last_bit[s] + 1) {
+            if (!slipped[s]++) {
+              slip_sectors++;
+              printf("double model: sector %d slips first at media bit %lld\n", s, (long long)nearest);
+            }
+            slips++;
+          }
           last_bit[s] = (int64_t)nearest;
+          phase_sum[s] += instant.time - nearest;
+          phase_count[s]++;
           break;
         }
       }
@@ -238,6 +294,25 @@ int main(int argc, char **argv) {
         wrc_dchain_sector_free(&out);
         continue;
       }
+      if (watch) {
+        /* the zone after this sector's write-back, and the sampling phase over its tracking instants */
+        double taps[WRC_DM_TAPS];
+        double g1;
+        double g2;
+        wrc_dchain_zone(chain, taps, &g1, &g2);
+        double c = tap_centroid(taps);
+        double phase = phase_count[sec->index] ? phase_sum[sec->index] / phase_count[sec->index] : 0.0;
+        if (fabs(c - centroid_start) > centroid_worst) centroid_worst = fabs(c - centroid_start);
+        if (phase_sectors++ == 0) phase_low = phase_high = phase;
+        if (phase < phase_low) phase_low = phase;
+        if (phase > phase_high) phase_high = phase;
+        printf("double model: after sector %d taps", sec->index);
+        for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %.1f", taps[j]);
+        double delay = tap_delay_2t(taps);
+        if (fabs(delay - delay_start) > delay_worst) delay_worst = fabs(delay - delay_start);
+        printf(", target %.2f %.2f, 2T phase delay %.4f, centroid %.4f, sector mean timing error %+.4f T\n", g1, g2,
+               delay, c, phase);
+      }
       if (decoded >= skip && sec->index >= ber_from) {
         wrc_ber_add(&ber, sec->cw, out.decision, (size_t)out.length);
         for (int b = 0; b < out.length; b++) wrc_mi_add(&mi, out.llr[b], sec->cw[b]);
@@ -248,15 +323,22 @@ int main(int argc, char **argv) {
   }
   missed += sectors - next_sector;
   printf("double model: snr %.2f dB, %d sectors decoded, %d without sync, ber %.4e (%llu of %llu), mi %.4f, "
-         "acquisition rms %.4f T over %llu instants, %ld cycle slips\n",
+         "acquisition rms %.4f T over %llu instants, %ld cycle slips in %d sectors\n",
          snr, decoded, missed, wrc_ber_value(&ber), (unsigned long long)ber.errors,
          (unsigned long long)ber.bits, wrc_mi_value(&mi), wrc_stat_rms(&acq),
-         (unsigned long long)acq.count, slips);
+         (unsigned long long)acq.count, slips, slip_sectors);
   printf("double model: acquisition rms %.4f T over %llu instants of first reads, %.4f T over %llu instants with a "
          "learned frequency\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
          (unsigned long long)acq_learned.count);
+  if (watch)
+    printf("double model: zone 2T phase delay %.4f samples programmed, largest move %.4f; energy centroid largest "
+           "move %.4f taps; sector mean timing error %+.4f T to %+.4f T over %d sectors\n",
+           delay_start, delay_worst, centroid_worst, phase_low, phase_high, phase_sectors);
   free(last_bit);
+  free(phase_sum);
+  free(slipped);
+  free(phase_count);
   wrc_mi_free(&mi);
   wrc_dchain_free(chain);
   wrc_channel_free(channel);

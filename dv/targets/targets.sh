@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # measures the stated targets on wrc_top and on the double-precision model
-# usage: targets.sh ber|acquisition|slip|noise-free
-# environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES, ADAPT (static, lms or detuned)
+# usage: targets.sh ber|acquisition|slip|noise-free|r4-wb
+# environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES, ADAPT (static, lms or detuned),
+# DELAY_BOUND and PHASE_BOUND for r4-wb
 set -u
 part=$1
 build=${BUILD:-build}/det
@@ -152,6 +153,41 @@ slip)
     if ! grep -q '^det top: PASS' "$log" || [ "$slips" != 0 ]; then status=1; fi
   done
   [ $status = 0 ] && echo "targets: slip PASS" || echo "targets: slip FAIL"
+  exit $status
+  ;;
+r4-wb)
+  # one zone read again and again with the lms, timing and equalizer write-back on; with E2E=1 every
+  # written-back set read over apb is also checked against the register model of the end-to-end run
+  snr=${SNR:-18.2}
+  sectors=${SECTORS:-200}
+  # without a bound from the equalizer chapter the run still reports its figures, and fails
+  delay=${DELAY_BOUND:-0}
+  phase=${PHASE_BOUND:-0}
+  # both offsets run at once
+  for offset in 0.003 -0.003; do
+    "$rtl" +seed=61 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
+      +wb=6 +adapt=3 +max_slips=0 +expect_all=1 +e2e=${E2E:-0} +watch_taps=1 \
+      +delay_bound="$delay" +phase_bound="$phase" $run > "$out/r4_wb_$offset.log" 2>&1 &
+    "$model" -snr "$snr" -sectors "$sectors" -length 36864 -offset "$offset" -seed 61 -adapt 3 -wb 6 -watch 1 \
+      > "$out/r4_wb_double_$offset.log" 2>&1 &
+  done
+  wait
+  status=0
+  for offset in 0.003 -0.003; do
+    log=$out/r4_wb_$offset.log
+    dlog=$out/r4_wb_double_$offset.log
+    grep -q "zone 2T phase delay" "$dlog" || { echo "targets: FAIL, double model at offset $offset did not finish"; status=1; }
+    slips=$(grep -m1 "cycle slips" "$log" | sed 's/det top: \([0-9]*\) cycle slips.*/\1/')
+    nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')
+    ber=$(field "$log" "raw ber")
+    echo "targets: offset $offset, $sectors sectors at $snr dB, $nosync without sync, raw ber $ber, $slips cycle slips"
+    grep -m1 "2T phase delay .* programmed" "$log" | sed 's/^det top/targets: rtl/'
+    grep -m1 "sectors (bound" "$log" | sed 's/^det top/targets: rtl/'
+    grep -m1 "live-bank reads" "$log" | sed 's/^det top/targets: rtl/'
+    grep "zone 2T phase delay\|, ber " "$dlog" | sed 's/^double model/targets: double model/'
+    grep -q '^det top: PASS' "$log" || { grep '^det top: ' "$log" | grep -v 'after sector\|packet of' | tail -12; status=1; }
+  done
+  [ $status = 0 ] && echo "targets: r4-wb PASS" || echo "targets: r4-wb FAIL"
   exit $status
   ;;
 *)

@@ -63,6 +63,9 @@ typedef struct {
   int64_t bit_last;
   int bit80_seen;
   int slips;
+  double phase_sum;
+  long long phase_count;
+  int learned;              /* the zone's frequency was learned when the timing unit committed the sector */
 } sector_track_t;
 
 static wrc_channel_t *channel;
@@ -142,7 +145,10 @@ static struct {
   long long max_slips;      /* -1: slips are counted, not judged */
   int fit;                  /* 1: first read with the frequency fit */
   int hold_taps;            /* 1: the zone 0 taps must still equal the programmed ones at the end */
-} option = {0, 0, 0.0, 0, -1, 1, 1};
+  int watch_taps;           /* 1: the zone 0 live taps are read over apb after every sector */
+  double delay_bound;       /* samples the 2T phase delay of the taps may move, 0 for none given */
+  double phase_bound;       /* T the mean tracking error of a sector may reach, 0 for none given */
+} option = {0, 0, 0.0, 0, -1, 1, 1, 0, 0.0, 0.0};
 
 int tgt_set(const char *key, double value) {
   if (!strcmp(key, "wb")) option.write_back = (int)value;
@@ -151,6 +157,9 @@ int tgt_set(const char *key, double value) {
   else if (!strcmp(key, "ber_from")) option.ber_from = (int)value;
   else if (!strcmp(key, "max_slips")) option.max_slips = (long long)value;
   else if (!strcmp(key, "fit")) option.fit = (int)value;
+  else if (!strcmp(key, "watch_taps")) option.watch_taps = (int)value;
+  else if (!strcmp(key, "delay_bound")) option.delay_bound = value;
+  else if (!strcmp(key, "phase_bound")) option.phase_bound = value;
   else return -1;
   option.hold_taps = !(option.write_back & 4) && option.detune == 0.0;
   return 0;
@@ -351,6 +360,95 @@ int tgt_taps_match(const svBitVecVal *zone_taps, const svBitVecVal *zone_g1) {
   return ok;
 }
 
+/* zone 0 live taps read over apb after each sector: main-tap centroid and sampling phase */
+static struct {
+  int taps[WRC_DM_TAPS];
+  int g1;
+  int g2;
+  int samples;
+  int mismatches;
+  double start;
+  double low;
+  double high;
+  double worst;
+  int worst_sector;
+  double centroid_start;
+  double centroid_worst;
+} zone_watch;
+
+/* energy centroid of the taps, in tap positions */
+static double tap_centroid(const int *taps) {
+  double moment = 0.0;
+  double energy = 0.0;
+  for (int j = 0; j < WRC_DM_TAPS; j++) {
+    moment += j * (double)taps[j] * taps[j];
+    energy += (double)taps[j] * taps[j];
+  }
+  return energy > 0.0 ? moment / energy : NAN;
+}
+
+/* phase delay of the taps at the 2T frequency, in samples after the cursor */
+static double tap_delay_2t(const int *taps) {
+  double re = 0.0;
+  double im = 0.0;
+  for (int j = 0; j < WRC_DM_TAPS; j++) {
+    double w = -M_PI / 2.0 * (j - WRC_EQ_CURSOR);
+    re += taps[j] * cos(w);
+    im += taps[j] * sin(w);
+  }
+  return -atan2(im, re) / (M_PI / 2.0);
+}
+
+void tgt_zone_word(long long when, int addr, int data) {
+  char text[200];
+  if (addr >= 0x840 && addr < 0x880) {
+    int value = data & 0xfff;
+    zone_watch.taps[(addr - 0x840) / 4] = value >= 0x800 ? value - 0x1000 : value;
+  } else if (addr == 0x880) {
+    zone_watch.g1 = (int8_t)(data & 0xff);
+    zone_watch.g2 = (int8_t)((data >> 8) & 0xff);
+  }
+  /* the register model of the end-to-end run holds the same written-back values */
+  if (e2e_regs) {
+    uint32_t want = wrc_regs_peek(e2e_regs, addr);
+    if (want != (uint32_t)data) {
+      zone_watch.mismatches++;
+      snprintf(text, sizeof(text), "cycle %lld: live word 0x%03x read %08x, register model %08x", when, addr,
+               (uint32_t)data, want);
+      fail(text);
+    }
+  }
+}
+
+void tgt_zone_sample(int closed) {
+  (void)closed;
+  int s = out_sector - 1;
+  int programmed[WRC_DM_TAPS];
+  for (int j = 0; j < WRC_DM_TAPS; j++) programmed[j] = programmed_tap(j);
+  if (zone_watch.samples == 0) {
+    zone_watch.start = tap_delay_2t(programmed);
+    zone_watch.low = zone_watch.high = zone_watch.start;
+    zone_watch.worst_sector = -1;
+    zone_watch.centroid_start = tap_centroid(programmed);
+  }
+  zone_watch.samples++;
+  double delay = tap_delay_2t(zone_watch.taps);
+  double c = tap_centroid(zone_watch.taps);
+  if (delay < zone_watch.low) zone_watch.low = delay;
+  if (delay > zone_watch.high) zone_watch.high = delay;
+  if (fabs(delay - zone_watch.start) > zone_watch.worst) {
+    zone_watch.worst = fabs(delay - zone_watch.start);
+    zone_watch.worst_sector = s;
+  }
+  if (fabs(c - zone_watch.centroid_start) > zone_watch.centroid_worst)
+    zone_watch.centroid_worst = fabs(c - zone_watch.centroid_start);
+  double phase = s >= 0 && track[s].phase_count > 0 ? track[s].phase_sum / (double)track[s].phase_count : NAN;
+  printf("det top: after sector %d zone 0 taps", s);
+  for (int j = 0; j < WRC_DM_TAPS; j++) printf(" %d", zone_watch.taps[j]);
+  printf(", target %d %d, 2T phase delay %.4f, centroid %.4f, sector mean timing error %+.4f T\n", zone_watch.g1,
+         zone_watch.g2, delay, c, phase);
+}
+
 static int e2e_sector_of_tag(int tag, int from) {
   for (int s = from; s < sectors; s++)
     if (wrc_channel_sector(channel, s)->tag == tag) return s;
@@ -469,7 +567,7 @@ static int sector_of_tag(int tag, int from) {
 }
 
 /* interpolation instants of tr word k, with their true times */
-void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVal *mu, int sb) {
+void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVal *mu, int sb, int learned) {
   int64_t k = tr_words++;
   if (k >= cycle) return;
   int n = (int)(*count & 7);
@@ -485,9 +583,10 @@ void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVa
     int s = sector_of_tag(tag, 0);
     if (s < 0) continue;
     const wrc_sector_t *sec = wrc_channel_sector(channel, s);
+    if (j == 0 && wrc_sb_flag((uint32_t)sb, WRC_SB_SOS)) track[s].learned = learned;
     if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
       wrc_stat_add(&acq_error, t - nearest);
-      wrc_stat_add(s == 0 ? &acq_first : &acq_learned, t - nearest);
+      wrc_stat_add(track[s].learned ? &acq_learned : &acq_first, t - nearest);
     }
     if (nearest == sec->start_bit + 80 && !track[s].bit80_seen) {
       track[s].bit80_seen = 1;
@@ -504,6 +603,8 @@ void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVa
                  (long long)nearest, (long long)(nearest - sec->cw_bit));
       }
       wrc_stat_add(&track_error, t - nearest);
+      tr->phase_sum += t - nearest;
+      tr->phase_count++;
       tr->bit_last = (int64_t)nearest;
     }
   }
@@ -810,6 +911,44 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
     printf("det top: end to end, %d sectors from the sample-path model, %lld beats compared, %d mismatches\n",
            e2e_sectors, e2e_beats, e2e_failures);
     if (e2e_beats == 0) fail("end to end, no beat compared");
+  }
+  if (option.watch_taps) {
+    /* sampling phase of every sector that tracked */
+    int phase_sectors = 0;
+    int phase_worst = -1;
+    double phase_low = 0.0;
+    double phase_high = 0.0;
+    for (int s = 0; s < sectors; s++) {
+      if (track[s].phase_count == 0) continue;
+      double phase = track[s].phase_sum / (double)track[s].phase_count;
+      if (phase_sectors++ == 0) phase_low = phase_high = phase;
+      if (phase < phase_low) phase_low = phase;
+      if (phase > phase_high) phase_high = phase;
+      if (phase_worst < 0 || fabs(phase) > fabs(track[phase_worst].phase_sum / (double)track[phase_worst].phase_count))
+        phase_worst = s;
+    }
+    printf("det top: zone 0 2T phase delay %.4f samples programmed, %.4f to %.4f over %d reads, largest move %.4f "
+           "after sector %d (bound %.4f); energy centroid moved at most %.4f taps\n",
+           zone_watch.start, zone_watch.low, zone_watch.high, zone_watch.samples, zone_watch.worst,
+           zone_watch.worst_sector, option.delay_bound, zone_watch.centroid_worst);
+    printf("det top: sector mean timing error %+.4f T to %+.4f T over %d sectors (bound %.4f)\n", phase_low,
+           phase_high, phase_sectors, option.phase_bound);
+    printf("det top: %d live-bank reads differ from the register model%s\n", zone_watch.mismatches,
+           e2e_regs ? "" : " (not compared, the end-to-end model is off)");
+    if (zone_watch.samples == 0) fail("the zone taps were never read");
+    if (phase_sectors == 0) fail("no sector gave a tracking instant");
+    if (option.delay_bound <= 0.0 || option.phase_bound <= 0.0) fail("no bound given for the tap delay or the phase");
+    if (zone_watch.worst > option.delay_bound) {
+      snprintf(text, sizeof(text), "2T phase delay of the taps moved %.4f samples after sector %d, bound %.4f",
+               zone_watch.worst, zone_watch.worst_sector, option.delay_bound);
+      fail(text);
+    }
+    if (phase_worst >= 0 && (fabs(phase_low) > option.phase_bound || fabs(phase_high) > option.phase_bound)) {
+      snprintf(text, sizeof(text), "sector mean timing error reached %+.4f T in sector %d, bound %.4f",
+               track[phase_worst].phase_sum / (double)track[phase_worst].phase_count, phase_worst,
+               option.phase_bound);
+      fail(text);
+    }
   }
   if (ber_max > 0.0 && !(wrc_ber_value(&ber) <= ber_max)) {
     snprintf(text, sizeof(text), "raw ber %.3e above the %.1e this run allows", wrc_ber_value(&ber), ber_max);

@@ -47,7 +47,8 @@ module tb_targets;
     input bit [2:0] count,
     input bit [14:0] index,
     input bit [39:0] mu,
-    input int sb
+    input int sb,
+    input int learned
   );
   import "DPI-C" function void tgt_fr(
     input longint cycle,
@@ -80,6 +81,12 @@ module tb_targets;
     input int drop_reg,
     input int irq
   );
+  import "DPI-C" function void tgt_zone_word(
+    input longint cycle,
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function void tgt_zone_sample(input int sector);
   import "DPI-C" function int tgt_report(
     input real latency_limit,
     input int  expect_all,
@@ -207,7 +214,20 @@ module tb_targets;
   longint timeout_cycles = 0;
   longint cycle_count = 0;
   bit     shown = 1'b0;
-  string  option_names[] = '{"wb", "adapt", "detune", "ber_from", "max_slips", "fit"};
+  string  option_names[] = '{
+      "wb",
+      "adapt",
+      "detune",
+      "ber_from",
+      "max_slips",
+      "fit",
+      "delay_bound",
+      "phase_bound",
+      "watch_taps"
+  };
+  int     watch_taps = 0;
+  bit     apb_busy = 1'b0;
+  bit     watching = 1'b0;
   bit     running = 1'b0;
 
   // adc and sector control
@@ -227,10 +247,15 @@ module tb_targets;
     end
   end
 
+  // zone 0 learned flag as the timing unit latched it, four cycles before a tr_ word leaves
+  logic [7:0] learned_history = '0;
+  always @(posedge clk) learned_history <= {learned_history[6:0], dut.zone_freq_learned[0]};
+
   // internal streams: interpolation instants and the detector input
   always @(posedge clk) begin
     if (rst_n && running) begin
-      if (dut.tr_valid) tgt_tr(dut.tr_count, dut.tr_index, dut.tr_mu, int'(dut.tr_sb));
+      if (dut.tr_valid)
+        tgt_tr(dut.tr_count, dut.tr_index, dut.tr_mu, int'(dut.tr_sb), int'(learned_history[3]));
       if (dut.fr_valid)
         tgt_fr(cycle_count, int'(dut.fr_data), int'(dut.fr_sb), dut.fr_desc, dut.zone_np_p1,
                dut.zone_np_p2, dut.zone_np_var);
@@ -294,6 +319,30 @@ module tb_targets;
     @(posedge clk);
   endtask
 
+  // zone 0 live taps and target over apb after every sector that closes
+  initial begin
+    int closed;
+    int data;
+    wait (running);
+    closed = 0;
+    watching = watch_taps != 0;
+    while (watching) begin
+      @(posedge clk);
+      if (tgt_packets_closed() > closed && watching) begin
+        closed = tgt_packets_closed();
+        apb_busy = 1'b1;
+        for (int j = 0; j < 16; j++) begin
+          apb_read('h840 + 4 * j, data);
+          tgt_zone_word(cycle_count, 'h840 + 4 * j, data);
+        end
+        apb_read('h880, data);
+        tgt_zone_word(cycle_count, 'h880, data);
+        tgt_zone_sample(closed);
+        apb_busy = 1'b0;
+      end
+    end
+  end
+
   initial begin
     int failures;
     int addr;
@@ -327,6 +376,7 @@ module tb_targets;
     void'($value$plusargs("skip=%d", noise_skip));
     void'($value$plusargs("asperity=%f", asperity));
     void'($value$plusargs("asperity_decay=%f", asperity_decay));
+    void'($value$plusargs("watch_taps=%d", watch_taps));
     void'($urandom(seed));
     foreach (option_names[i]) begin
       real value;
@@ -372,6 +422,8 @@ module tb_targets;
 
     while (tgt_packets_closed() < sector_count && cycle_count < timeout_cycles) @(posedge clk);
     repeat (64) @(posedge clk);
+    watching = 1'b0;
+    while (apb_busy) @(posedge clk);
     if (tgt_taps_match(dut.zone_taps, dut.zone_g1) == 0)
       $display("det top: the programmed taps and target are not on the zone 0 bus");
     else if ($test$plusargs("wb") || $test$plusargs("detune"))
