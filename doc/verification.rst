@@ -819,16 +819,19 @@ and double-precision models from the equalizer chapter. On that design
 ``unit_equalizer``, ``sample_path_model``, every top-level test of
 ``dv/mk/sample_path.mk`` and ``dv/mk/spath.mk`` (``top_wb_eq_same_zone``
 included) and the ``spath_slip_plus``, ``spath_slip_minus``,
-``spath_lms_detuned``, ``spath_r15_last_sector`` and ``spath_r15_abort``
-runs pass. The ``moves`` check of ``top_wb_eq_same_zone`` was shown to fail
+``spath_lms_detuned``, ``spath_r15_last_sector``, ``spath_r15_abort``,
+``spath_r13_acquisition`` and ``spath_r14_noise_free`` runs pass. The ``moves`` check of ``top_wb_eq_same_zone`` was shown to fail
 with the equalizer write-back off. ``make target-r4-wb`` runs the
 200-sector same-zone sequence at +0.3 % and -0.3 % with the timing and
 equalizer write-back on, and fails on a slip, a sector without sync, a tap
 delay or sampling phase past the chapter's bounds, or a live-bank read that
-differs from the register model when ``E2E=1``. It was run with ``E2E=0``,
-because a run with the closed-loop model beside it did not fit the time
-available. ``make target-slip-first-read`` repeats the slip run with every
-sector a first read (timing write-back off).
+differs from the register model when ``E2E=1``. It passes at both offsets. It was
+run with ``E2E=0``, because a run with the closed-loop model beside it did
+not fit the time available, so its live-bank reads were not compared with the
+model there (``top_wb_eq_same_zone`` compares them over seven sectors).
+``make target-slip-first-read`` repeats the slip run with every sector a
+first read (timing write-back off). It was run over 100 sectors at each
+offset, not the 200 of the target, for the same reason.
 
 The tests of the noise feature were run on the design of the branch with
 the noise statistics and the asperity detector wired, each directly from the
