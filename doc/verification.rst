@@ -831,7 +831,10 @@ not fit the time available, so its live-bank reads were not compared with the
 model there (``top_wb_eq_same_zone`` compares them over seven sectors).
 ``make target-slip-first-read`` repeats the slip run with every sector a
 first read (timing write-back off). It was run over 100 sectors at each
-offset, not the 200 of the target, for the same reason.
+offset, not the 200 of the target, for the same reason. At -0.3 % one sector
+(sector 40 of seed 31) slips right after the hand-over to tracking and never
+recovers, at the same media bit as in the double-precision model, so the run
+fails. At +0.3 % no sector slips.
 
 The tests of the noise feature were run on the design of the branch with
 the noise statistics and the asperity detector wired, each directly from the
