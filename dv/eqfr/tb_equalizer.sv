@@ -97,7 +97,8 @@ module tb_equalizer;
 
   int work[TAPS];
   int g1_work;
-  int g2_work;
+  int target_sum;
+  int held_before[TAPS];
   int seq_latched;
   int tap_shift;
   int target_shift;
@@ -212,7 +213,8 @@ module tb_equalizer;
     ok_of.delete();
     for (int j = 0; j < TAPS; j++) work[j] = 0;
     g1_work = 0;
-    g2_work = 0;
+    target_sum = 0;
+    for (int j = 0; j < TAPS; j++) held_before[j] = 0;
     seq_latched = 0;
     tap_shift = 0;
     target_shift = 0;
@@ -227,9 +229,20 @@ module tb_equalizer;
   endtask
 
   // one clock cycle of the reference, in the order the chapter gives
+  function automatic int g2_code(int g1);
+    return sat(target_sum - g1, 8);
+  endfunction
+
   task automatic reference_cycle();
     bit commit;
+    int leak_source[TAPS];
     commit = tr_valid && tr_sb[0];
+
+    // the leakage takes the working set of the cycle before the update
+    for (int j = 0; j < TAPS; j++) begin
+      leak_source[j] = held_before[j];
+      held_before[j] = work[j];
+    end
 
     // update due at the end of this cycle
     if (updates.size() > 0 && updates[0].cycle == cycle) begin
@@ -240,29 +253,28 @@ module tb_equalizer;
           for (int j = 0; j < TAPS; j++) begin
             int next;
             if (j >= 7 && j <= 9) continue;
-            next = work[j] - ((u.gradient[j] * 4096) >>> tap_shift);
+            next = work[j] - ((u.gradient[j] * 4096) >>> tap_shift) - (leak_source[j] >>> tap_shift);
             if (next != sat(next, 24)) clamped = 1;
             work[j] = sat(next, 24);
           end
         end
         if (adapt_target) begin
           int next;
-          next = g1_work + ((u.g1_gradient * 4096) >>> target_shift);
+          next = g1_work + (((u.g1_gradient - u.g2_gradient) * 4096) >>> (target_shift + 1));
           if (next != sat(next, 20)) clamped = 1;
           g1_work = sat(next, 20);
-          next = g2_work + ((u.g2_gradient * 4096) >>> target_shift);
-          if (next != sat(next, 20)) clamped = 1;
-          g2_work = sat(next, 20);
+          if (target_sum - code12(g1_work) != g2_code(code12(g1_work))) clamped = 1;
         end
       end
       if (clamped) limit_cycles.push_back(cycle + 1);
       if (u.eos && !commit && u.seq == seq_latched) begin
         wb_t w;
-        w.cycle = cycle + 1;
+        int rounded_g1 = sat((g1_work + 2048) >>> 12, 8);
+        w.cycle = cycle + 2;
         w.seq = u.seq;
-        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(code12(work[j]));
-        w.g1 = 8'(code12(g1_work));
-        w.g2 = 8'(code12(g2_work));
+        for (int j = 0; j < TAPS; j++) w.taps[12*j+:12] = 12'(sat((work[j] + 2048) >>> 12, 12));
+        w.g1 = 8'(rounded_g1);
+        w.g2 = 8'(g2_code(rounded_g1));
         writebacks.push_back(w);
       end
     end
@@ -272,7 +284,7 @@ module tb_equalizer;
       int zone = int'(tr_sb[13:12]);
       for (int j = 0; j < TAPS; j++) work[j] = int'($signed(zone_taps[192*zone+12*j+:12])) * 4096;
       g1_work = signed8(zone_g1[8*zone+:8]) * 4096;
-      g2_work = signed8(zone_g2[8*zone+:8]) * 4096;
+      target_sum = signed8(zone_g1[8*zone+:8]) + signed8(zone_g2[8*zone+:8]);
       seq_latched = int'(tr_sb[11:9]);
       tap_shift = int'(zone_eq_tap_shift[5*zone+:5]);
       target_shift = int'(zone_eq_target_shift[5*zone+:5]);
@@ -288,7 +300,7 @@ module tb_equalizer;
     int first = x_of.size();
     int count = int'(tr_count);
     int g1 = code12(g1_work);
-    int g2 = code12(g2_work);
+    int g2 = g2_code(code12(g1_work));
     word_t w;
     record_t r;
     update_t u;
@@ -483,7 +495,8 @@ module tb_equalizer;
       zone_g1[8*zone+:8] = wild ? 8'($urandom) : 8'(int'($urandom_range(80)) - 16);
       zone_g2[8*zone+:8] = wild ? 8'($urandom) : 8'(int'($urandom_range(40)) - 20);
       zone_eq_tap_shift[5*zone+:5] = 5'(wild ? $urandom_range(31) : 4 + $urandom_range(8));
-      zone_eq_target_shift[5*zone+:5] = 5'(wild ? $urandom_range(31) : 4 + $urandom_range(8));
+      // the leakage keeps the taps off their range, so the clamps are reached through the target
+      zone_eq_target_shift[5*zone+:5] = 5'(wild ? $urandom_range(3) : 4 + $urandom_range(8));
     end
   endtask
 
@@ -521,6 +534,45 @@ module tb_equalizer;
     tr_data  = 40'($urandom) << 8 | 40'($urandom);
     tr_sb    = 22'($urandom);
     tr_count = 3'($urandom);
+  endtask
+
+  // one erased lane between kept ones, so a decision follows a 1 and an erasure
+  task automatic drive_isolated_erasure(logic [21:0] sb);
+    tr_valid = 1'b1;
+    tr_count = 3'd4;
+    tr_sb = sb;
+    tr_track = 5'b01111;
+    tr_erase = 5'b00100;
+    for (int i = 0; i < 4; i++) tr_data[8*i+:8] = 8'(channel_sample());
+    tr_data[39:32] = 8'($urandom);
+    @(negedge clk);
+    tr_valid = 1'b0;
+    tr_erase = '0;
+  endtask
+
+  // a zone whose only nonzero tap sits one code below the top of its range and
+  // climbs by one fraction step per update until the working value reaches its maximum
+  task automatic drive_climb(int index);
+    logic [21:0] fields = {8'($urandom), 2'd3, 3'(index), 9'd0};
+    for (int tap = 0; tap < TAPS; tap++) zone_taps[192*3+12*tap+:12] = 12'(tap == 0 ? 2047 : 0);
+    zone_g1[8*3+:8] = 8'd0;
+    zone_g2[8*3+:8] = 8'd0;
+    zone_eq_tap_shift[5*3+:5] = 5'd31;
+    cfg_eq_adapt_taps   = 1'b1;
+    cfg_eq_adapt_target = 1'b0;
+    cfg_eq_freeze       = 1'b0;
+    for (int k = 0; k < 4300; k++) begin
+      tr_valid = 1'b1;
+      tr_count = 3'd4;
+      tr_sb    = fields | (k == 0 ? 22'h1 : 22'h0);
+      tr_track = k >= 8 ? 5'b11111 : 5'b00000;
+      tr_erase = '0;
+      tr_data  = {8'd0, 8'd15, 8'd15, 8'd15, 8'd15};
+      @(negedge clk);
+    end
+    tr_valid = 1'b0;
+    drive_word(fields | 22'h2, 1'b0, 0);
+    for (int k = 0; k < 8; k++) drive_word(fields, 1'b0, 0);
   endtask
 
   task automatic drive_sector(int index);
@@ -561,14 +613,22 @@ module tb_equalizer;
     rst_n = 1'b1;
     // words right after the release
     for (int k = 0; k < 6; k++) drive_word(22'($urandom) & 22'h3ffc00, 1'b0, 0);
+    drive_climb(7);
     for (int s = 0; s < SECTORS; s++) begin
       if (s == RESET_SECTOR) begin
-        // reset in the middle of traffic, then a word in the first cycle after it
-        for (int k = 0; k < 30; k++) drive_word(22'h0, 1'b1, 0);
+        // reset in the middle of traffic with an EOS word in every stage, then a
+        // word in the first cycle after it
+        for (int k = 0; k < 30; k++) drive_word(22'h2, 1'b1, 0);
         rst_n = 1'b0;
-        drive_word(22'h0, 1'b1, 0);
-        drive_word(22'h0, 1'b1, 0);
+        drive_word(22'h2, 1'b1, 0);
+        drive_word(22'h2, 1'b1, 0);
         rst_n = 1'b1;
+        // before the first commit: the reset target decides, and an EOS word of
+        // SEQ 0 gives a record of the reset working set
+        for (int k = 0; k < 6; k++) drive_word(22'h0, 1'b1, 0);
+        for (int k = 0; k < 4; k++) drive_isolated_erasure(22'h0);
+        drive_word(22'h2, 1'b1, 0);
+        for (int k = 0; k < 12; k++) drive_word(22'h0, 1'b0, 0);
       end
       drive_sector(s);
     end

@@ -179,6 +179,7 @@ struct wrc_dchain {
   double committed_g1;
   double committed_g2;
   int eq_seq;
+  double eq_target_sum;
   double zone_taps[WRC_DM_TAPS];
   double zone_g1;
   double zone_g2;
@@ -305,6 +306,12 @@ void wrc_dchain_free(wrc_dchain_t *ch) {
 void wrc_dchain_codes(const wrc_dchain_t *ch, int *vga, int *offset) {
   *vga = ch->vga_code[(ch->cycle - 1) & RING_MASK];
   *offset = ch->offset_code[(ch->cycle - 1) & RING_MASK];
+}
+
+void wrc_dchain_zone(const wrc_dchain_t *ch, double taps[WRC_DM_TAPS], double *g1, double *g2) {
+  memcpy(taps, ch->zone_taps, sizeof(ch->zone_taps));
+  *g1 = ch->zone_g1;
+  *g2 = ch->zone_g2;
 }
 
 int wrc_dchain_pop_sector(wrc_dchain_t *ch, wrc_dchain_sector_t *out) {
@@ -630,6 +637,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       rec->seq = ch->timing_seq;
       rec->index = ch->count_n + j;
       rec->time = ch->time0[adc_m & RING_MASK] + x[j] * ch->period[adc_m & RING_MASK];
+      rec->first_read = ch->first_read;
       int next = (ch->instant_tail + 1) % INSTANT_QUEUE;
       if (next != ch->instant_head) ch->instant_tail = next;
     }
@@ -806,14 +814,16 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
     int same = due->seq == ch->eq_seq;
     if (!commit && same) {
       if (cfg->adapt_taps) {
+        /* every adapted tap leaks towards zero by the step */
         for (int j = 0; j < WRC_DM_TAPS; j++) {
           if (j >= 7 && j <= 9) continue;
-          ch->work_taps[j] -= due->sum_taps[j] * pow2(-cfg->tap_shift);
+          ch->work_taps[j] -= (due->sum_taps[j] + ch->work_taps[j]) * pow2(-cfg->tap_shift);
         }
       }
       if (cfg->adapt_target) {
-        ch->work_g1 += due->sum_g1 * pow2(-cfg->target_shift);
-        ch->work_g2 += due->sum_g2 * pow2(-cfg->target_shift);
+        /* the target moves along g1 - g2 and keeps g1 + g2 */
+        ch->work_g1 += (due->sum_g1 - due->sum_g2) * pow2(-cfg->target_shift - 1);
+        ch->work_g2 = ch->eq_target_sum - ch->work_g1;
       }
     }
     if (due->eos && same && !commit) {
@@ -827,6 +837,7 @@ static void eq_update(wrc_dchain_t *ch, int64_t t, const word_t *in) {
   due->valid = 0;
   if (commit) {
     for (int j = 0; j < WRC_DM_TAPS; j++) ch->work_taps[j] = ch->zone_taps[j];
+    ch->eq_target_sum = ch->zone_g1 + ch->zone_g2;
     ch->work_g1 = ch->zone_g1;
     ch->work_g2 = ch->zone_g2;
     ch->committed_g1 = ch->zone_g1;

@@ -11,6 +11,10 @@
 #define EQ_UPDATE_DELAY 9
 #define EQ_TAP_MAX ((1 << 23) - 1)
 #define EQ_TARGET_MAX ((1 << 19) - 1)
+#define EQ_CODE_MAX ((1 << 11) - 1)
+#define EQ_TARGET_CODE_MAX 127
+#define EQ_RECORD_DELAY 2
+#define EQ_RING 4
 
 /* what one input word leaves for later cycles */
 typedef struct {
@@ -38,10 +42,11 @@ struct wrc_eq_model {
   int last_level;
   int last_ok;
 
-  /* working set with its fraction bits, and what the commit latched */
+  /* working set with its fraction bits, the taps held a cycle earlier, and what the commit latched */
   int64_t work_taps[WRC_EQ_TAPS];
+  int64_t earlier_taps[WRC_EQ_TAPS];
   int64_t work_g1;
-  int64_t work_g2;
+  int target_sum;
   int committed_g1;
   int committed_g2;
   int tap_shift;
@@ -51,7 +56,8 @@ struct wrc_eq_model {
   int seq;
 
   eq_slot_t slot[EQ_SLOTS];
-  wrc_eq_wb_t wb_next;
+  wrc_eq_wb_t record[EQ_RING];
+  int64_t record_due[EQ_RING];
   int limit_next;
 };
 
@@ -82,6 +88,9 @@ void wrc_eq_reset(wrc_eq_model_t *m) {
   for (int n = 0; n < EQ_HISTORY; n++) {
     m->erased[n] = 1;
   }
+  for (int i = 0; i < EQ_RING; i++) {
+    m->record_due[i] = -1;
+  }
 }
 
 static int64_t floor_shift(int64_t value, int shift) {
@@ -107,6 +116,16 @@ static int64_t clamp(int64_t value, int64_t limit, int *clamped) {
 }
 
 static int sign(int value) { return (value > 0) - (value < 0); }
+
+/* g2 follows g1 so that g1 + g2 keeps the committed sum */
+static int second_target_code(int sum, int g1, int *clamped) {
+  int limited = 0;
+  int g2 = (int)clamp((int64_t)sum - g1, EQ_TARGET_CODE_MAX, &limited);
+  if (clamped) {
+    *clamped = limited;
+  }
+  return g2;
+}
 
 int wrc_eq_filter(const int taps[WRC_EQ_TAPS], const int x[WRC_EQ_TAPS], int *saturated) {
   int64_t acc = 0;
@@ -138,10 +157,10 @@ void wrc_eq_codes(const wrc_eq_model_t *m, wrc_eq_set_t *set) {
     set->taps[j] = (int)floor_shift(m->work_taps[j], 12);
   }
   set->g1 = (int)floor_shift(m->work_g1, 12);
-  set->g2 = (int)floor_shift(m->work_g2, 12);
+  set->g2 = second_target_code(m->target_sum, set->g1, NULL);
 }
 
-/* the update of a word, at the end of its update cycle */
+/* the update of a word, at the end of its update cycle, with the leakage of the taps held a cycle earlier */
 static void apply_update(wrc_eq_model_t *m, const eq_slot_t *slot, int *clamped) {
   if (m->adapt_taps) {
     for (int j = 0; j < WRC_EQ_TAPS; j++) {
@@ -149,12 +168,16 @@ static void apply_update(wrc_eq_model_t *m, const eq_slot_t *slot, int *clamped)
         continue;
       }
       int64_t step = floor_shift((int64_t)slot->sum_taps[j] * 4096, m->tap_shift);
-      m->work_taps[j] = clamp(m->work_taps[j] - step, EQ_TAP_MAX, clamped);
+      int64_t leak = floor_shift(m->earlier_taps[j], m->tap_shift);
+      m->work_taps[j] = clamp(m->work_taps[j] - step - leak, EQ_TAP_MAX, clamped);
     }
   }
   if (m->adapt_target) {
-    m->work_g1 = clamp(m->work_g1 + floor_shift((int64_t)slot->sum_g1 * 4096, m->target_shift), EQ_TARGET_MAX, clamped);
-    m->work_g2 = clamp(m->work_g2 + floor_shift((int64_t)slot->sum_g2 * 4096, m->target_shift), EQ_TARGET_MAX, clamped);
+    int64_t step = floor_shift((int64_t)(slot->sum_g1 - slot->sum_g2) * 4096, m->target_shift + 1);
+    m->work_g1 = clamp(m->work_g1 + step, EQ_TARGET_MAX, clamped);
+    int g2_clamped;
+    second_target_code(m->target_sum, (int)floor_shift(m->work_g1, 12), &g2_clamped);
+    *clamped |= g2_clamped;
   }
 }
 
@@ -163,7 +186,7 @@ static void commit(wrc_eq_model_t *m, const wrc_eq_set_t *zone, const wrc_eq_cfg
     m->work_taps[j] = 4096LL * zone->taps[j];
   }
   m->work_g1 = 4096LL * zone->g1;
-  m->work_g2 = 4096LL * zone->g2;
+  m->target_sum = zone->g1 + zone->g2;
   m->committed_g1 = zone->g1;
   m->committed_g2 = zone->g2;
   m->tap_shift = zone->tap_shift;
@@ -265,8 +288,10 @@ void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *tr, const wrc_eq_set_t zon
                  const wrc_eq_cfg_t *cfg, wrc_eq_out_t *out) {
   memset(out, 0, sizeof(*out));
   wrc_eq_peek(m, out);
-  m->wb_next.valid = 0;
+  m->record[m->cycle % EQ_RING].valid = 0;
   m->limit_next = 0;
+  int64_t held[WRC_EQ_TAPS];
+  memcpy(held, m->work_taps, sizeof(held));
 
   /* end of the cycle: the update of the word nine cycles back, its record, then the commit */
   eq_slot_t *due = &m->slot[(m->cycle - EQ_UPDATE_DELAY) & EQ_SLOT_MASK];
@@ -279,16 +304,25 @@ void wrc_eq_step(wrc_eq_model_t *m, const wrc_word_t *tr, const wrc_eq_set_t zon
       m->limit_next = clamped;
     }
     if (due->eos && same && !commit_now) {
-      wrc_eq_set_t set;
-      wrc_eq_codes(m, &set);
-      m->wb_next.valid = 1;
-      m->wb_next.seq = due->seq;
-      m->wb_next.set = set;
+      /* the record rounds to the nearest code */
+      int slot_index = (int)((m->cycle + EQ_RECORD_DELAY) % EQ_RING);
+      wrc_eq_wb_t *record = &m->record[slot_index];
+      memset(record, 0, sizeof(*record));
+      record->valid = 1;
+      record->seq = due->seq;
+      int ignored = 0;
+      for (int j = 0; j < WRC_EQ_TAPS; j++) {
+        record->set.taps[j] = (int)clamp(floor_shift(m->work_taps[j] + 2048, 12), EQ_CODE_MAX, &ignored);
+      }
+      record->set.g1 = (int)clamp(floor_shift(m->work_g1 + 2048, 12), EQ_TARGET_CODE_MAX, &ignored);
+      record->set.g2 = second_target_code(m->target_sum, record->set.g1, NULL);
+      m->record_due[slot_index] = m->cycle + EQ_RECORD_DELAY;
     }
   }
   if (commit_now) {
     commit(m, &zone[wrc_sb_zone(tr->sb)], cfg, wrc_sb_seq(tr->sb));
   }
+  memcpy(m->earlier_taps, held, sizeof(held));
 
   eq_slot_t *slot = &m->slot[m->cycle & EQ_SLOT_MASK];
   memset(slot, 0, sizeof(*slot));
@@ -311,6 +345,9 @@ void wrc_eq_peek(const wrc_eq_model_t *m, wrc_eq_out_t *out) {
     out->te = record->out.te;
     out->dd = record->out.dd;
   }
-  out->wb = m->wb_next;
+  const wrc_eq_wb_t *written_back = &m->record[m->cycle % EQ_RING];
+  if (written_back->valid && m->record_due[m->cycle % EQ_RING] == m->cycle) {
+    out->wb = *written_back;
+  }
   out->adapt_limit = m->limit_next;
 }
