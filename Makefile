@@ -21,10 +21,19 @@ export CCACHE_BASEDIR    := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-# ungrouped c++ files, so that the files do not depend on the job count and ccache can match them
+# ungrouped c++ files, so that the files do not depend on the job count and ccache can match them;
+# -O1 compiles faster than verilator's default -Os and runs faster
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-	-I$(RTL_DIR) -j $(JOBS) --build-jobs $(JOBS) --output-groups 0
+	-I$(RTL_DIR) -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# Tests whose simulation takes about a second compile without optimization. Their build is
+# nearly all of their time, and that of their mutants, and -O0 roughly halves it.
+QUICK_BUILD_TESTS := regs_unit regs_ram eqfr_equalizer eqfr_framer noise_unit_stats noise_unit_ta \
+	fe_aligner_smoke bank_llr_out sova_tables unit_aligner unit_framer unit_frontend unit_sample_buffer \
+	unit_ext_in
+$(addprefix test-,$(QUICK_BUILD_TESTS)): VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 TESTS :=
 

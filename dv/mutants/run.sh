@@ -36,9 +36,14 @@ run_one() {
     verdict="GONE     $id $file:$line (line no longer matches the table)"
   else
     log="$work/test.log"
-    (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" BUILD="$work_build" \
-      SP_LIB="$shared_lib" JOBS="${MUTANT_BUILD_JOBS:-1}") >"$log" 2>&1
+    TIMEFORMAT='%R %U %S'
+    { time (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" BUILD="$work_build" \
+      SP_LIB="$shared_lib" JOBS="${MUTANT_BUILD_JOBS:-1}") >"$log" 2>&1; } 2>"$work/time.raw"
     rc=$?
+    # wall, cpu and verilator build seconds of the row
+    printf '%s\t%s\t%s\n' "$id" "$(awk '{printf "%d\t%d", $1 + 0.5, $2 + $3 + 0.5}' "$work/time.raw")" \
+      "$(sed -n 's/.*Walltime.*bld=\([0-9.]*\).*/\1/p' "$log" | awk '{s += $1} END {printf "%d", s + 0.5}')" \
+      >"$work/time"
     # a kill needs a simulation that was built and then failed
     if ! grep -rqs "Verilator: Built from" "$log" "$work/$work_build" ||
       grep -qE "^make.*\.(o|cpp)\] Error" "$log"; then
@@ -65,7 +70,8 @@ else
   ids=$(awk -F'\t' 'NR > 1 {print $1}' "$table")
   export -f run_one
   export root build work_build shared_lib table waived equivalent
-  rm -f "$build"/*/verdict
+  rm -f "$build"/*/verdict "$build"/*/time
+  echo "load average at start: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)" >&2
   # slowest tests first, by the durations that make test left behind
   awk -F'\t' 'NR > 1 {print $1 "\t" $8}' "$table" |
     while IFS=$'\t' read -r id test; do
@@ -78,7 +84,9 @@ verdicts=$(for id in $ids; do
   cat "$build/$id/verdict" 2>/dev/null || echo "NOBUILD  $id (no verdict, the run did not finish)"
 done)
 echo "$verdicts"
+for id in $ids; do cat "$build/$id/time" 2>/dev/null; done >"$build/times.tsv"
 
+echo "load average at end: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)" >&2
 killed=$(grep -c '^KILLED' <<<"$verdicts")
 survived=$(grep -c '^SURVIVED\|^TIMEOUT' <<<"$verdicts")
 waived_count=$(grep -c '^WAIVED' <<<"$verdicts")

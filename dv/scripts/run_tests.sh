@@ -7,8 +7,12 @@ known_file=dv/known_issues.txt
 cores=${JOBS:-$(nproc)}
 jobs=${TEST_JOBS:-$cores}
 build_jobs=${TEST_BUILD_JOBS:-$(( cores >= 4 ? 2 : 1 ))}
+durations=dv/scripts/durations.tsv
+# a test expected to take this long builds with every core, because it finishes last otherwise
+long_secs=${TEST_LONG_SECS:-200}
 mkdir -p "$logs"
-rm -f "$logs"/*.status "$logs"/model.*.done "$logs/models.log"
+rm -f "$logs"/*.status "$logs"/model.*.done "$logs/models.log" "$logs/times.tsv"
+echo "load average at start: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)"
 
 # built prerequisites that two or more tests need are shared models, built once up front
 make -pnq "${@/#/test-}" 2>/dev/null |
@@ -54,10 +58,18 @@ done_file() {
   echo "$build/logs/model.$(echo "$1" | tr '/' '_').done"
 }
 
+# expected seconds of a test: the previous run in this build folder, else the committed table
+expected() {
+  local secs
+  secs=$(cat "$logs/$1.secs" 2>/dev/null ||
+    awk -F'\t' -v name="$1" '$1 == name {print $2}' "$durations" 2>/dev/null)
+  echo "${secs:-0}"
+}
+
 # tests that need no model first, the others in the order their models are built, each group
-# longest first by the durations of the previous run
+# longest first
 order=$(for name in "$@"; do
-  secs=$(cat "$logs/$name.secs" 2>/dev/null || echo 0)
+  secs=$(expected "$name")
   rank=0
   index=0
   for model in $shared; do
@@ -67,19 +79,33 @@ order=$(for name in "$@"; do
   printf '%s\t%s\t%s\n' "$rank" "$secs" "$name"
 done | sort -t$'\t' -k1,1n -k2,2nr | cut -f3)
 
+# wall and cpu seconds of a command into a file, its status returned
+timed() {
+  local out=$1 status
+  shift
+  local TIMEFORMAT='%R %U %S'
+  { time "$@" 2>&1; } 2>"$out.tmp"
+  status=$?
+  awk '{printf "%d\t%d\n", $1 + 0.5, $2 + $3 + 0.5}' "$out.tmp" >"$out"
+  rm -f "$out.tmp"
+  return $status
+}
+
 # one model at a time with every core, while the tests that need none start
 (
   for model in $shared; do
-    if make -s JOBS="$cores" "$model" >>"$logs/models.log" 2>&1; then
+    stem=$(echo "$model" | tr '/' '_')
+    if timed "$logs/model.$stem.time" make -s JOBS="$cores" "$model" >>"$logs/models.log"; then
       echo ok >"$(done_file "$model")"
     else
       echo fail >"$(done_file "$model")"
     fi
+    printf 'model\t%s\t%s\n' "$model" "$(cat "$logs/model.$stem.time")" >>"$logs/times.tsv"
   done
 ) &
 
 run_one() {
-  local name=$1 log="$build/logs/$1.log" start status listed secs
+  local name=$1 log="$build/logs/$1.log" start status listed secs build_secs
   start=$(date +%s)
   status=run
   for model in $(models_of "$name"); do
@@ -92,14 +118,19 @@ run_one() {
   done
   if [ "$status" = fail ]; then
     :
-  elif timeout "${TEST_TIMEOUT:-1800}" make -s "test-$name" "${skip_args[@]}" JOBS="$build_jobs" \
-    >"$log" 2>&1; then
+  elif timed "$build/logs/$name.time" timeout "${TEST_TIMEOUT:-1800}" make -s "test-$name" "${skip_args[@]}" \
+    JOBS="$(case " $long_tests " in *" $name "*) echo "$cores" ;; *) echo "$build_jobs" ;; esac)" \
+    >"$log"; then
     status=pass
   else
     status=fail
   fi
   secs=$(( $(date +%s) - start ))
   echo "$secs" >"$build/logs/$name.secs"
+  # verilator reports its own build time, the rest of the test is simulation and checks
+  build_secs=$(sed -n 's/.*Walltime.*bld=\([0-9.]*\).*/\1/p' "$log" | awk '{s += $1} END {printf "%d", s + 0.5}')
+  printf 'test\t%s\t%s\t%s\n' "$name" "$(cat "$build/logs/$name.time" 2>/dev/null || printf '%s\t0' "$secs")" \
+    "$build_secs" >>"$build/logs/times.tsv"
   listed=no
   if [ -f "$known_file" ] && grep -q "^$name[[:space:]]" "$known_file"; then
     listed=yes
@@ -120,8 +151,12 @@ run_one() {
   fi
 }
 
-export -f run_one models_of done_file
-export build known_file shared build_jobs
+long_tests=$(for name in "$@"; do
+  [ "$(expected "$name")" -ge "$long_secs" ] && echo "$name"
+done | tr '\n' ' ')
+
+export -f run_one models_of done_file timed
+export build known_file shared build_jobs cores long_tests
 export skip_args_text="${skip_args[*]}"
 echo "$order" | grep -v '^$' |
   xargs -P "$jobs" -I{} bash -c 'skip_args=($skip_args_text); run_one {}'
@@ -137,6 +172,7 @@ for name in "$@"; do
     *) failed=$((failed + 1)) ;;
   esac
 done
+echo "load average at end: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)"
 echo "$known known failures listed in $known_file"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
