@@ -31,8 +31,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial 
 # Tests whose simulation takes about a second compile without optimization. Their build is
 # nearly all of their time, and that of their mutants, and -O0 roughly halves it.
 QUICK_BUILD_TESTS := regs_unit regs_ram eqfr_equalizer eqfr_framer noise_unit_stats noise_unit_ta \
-	fe_aligner_smoke bank_llr_out sova_tables unit_aligner unit_framer unit_frontend unit_sample_buffer \
-	unit_ext_in
+	fe_aligner_smoke bank_llr_out sova_tables sova_engine unit_aligner unit_equalizer unit_framer \
+	unit_frontend unit_sample_buffer unit_ext_in
 $(addprefix test-,$(QUICK_BUILD_TESTS)): VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 TESTS :=

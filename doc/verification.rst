@@ -534,47 +534,101 @@ Running the tests
 -----------------
 
 ``make test`` runs every test of ``TESTS`` through ``dv/scripts/run_tests.sh``
-and ends with the line ``N passed, N failed``. A simulation model that two or
-more tests need (the top-level testbench, the detector-bank and target
-harnesses, the timing harness and the C model library) is built once, one
-model at a time with every core, and the tests then run it with make's
-``-o`` so that no test rebuilds it. Tests that need no shared model start at
+and ends with the line ``N passed, N failed``. A prerequisite that two or more
+tests need (the top-level testbench, the detector-bank and target harnesses,
+the timing harness, the C model library and the four-state run) is built
+once, with every core, and the tests then use it through make's ``-o`` so
+that no test rebuilds it. Two such builds run at a time (``MODEL_LANES``, one
+below four cores), and a build that needs another, as the top-level testbench
+needs the C model library, waits for it. Tests that need none of these start at
 once, alongside those builds. Up to ``TEST_JOBS`` tests run in parallel (the
-core count by default), each building its own model with
-``TEST_BUILD_JOBS`` compile jobs (two, or one below four cores). Tests start
-longest first, by the durations that the previous run left in the build
-folder. A test fails when its make target fails, crashes or passes
-``TEST_TIMEOUT`` seconds (1,800 by default), and every test that needs a
-shared model that failed to build fails too. The log of each test is in
-``<build>/logs/<test>.log``.
+core count by default), each building its own model with ``TEST_BUILD_JOBS``
+compile jobs (two, or one below four cores). A test expected to take
+``TEST_LONG_SECS`` seconds or more (200 by default) compiles with every core
+instead, because it would otherwise finish last. Tests start longest first,
+by the durations that the previous run left in the build folder, or in a
+fresh clone by the table ``dv/scripts/durations.tsv``, which
+``dv/scripts/record_durations.sh`` writes from a run's logs. A test fails when
+its make target fails, crashes or passes ``TEST_TIMEOUT`` seconds (1,800 by
+default), and every test that needs a shared prerequisite that failed to
+build fails too. The log of each test is in ``<build>/logs/<test>.log``.
+
+The runner prints the load average at its start and end and writes the wall
+and CPU seconds of every shared build and every test to
+``<build>/logs/times.tsv``, with the build time that Verilator reports for the
+test's own model. CPU seconds include every child process.
+
+Verilated models compile at ``-O1`` (``OPT_FAST`` and ``OPT_GLOBAL``), which
+is quicker to compile than Verilator's default ``-Os`` and gives faster code.
+The unit tests listed in ``QUICK_BUILD_TESTS`` in the Makefile simulate for
+about a second or less, so they compile at ``-O0``. The optimization level
+changes neither the simulated behaviour nor the checks.
 
 ``make mutants`` (``dv/mutants/run.sh``) applies each row to a copy of
 ``rtl/`` and runs the row's test from a directory that mirrors the tree, so
-the generated C++ has the same paths as in ``make test``. Verilator writes
-every C++ file separately (``--output-groups 0``), and the compiles go
+the generated C++ has the same paths and flags as in ``make test``. Verilator
+writes every C++ file separately (``--output-groups 0``), and the compiles go
 through ccache when it is installed, with the cache in the build folder, so
-a file that a rebuild leaves unchanged is not compiled again. A change in one
-module usually also changes the generated root header that most files
-include, so a mutant still compiles most of its model. The C model
+a file that a rebuild leaves unchanged is not compiled again. The C model
 library is built once and linked by every copy. Up to ``MUTANT_JOBS`` rows
 run in parallel (the core count by default), each with ``MUTANT_BUILD_JOBS``
-compile jobs (one by default), slowest test first. A row whose copy does not
-build, or whose run stops at the wall-clock limit, counts as a failure of
-``make mutants``, never as a kill.
+compile jobs (one by default), slowest test first. The wall, CPU and
+Verilator build seconds of each row are written to
+``<build>/mutants/times.tsv``. A row whose copy does not build, or whose run
+stops at the wall-clock limit, counts as a failure of ``make mutants``, never
+as a kill.
+
+``bash .ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``,
+because each takes one core, and then ``make mutants``.
 
 Four-state checks
 -----------------
 
-Several checkers assert ``!$isunknown`` on control signals and on data that
-is valid. Verilator simulates two states, with X and Z replaced by random or
-fixed values (``--x-assign unique --x-initial unique``), so ``$isunknown`` is
-always false there and these assertions cannot fail in ``make test``. They
-are not checked anywhere yet, because no four-state run with the checkers
-bound exists. The gate-level run of the routed netlist from X in Icarus
-Verilog, which a release needs, is not built yet. Icarus is four-state but
-does not run concurrent assertions, so that run will check the ports instead:
-every control output must be known once the reset ends. The assertions are
-kept for a four-state simulator that runs them.
+Verilator simulates two states, with X and Z replaced by random or fixed
+values (``--x-assign unique --x-initial unique``). X is therefore checked in
+one place only: at the ports of ``wrc_top``, in a run of the RTL from X in
+Icarus Verilog (``dv/xcheck/tb_xcheck.v``). Every register and memory starts
+at X, and the inputs are driven to known idle values from time zero. The
+testbench holds ``rst_n`` low for 17 clock edges, releases it, reads ``ID``,
+writes and reads back ``SCRATCH``, writes ``IRQ_MASK``, and then drives 120
+cycles of 2T preamble and 200 cycles of random ADC data under ``read_gate``,
+followed by 80 idle cycles. The output streams are ready throughout and the
+extrinsic stream is idle. Every output port is sampled in the middle of every
+cycle from the first clock edge at which ``rst_n`` is low, and the first X or
+Z on each port is reported with the port name and the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ports that must be known in every cycle
+     - result
+   * - ``xcheck_control``
+     - ``afe_vga_code``, ``afe_offset_code``, both ``tvalid`` outputs,
+       ``s_axis_ext_tready``, ``s_apb_pready``, ``s_apb_pslverr`` and
+       ``irq``
+     - passes
+   * - ``xcheck``
+     - every output port, including ``tdata``, ``tkeep``, ``tlast`` and
+       ``tuser`` of both LLR streams and ``s_apb_prdata``
+     - fails, listed in ``dv/known_issues.txt``: the data fields of the
+       replay stream are X from the first reset edge and those of the line
+       stream from the first cycle after the release, while ``tvalid`` is
+       low
+
+Both tests also fail when an APB read returns anything but ``ID`` and the
+written ``SCRATCH`` value, or when a transfer sees no ``s_apb_pready`` or sees
+``s_apb_pslverr``. They judge one run of 434 cycles, which ``make test``
+builds once. Compile and run took 148 s of CPU time in ``make test`` on the
+8-core machine at a load average of 47.
+
+The testbench uses only the ports of ``wrc_top``, so that the synthesized
+netlist with the platform's cell models can take the place of the RTL, as a
+release needs. That run is not built.
+Icarus does not run the concurrent assertions of the bound checkers. The
+checkers' ``!$isunknown`` assertions are kept for a four-state gate-level run
+with SVA, which the project does not have, and they cannot fail in
+``make test``.
 
 Replay path
 -----------

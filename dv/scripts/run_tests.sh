@@ -11,39 +11,46 @@ durations=dv/scripts/durations.tsv
 # a test expected to take this long builds with every core, because it finishes last otherwise
 long_secs=${TEST_LONG_SECS:-200}
 mkdir -p "$logs"
-rm -f "$logs"/*.status "$logs"/model.*.done "$logs/models.log" "$logs/times.tsv"
+rm -f "$logs"/*.status "$logs"/model.* "$logs/times.tsv"
 echo "load average at start: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)"
 
 # built prerequisites that two or more tests need are shared models, built once up front
-make -pnq "${@/#/test-}" 2>/dev/null |
-  awk -v list="${*/#/test-}" '
-    function walk(node, parts, count, i) {
-      if (node in seen) return
-      seen[node] = 1
-      count = split(deps[node], parts, " ")
-      for (i = 1; i <= count; i++) walk(parts[i])
-    }
-    /^# Not a target/ { skip = 1; next }
-    /^$/ { current = ""; skip = 0; next }
-    /^\t/ { if (current != "") recipe[current] = 1; next }
-    /^[^#\t ][^:=]*:([^=]|$)/ && !skip {
-      current = $0; sub(/:.*/, "", current)
-      line = $0; sub(/^[^:]*:/, "", line); gsub(/\|/, " ", line)
-      deps[current] = deps[current] " " line
-    }
-    END {
-      count = split(list, tests, " ")
-      for (t = 1; t <= count; t++) {
-        split("", seen)
-        walk(tests[t])
-        for (node in seen) {
-          if (node != tests[t] && node in recipe) print tests[t] "\t" node
-        }
+# shellcheck disable=SC2016
+reachable='
+  function walk(node, parts, count, i) {
+    if (node in seen) return
+    seen[node] = 1
+    count = split(deps[node], parts, " ")
+    for (i = 1; i <= count; i++) walk(parts[i])
+  }
+  /^# Not a target/ { skip = 1; next }
+  /^$/ { current = ""; skip = 0; next }
+  /^\t/ { if (current != "") recipe[current] = 1; next }
+  /^[^#\t ][^:=]*:([^=]|$)/ && !skip {
+    current = $0; sub(/:.*/, "", current)
+    line = $0; sub(/^[^:]*:/, "", line); gsub(/\|/, " ", line)
+    deps[current] = deps[current] " " line
+  }
+  END {
+    count = split(list, tests, " ")
+    for (t = 1; t <= count; t++) {
+      split("", seen)
+      walk(tests[t])
+      for (node in seen) {
+        if (node != tests[t] && node in recipe) print tests[t] "\t" node
       }
-    }' >"$logs/prerequisites.tsv"
+    }
+  }'
+make -pnq "${@/#/test-}" >"$logs/database.txt" 2>/dev/null
+awk -v list="${*/#/test-}" "$reachable" "$logs/database.txt" >"$logs/prerequisites.tsv"
 
 shared=$(cut -f2 "$logs/prerequisites.tsv" | sort | uniq -c | sort -k1,1nr -k2 | awk '$1 > 1 {print $2}' |
   tr '\n' ' ')
+
+# a shared model that needs another waits for it, so that no two builds write the same files
+awk -v list="$shared" "$reachable" "$logs/database.txt" |
+  awk -F'\t' -v list=" $shared " 'index(list, " " $2 " ") > 0' >"$logs/model_prerequisites.tsv"
+rm -f "$logs/database.txt"
 skip_args=()
 for model in $shared; do skip_args+=(-o "$model"); done
 
@@ -91,17 +98,40 @@ timed() {
   return $status
 }
 
-# one model at a time with every core, while the tests that need none start
+# shared models two at a time (one below four cores), each with every core, while the tests that need
+# none start; a model whose prerequisites are shared models starts when those are done
+lanes=${MODEL_LANES:-$(( cores >= 4 ? 2 : 1 ))}
+
+build_model() {
+  local model=$1 stem
+  stem=$(echo "$model" | tr '/' '_')
+  if timed "$logs/model.$stem.time" make -s JOBS="$cores" "$model" >"$logs/model.$stem.log"; then
+    echo ok >"$(done_file "$model")"
+  else
+    echo fail >"$(done_file "$model")"
+  fi
+  printf 'model\t%s\t%s\n' "$model" "$(cat "$logs/model.$stem.time")" >>"$logs/times.tsv"
+}
+
 (
-  for model in $shared; do
-    stem=$(echo "$model" | tr '/' '_')
-    if timed "$logs/model.$stem.time" make -s JOBS="$cores" "$model" >>"$logs/models.log"; then
-      echo ok >"$(done_file "$model")"
-    else
-      echo fail >"$(done_file "$model")"
-    fi
-    printf 'model\t%s\t%s\n' "$model" "$(cat "$logs/model.$stem.time")" >>"$logs/times.tsv"
+  pending=$shared
+  while [ -n "${pending// /}" ]; do
+    waiting=""
+    for model in $pending; do
+      ready=yes
+      for needed in $(awk -F'\t' -v m="$model" '$1 == m {print $2}' "$logs/model_prerequisites.tsv"); do
+        [ -f "$(done_file "$needed")" ] || ready=no
+      done
+      if [ "$ready" = yes ] && [ "$(jobs -rp | wc -l)" -lt "$lanes" ]; then
+        build_model "$model" &
+      else
+        waiting="$waiting $model"
+      fi
+    done
+    pending=$waiting
+    [ -n "${pending// /}" ] && sleep 2
   done
+  wait
 ) &
 
 run_one() {
@@ -111,8 +141,8 @@ run_one() {
   for model in $(models_of "$name"); do
     while [ ! -f "$(done_file "$model")" ]; do sleep 1; done
     if [ "$(cat "$(done_file "$model")")" != ok ]; then
-      echo "shared model $model failed to build, see $build/logs/models.log" >"$log"
-      tail -n 20 "$build/logs/models.log" >>"$log"
+      echo "shared model $model failed to build, see $build/logs/model.$(echo "$model" | tr '/' '_').log" >"$log"
+      tail -n 20 "$build/logs/model.$(echo "$model" | tr '/' '_').log" >>"$log"
       status=fail
     fi
   done

@@ -82,22 +82,23 @@ See the known-issues list below for what is missing or limited.
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang, g++ and Python 3,
-with SymbiYosys and eqy for the mutant proofs and the OpenROAD flow for
-`make synth`. The test command is `make test`.
+The tools are Verilator 5, Icarus Verilog, slang, Yosys with read_slang, g++
+and Python 3, with SymbiYosys and eqy for the mutant proofs and the OpenROAD
+flow for `make synth`. The test command is `make test`.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
-| `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`) |
-| `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL), rows in parallel (`MUTANT_JOBS`) |
+| `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`), longest first; wall and CPU seconds of every build and test go to `<build>/logs/times.tsv` |
+| `make test-xcheck` | the four-state run of `wrc_top` from X in Icarus, with every output port checked in every cycle from the first reset edge (`test-xcheck_control` checks the control outputs of the same run) |
+| `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL), rows in parallel (`MUTANT_JOBS`), with the seconds of each row in `<build>/mutants/times.tsv` |
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
 | `make targets` | measures the accuracy, acquisition, slip and latency targets (long); the other `target-*` rows below are separate |
 | `make synth` | synthesizes the units of `wrc_top` in the OpenROAD flow on ASAP7 and times them at the slow corner, with cells, macros and the worst paths (long, outside CI) |
 
-CI runs `bash .ci/run`, which installs what is missing and runs lint, elab,
-`make test` and `make mutants`.
+CI runs `bash .ci/run`, which installs what is missing, runs lint and elab
+beside `make test`, and then `make mutants`.
 
 ## Measured results
 
@@ -132,8 +133,10 @@ Not built or not run:
   the RTL before the reworked sample path, the replay path and the noise
   statistics were merged, so none of the new or reworked units has been
   synthesized.
-- The `$isunknown` assertions in the checkers are not checked anywhere,
-  because no four-state run with the checkers bound exists.
+- X is checked only at the ports of `wrc_top`, in the Icarus run of
+  `make test-xcheck`. The `$isunknown` assertions in the checkers are not
+  checked anywhere, because no four-state run with the checkers bound exists,
+  and the gate-level run of the netlist from X is not built.
 - The noise statistics keep their own ring of samples (1,024 x 32 bits)
   instead of reading them back from the sample buffer, whose read-back port
   is tied idle.
@@ -155,6 +158,12 @@ Targets missed or not measured:
   double-precision model 339).
 
 Failing tests and defects:
+
+- `xcheck` fails and is listed in `dv/known_issues.txt`: from X, the data
+  fields (`tdata`, `tkeep`, `tlast`, `tuser`) of the replay LLR stream are X
+  from the first reset edge and those of the line LLR stream from the first
+  cycle after the release, while `tvalid` is low. Every control output is
+  known (`xcheck_control` passes).
 
 - `top_ns_converge` fails and is listed in `dv/known_issues.txt`: two
   sectors at 18.2 dB report an SNR of 8.9 dB instead of 12.4 dB, and their
