@@ -572,7 +572,11 @@ through ccache when it is installed, with the cache in the build folder, so
 a file that a rebuild leaves unchanged is not compiled again. The C model
 library is built once and linked by every copy. Up to ``MUTANT_JOBS`` rows
 run in parallel (the core count by default), each with ``MUTANT_BUILD_JOBS``
-compile jobs (one by default), slowest test first. The wall, CPU and
+compile jobs (one by default). A row whose test ran on a shared model in
+``make test`` (the top-level testbench, the detector-bank harness or the
+timing harness) rebuilds that model in its copy, so those rows start first
+and compile with ``MUTANT_HEAVY_JOBS`` jobs (a quarter of the cores on eight
+or more, else one). The other rows follow, slowest test first. The wall, CPU and
 Verilator build seconds of each row are written to
 ``<build>/mutants/times.tsv``. A row whose copy does not build, or whose run
 stops at the wall-clock limit, counts as a failure of ``make mutants``, never

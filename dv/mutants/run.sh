@@ -21,6 +21,17 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/$top_build/ccache}
 make -s sp-lib BUILD="$top_build" >"$build/sp-lib.log" 2>&1 || { cat "$build/sp-lib.log"; exit 1; }
 shared_lib=$root/$top_build/sp/libsp_model.a
 
+# a row whose test ran on a model that make test shared rebuilds that whole model in its copy, so it
+# starts first and compiles with more jobs
+heavy_jobs=${MUTANT_HEAVY_JOBS:-$(( $(nproc) >= 8 ? $(nproc) / 4 : 1 ))}
+prerequisites=$top_build/logs/prerequisites.tsv
+heavy=""
+if [ -f "$prerequisites" ]; then
+  heavy=$(cut -f2 "$prerequisites" | sort | uniq -c | awk '$1 > 1 {print $2}' | grep -v 'libsp_model\.a$' |
+    awk 'NR == FNR {model[$1] = 1; next} ($2 in model) {sub(/^test-/, "", $1); print $1}' - FS='\t' "$prerequisites" |
+    sort -u | tr '\n' ' ')
+fi
+
 run_one() {
   local id=$1 row unit klass file line old new test work log rc verdict
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -38,7 +49,8 @@ run_one() {
     log="$work/test.log"
     TIMEFORMAT='%R %U %S'
     { time (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" BUILD="$work_build" \
-      SP_LIB="$shared_lib" JOBS="${MUTANT_BUILD_JOBS:-1}") >"$log" 2>&1; } 2>"$work/time.raw"
+      SP_LIB="$shared_lib" JOBS="$(case " $heavy " in *" $test "*) echo "$heavy_jobs" ;; *) echo "${MUTANT_BUILD_JOBS:-1}" ;; esac)") \
+      >"$log" 2>&1; } 2>"$work/time.raw"
     rc=$?
     # wall, cpu and verilator build seconds of the row
     printf '%s\t%s\t%s\n' "$id" "$(awk '{printf "%d\t%d", $1 + 0.5, $2 + $3 + 0.5}' "$work/time.raw")" \
@@ -69,14 +81,15 @@ if [ $# -gt 0 ]; then
 else
   ids=$(awk -F'\t' 'NR > 1 {print $1}' "$table")
   export -f run_one
-  export root build work_build shared_lib table waived equivalent
+  export root build work_build shared_lib table waived equivalent heavy heavy_jobs
   rm -f "$build"/*/verdict "$build"/*/time
   echo "load average at start: $(cut -d' ' -f1-3 /proc/loadavg 2>/dev/null)" >&2
-  # slowest tests first, by the durations that make test left behind
+  # rows that rebuild a shared model, then the slowest tests, by the durations that make test left behind
   awk -F'\t' 'NR > 1 {print $1 "\t" $8}' "$table" |
     while IFS=$'\t' read -r id test; do
-      printf '%s\t%s\n' "$(cat "$top_build/logs/$test.secs" 2>/dev/null || echo 0)" "$id"
-    done | sort -t$'\t' -k1,1nr -k2,2 | cut -f2 |
+      case " $heavy " in *" $test "*) rank=1 ;; *) rank=0 ;; esac
+      printf '%s\t%s\t%s\n' "$rank" "$(cat "$top_build/logs/$test.secs" 2>/dev/null || echo 0)" "$id"
+    done | sort -t$'\t' -k1,1nr -k2,2nr -k3,3 | cut -f3 |
     xargs -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}' >/dev/null
 fi
 
