@@ -46,11 +46,11 @@ run_one() {
   if ! python3 dv/mutants/apply.py "$work/$file" "$line" "$old" "$new"; then
     verdict="GONE     $id $file:$line (line no longer matches the table)"
   else
-    log="$work/test.log"
+    log="$(cd "$work" && pwd)/test.log"
     TIMEFORMAT='%R %U %S'
     { time (cd "$work" && timeout "${MUTANT_TIMEOUT:-1200}" make -s "test-$test" BUILD="$work_build" \
-      SP_LIB="$shared_lib" JOBS="$(case " $heavy " in *" $test "*) echo "$heavy_jobs" ;; *) echo "${MUTANT_BUILD_JOBS:-1}" ;; esac)") \
-      >"$log" 2>&1; } 2>"$work/time.raw"
+      SP_LIB="$shared_lib" JOBS="$(case " $heavy " in *" $test "*) echo "$heavy_jobs" ;; *) echo "${MUTANT_BUILD_JOBS:-1}" ;; esac)" \
+      >"$log" 2>&1); } 2>"$work/time.raw"
     rc=$?
     # wall, cpu and verilator build seconds of the row
     printf '%s\t%s\t%s\n' "$id" "$(awk '{printf "%d\t%d", $1 + 0.5, $2 + $3 + 0.5}' "$work/time.raw")" \

@@ -112,8 +112,8 @@ module tb_xcheck;
   end
 
   // port check
-  // Ports are sampled half a cycle after the rising edge, from the first edge that sees rst_n
-  // low. Inputs change one time unit after the edge, so paths from them have settled.
+  // ports are sampled half a cycle after each rising edge from the first one that sees rst_n low,
+  // and inputs change one time unit after the edge, so paths from the inputs have settled
   localparam integer PORTS = 17;
 
   reg checking;
@@ -222,7 +222,7 @@ module tb_xcheck;
   endtask
 
   // adc samples
-  // A 2T preamble (two samples high, two low) with noise, then random data samples.
+  // 2t preamble with noise, then random data
   integer seed;
   integer lane;
   integer value;
@@ -230,11 +230,9 @@ module tb_xcheck;
 
   task adc_cycle;
     input preamble;
-    integer position;
     begin
       for (lane = 0; lane < 4; lane = lane + 1) begin
-        position = (cycle * 4 + lane) % 4;
-        if (preamble) value = (position < 2 ? 18 : -18) + ($random(seed) % 4);
+        if (preamble) value = (lane < 2 ? 18 : -18) + ($random(seed) % 4);
         else value = ($random(seed) & 1) ? 14 + ($random(seed) % 6) : -14 - ($random(seed) % 6);
         word[6*lane+:6] = value[5:0];
       end
