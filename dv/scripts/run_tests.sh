@@ -115,15 +115,22 @@ build_model() {
 
 (
   pending=$shared
+  running=()
   while [ -n "${pending// /}" ]; do
+    alive=()
+    for pid in "${running[@]}"; do
+      kill -0 "$pid" 2>/dev/null && alive+=("$pid")
+    done
+    running=("${alive[@]}")
     waiting=""
     for model in $pending; do
       ready=yes
       for needed in $(awk -F'\t' -v m="$model" '$1 == m {print $2}' "$logs/model_prerequisites.tsv"); do
         [ -f "$(done_file "$needed")" ] || ready=no
       done
-      if [ "$ready" = yes ] && [ "$(jobs -rp | wc -l)" -lt "$lanes" ]; then
+      if [ "$ready" = yes ] && [ "${#running[@]}" -lt "$lanes" ]; then
         build_model "$model" &
+        running+=("$!")
       else
         waiting="$waiting $model"
       fi
