@@ -569,7 +569,12 @@ changes neither the simulated behaviour nor the checks.
 the generated C++ has the same paths and flags as in ``make test``. Verilator
 writes every C++ file separately (``--output-groups 0``), and the compiles go
 through ccache when it is installed, with the cache in the build folder, so
-a file that a rebuild leaves unchanged is not compiled again. The C model
+a file that a rebuild leaves unchanged is not compiled again. File names and
+contents are stable between a mutant and the original: in six rows compared
+(M01, M02, M03, M09, M10 and M14), two to four of the 12 to 56 generated
+files changed, except where the mutation changed the set of signals and with
+it the root header that every file includes (M01 and M10), so that the whole
+model compiles again. The C model
 library is built once and linked by every copy. Up to ``MUTANT_JOBS`` rows
 run in parallel (the core count by default), each with ``MUTANT_BUILD_JOBS``
 compile jobs (one by default). A row whose test ran on a shared model in
