@@ -151,14 +151,16 @@ Targets missed or not measured:
   estimator, after 0.071 T with the earlier one.
 - The BER from a detuned equalizer start was measured over three sectors
   (9.8e-4 at 18.2 dB), not over 2 x 10^6 bits a point.
-- CI time: a clean `bash .ci/run` took 23 minutes on 8 idle cores, against
-  the ten minutes that CI aims at, before the models were compiled at `-O1`
-  and `-O0`, the shared models were built two at a time, and lint and elab
-  were moved beside the tests. It has not been measured on an idle machine
-  since, and it is not measured on 2 cores. Compiling the simulation models
-  dominates. A mutant whose change alters the generated root header
-  recompiles nearly its whole model, because every C++ file includes that
-  header.
+- CI time: a clean `bash .ci/run` took 23 minutes on 8 idle cores before the
+  models were compiled at `-O1` and `-O0`, the shared models were built two
+  at a time and lint and elab were moved beside the tests. With those
+  changes, a clean run on the shared 8-core machine (load average 9 to 54)
+  took 2,460 s and 4,208 s of CPU time: 2,484 s for `make test` and 1,450 s
+  for the mutant rows. That CPU time alone puts CI at no less than 9 minutes
+  on 8 idle cores and 35 minutes on 2, against the ten minutes that CI aims
+  at. Compiling the simulation models dominates. A mutant whose change alters
+  the generated root header recompiles nearly its whole model, because every
+  C++ file includes that header.
 - The tracking loop slips at 17 dB (345 slip events in 55 sectors, the
   double-precision model 339).
 
