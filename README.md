@@ -156,9 +156,10 @@ Targets missed or not measured:
   at a time and lint and elab were moved beside the tests. With those
   changes, a clean run on the shared 8-core machine (load average 9 to 54)
   took 2,460 s and 4,208 s of CPU time: 2,484 s for `make test` and 1,450 s
-  for the mutant rows. That CPU time alone puts CI at no less than 9 minutes
-  on 8 idle cores and 35 minutes on 2, against the ten minutes that CI aims
-  at. Compiling the simulation models dominates. A mutant whose change alters
+  for the mutant rows. The same run held to two cores (`taskset -c 0,1`),
+  beside it and under the same load, took 2,865 s and 4,130 s of CPU time.
+  The CPU time alone puts CI at no less than 9 minutes on 8 idle cores and
+  34 minutes on 2, against the ten minutes that CI aims at. Compiling the simulation models dominates. A mutant whose change alters
   the generated root header recompiles nearly its whole model, because every
   C++ file includes that header.
 - The tracking loop slips at 17 dB (345 slip events in 55 sectors, the
