@@ -97,6 +97,9 @@ value, because the line pass has no prior. Priors on ``s_axis_ext`` use the
 same format and scale.
 ``tkeep`` is all ones except on the last beat, where it marks the lanes that
 hold codeword bits. ``tlast`` marks the last beat.
+``tdata``, ``tkeep``, ``tlast`` and ``tuser`` of both LLR streams are
+defined only in cycles with ``tvalid`` high, as in AXI4-Stream. While
+``tvalid`` is low they can hold any value, unknown after reset included.
 
 .. list-table:: tuser fields
    :header-rows: 1

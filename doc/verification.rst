@@ -757,12 +757,18 @@ Z on each port is reported with the port name and the cycle.
        ``irq``
      - passes
    * - ``xcheck``
-     - every output port, including ``tdata``, ``tkeep``, ``tlast`` and
-       ``tuser`` of both LLR streams and ``s_apb_prdata``
-     - fails, listed in ``dv/known_issues.txt``: the data fields of the
-       replay stream are X from the first reset edge and those of the line
-       stream from the first cycle after the release, while ``tvalid`` is
-       low
+     - every other output port: ``s_apb_prdata`` in every cycle, and
+       ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` of both LLR streams in
+       every cycle in which that stream's ``tvalid`` is high, because the
+       interface specification leaves them undefined otherwise
+     - passes
+
+No sync mark is written in the 200 data cycles, so no LLR beat leaves in
+this run and the payload checks of the two LLR streams are never exercised.
+An earlier form of ``xcheck`` checked the payload fields in every cycle and
+found them X while ``tvalid`` was low (the replay stream from the first
+reset edge, the line stream from the first cycle after the release), which
+the specification allows.
 
 Both tests also fail when an APB read returns anything but ``ID`` and the
 written ``SCRATCH`` value, or when a transfer sees no ``s_apb_pready`` or sees

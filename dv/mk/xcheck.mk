@@ -20,7 +20,7 @@ $(XCHECK_RUN): dv/xcheck/tb_xcheck.v dv/xcheck/flatten.sh $(wildcard $(RTL_DIR)/
 	@grep -q '^[A-Z]* tb_xcheck data:' $@.tmp || { cat $@.tmp; echo "FAIL xcheck: the run ended early"; exit 1; }
 	@mv $@.tmp $@
 
-# every output port, data outputs included
+# every output port, the llr payload fields in the cycles in which their tvalid is high
 test-xcheck: $(XCHECK_RUN)
 	@cat $(XCHECK_RUN)
 	@grep -q '^PASS tb_xcheck control' $(XCHECK_RUN)

@@ -145,15 +145,15 @@ module tb_xcheck;
       check_port(0, "afe_vga_code", 1'b1, ^afe_vga_code === 1'bx);
       check_port(1, "afe_offset_code", 1'b1, ^afe_offset_code === 1'bx);
       check_port(2, "m_axis_llr_tvalid", 1'b1, ^m_axis_llr_tvalid === 1'bx);
-      check_port(3, "m_axis_llr_tdata", 1'b0, ^m_axis_llr_tdata === 1'bx);
-      check_port(4, "m_axis_llr_tkeep", 1'b0, ^m_axis_llr_tkeep === 1'bx);
-      check_port(5, "m_axis_llr_tlast", 1'b0, ^m_axis_llr_tlast === 1'bx);
-      check_port(6, "m_axis_llr_tuser", 1'b0, ^m_axis_llr_tuser === 1'bx);
+      check_port(3, "m_axis_llr_tdata", 1'b0, (m_axis_llr_tvalid === 1'b1) && (^m_axis_llr_tdata === 1'bx));
+      check_port(4, "m_axis_llr_tkeep", 1'b0, (m_axis_llr_tvalid === 1'b1) && (^m_axis_llr_tkeep === 1'bx));
+      check_port(5, "m_axis_llr_tlast", 1'b0, (m_axis_llr_tvalid === 1'b1) && (^m_axis_llr_tlast === 1'bx));
+      check_port(6, "m_axis_llr_tuser", 1'b0, (m_axis_llr_tvalid === 1'b1) && (^m_axis_llr_tuser === 1'bx));
       check_port(7, "m_axis_rllr_tvalid", 1'b1, ^m_axis_rllr_tvalid === 1'bx);
-      check_port(8, "m_axis_rllr_tdata", 1'b0, ^m_axis_rllr_tdata === 1'bx);
-      check_port(9, "m_axis_rllr_tkeep", 1'b0, ^m_axis_rllr_tkeep === 1'bx);
-      check_port(10, "m_axis_rllr_tlast", 1'b0, ^m_axis_rllr_tlast === 1'bx);
-      check_port(11, "m_axis_rllr_tuser", 1'b0, ^m_axis_rllr_tuser === 1'bx);
+      check_port(8, "m_axis_rllr_tdata", 1'b0, (m_axis_rllr_tvalid === 1'b1) && (^m_axis_rllr_tdata === 1'bx));
+      check_port(9, "m_axis_rllr_tkeep", 1'b0, (m_axis_rllr_tvalid === 1'b1) && (^m_axis_rllr_tkeep === 1'bx));
+      check_port(10, "m_axis_rllr_tlast", 1'b0, (m_axis_rllr_tvalid === 1'b1) && (^m_axis_rllr_tlast === 1'bx));
+      check_port(11, "m_axis_rllr_tuser", 1'b0, (m_axis_rllr_tvalid === 1'b1) && (^m_axis_rllr_tuser === 1'bx));
       check_port(12, "s_axis_ext_tready", 1'b1, ^s_axis_ext_tready === 1'bx);
       check_port(13, "s_apb_pready", 1'b1, ^s_apb_pready === 1'bx);
       check_port(14, "s_apb_prdata", 1'b0, ^s_apb_prdata === 1'bx);
@@ -316,7 +316,7 @@ module tb_xcheck;
                control_unknown, errors);
     end
     if (errors == 0 && data_unknown == 0) begin
-      $display("PASS tb_xcheck data: data outputs known from the first reset edge to cycle %0d", cycle);
+      $display("PASS tb_xcheck data: data outputs known where defined, from the first reset edge to cycle %0d", cycle);
     end else begin
       $display("FAIL tb_xcheck data: %0d unknown data samples, %0d failed checks", data_unknown,
                errors);
