@@ -94,7 +94,7 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x000``
      - ID
      - RO
-     - ``0x57524301``
+     - ``0x57524302``
      - ``31:8`` DEVICE, ``7:0`` VERSION
    * - ``0x004``
      - SCRATCH
@@ -195,7 +195,7 @@ parentheses is the ``cfg_`` port it drives.
      - ``0`` EN (``ta_en``), ``12:4`` THRESHOLD (``ta_threshold``),
        ``25:16`` HANGOVER (``ta_hangover``)
 
-ID holds the device code ``0x575243`` and the register map version, 1. CTRL
+ID holds the device code ``0x575243`` and the register map version, 2. CTRL
 enables the write-back of each adapting unit: the front end (WB_FE), timing
 recovery (WB_TR), the equalizer (WB_EQ) and the noise statistics (WB_NS). A
 record of a unit whose bit is 0 is discarded. Writing 1 to bit ``z`` of

@@ -157,7 +157,7 @@ module wrc_regs (
   `include "wrc_regs_global_fields.vh"
 
   localparam ZONES = 4;
-  localparam [31:0] ID_VALUE = 32'h5752_4301;
+  localparam [31:0] ID_VALUE = 32'h5752_4302;
 
   // regions, paddr[11:8]
   localparam [3:0] REGION_GLOBAL = 4'h0;

@@ -5,7 +5,7 @@
 
 /* global control and settings */
 #define WRC_ID                              0x000u
-#define WRC_ID_RESET                        0x57524301u
+#define WRC_ID_RESET                        0x57524302u
 #define WRC_ID_DEVICE_SHIFT                 8
 #define WRC_ID_DEVICE_MASK                  0xffffff00u
 #define WRC_ID_VERSION_SHIFT                0

@@ -17,7 +17,7 @@ typedef struct {
 
 /* global and status registers as the interface specification lists them */
 static const reg_entry_t global_table[] = {
-    {0x000, WRC_ACCESS_RO, 0x57524301u, 0xffffffffu},  /* ID */
+    {0x000, WRC_ACCESS_RO, 0x57524302u, 0xffffffffu},  /* ID */
     {0x004, WRC_ACCESS_RW, 0x00000000u, 0xffffffffu},  /* SCRATCH */
     {0x008, WRC_ACCESS_RW, 0x00000000u, 0x0000000fu},  /* CTRL */
     {0x00c, WRC_ACCESS_W1S, 0x00000000u, 0x0000000fu}, /* ZONE_UPDATE */
