@@ -142,7 +142,7 @@ built yet says so, and its test does not exist yet.
      - Each slot keeps one 32-sample word before bit 0.
      - ``top_replay_head_word`` (replays with zero priors equal their line
        packets bit for bit, one sector found on the alternate mark)
-   * - N1
+   * - T1
      - Two ready slots could hold the same tag after a re-read.
      - low
      - A new sector makes an older slot with the same tag not replayable.

@@ -277,9 +277,12 @@ merged, the lines of every row were pointed to the merged RTL, and ``make
 mutants`` ran the whole table of 53 rows in a clean ``.ci/run``: 38 were
 killed by their tests, 13 survived and are proved equivalent, and 2 survived
 and are waived. No row survived unexplained, none failed to build and no
-line was gone. The proofs themselves were not rerun on the merged RTL. A
-run of ``make mutant-proofs`` was started and stopped unfinished, because
-the first proof (M01, eqy) alone took more than 9 minutes.
+line was gone. The 13 proofs were then rerun on that merged RTL, each with
+its command from ``dv/mutants/equivalent.tsv`` (what ``make mutant-proofs``
+runs), and every one holds. They took 3 s to 31 minutes each, M01 (eqy)
+the longest at 1,861 s. None of their files changed after that, except
+``wrc_equalizer_lms.v``, which the proof of M33 reads as a black box, and
+the proof of M33 was rerun on the final equalizer and holds.
 
 M52, M72 and M74 were killed by ``bash dv/mutants/run.sh M52 M71 M72 M73
 M74`` on the read-back RTL. M71 survived that run, because the unit

@@ -1044,9 +1044,10 @@ previous update instead of the same one, as the NP-SOVA engine chapter
 requires. With moderate coefficients the survivors have merged 47 bits back,
 so no earlier test saw it. With the far-off predictors many branch metrics
 are limited and the survivors sometimes have not merged. The engine was
-fixed. The run then passes on the design before the read-back and record withholding: all 423,936 LLR beats and decision beats of its
-46 sectors match the detector model, and every record from the 39th sector
-on is within the chapter's tolerance. ``top_sova_far_predictors`` runs the
+fixed. The run then passes, on the design before the read-back and record
+withholding and again on the merged design with both: all 423,936 LLR beats
+and decision beats of its 46 sectors match the detector model, and every
+record from the 39th sector on is within the chapter's tolerance. ``top_sova_far_predictors`` runs the
 first four sectors in ``make test``.
 
 The table pool's storage was then narrowed to two reads a set (detector
