@@ -4,6 +4,14 @@ module wrc_llr_out_checker (
     input logic        s_beat_valid,
     input logic        s_beat_first,
     input logic        s_beat_last,
+    input logic [23:0] s_beat_llr,
+    input logic [ 3:0] s_beat_erase,
+    input logic [ 3:0] s_beat_keep,
+    input logic        s_beat_abort,
+    input logic [ 7:0] s_beat_tag,
+    input logic        truncated,
+    input logic        evt_overflow,
+    input logic        evt_drop,
     input logic        admitted,
     input logic        push,
     input logic [10:0] count,
@@ -72,6 +80,66 @@ module wrc_llr_out_checker (
       s_beat_valid && s_beat_last && !s_beat_first && admitted |-> push)
   else $error("wrc_llr_out: closing beat lost");
 
+  // written beats leave once, in order, with their fields; also proved in the line fifo formal wrapper
+  logic [52:0] written[$];
+  logic [52:0] entry;
+  logic        beat_ok;
+  logic [ 1:0] waited;
+  wire         transfer = tvalid && tready;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      entry[8*lane+:8] = {{2{s_beat_llr[6*lane+5]}}, s_beat_llr[6*lane+:6]};
+    end
+    entry[32+:4] = s_beat_last ? s_beat_keep : 4'hf;
+    entry[36] = s_beat_last;
+    entry[37+:8] = s_beat_tag;
+    entry[45+:4] = s_beat_erase;
+    entry[49] = s_beat_last && s_beat_abort;
+    entry[50] = s_beat_last && truncated;
+    entry[52:51] = 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    beat_ok <= 1'b1;
+    if (!rst_n) begin
+      written.delete();
+      waited <= '0;
+    end else begin
+      if (transfer) begin
+        beat_ok <= written.size() != 0 && written[0] == {tuser, tlast, tkeep, tdata};
+        if (written.size() != 0) void'(written.pop_front());
+      end
+      if (push) written.push_back(entry);
+      if (transfer || !tready || count == '0) waited <= '0;
+      else if (waited != 2'd3) waited <= waited + 2'd1;
+    end
+  end
+
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ok)
+  else $error("m_axis_llr: beat lost, repeated or changed in the fifo");
+
+  a_beat_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) waited != 2'd3)
+  else $error("m_axis_llr: beat held three cycles with tready high");
+
+  a_overflow_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_beat_valid && !s_beat_first && admitted && !push && !truncated |=> evt_overflow)
+  else $error("wrc_llr_out: beat dropped without an overflow event");
+
+  a_drop_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_beat_valid && s_beat_first && !push |=> evt_drop && evt_overflow)
+  else $error("wrc_llr_out: codeword dropped without a drop event");
+
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_beat_valid && !s_beat_last && !push && (s_beat_first || admitted) && !truncated |->
+      count >= 11'd1023)
+  else $error("wrc_llr_out: beat dropped with room in the fifo");
+
 endmodule
 
 bind wrc_llr_out wrc_llr_out_checker u_wrc_llr_out_checker (
@@ -80,6 +148,14 @@ bind wrc_llr_out wrc_llr_out_checker u_wrc_llr_out_checker (
     .s_beat_valid(s_beat_valid),
     .s_beat_first(s_beat_first),
     .s_beat_last (s_beat_last),
+    .s_beat_llr  (s_beat_llr),
+    .s_beat_erase(s_beat_erase),
+    .s_beat_keep (s_beat_keep),
+    .s_beat_abort(s_beat_abort),
+    .s_beat_tag  (s_beat_tag),
+    .truncated   (truncate_reg),
+    .evt_overflow(evt_llr_overflow),
+    .evt_drop    (evt_llr_drop),
     .admitted    (open_reg),
     .push        (push),
     .count       (count),
