@@ -10,7 +10,14 @@ module wrc_sample_buffer_checker (
     input logic       rb_ready,
     input logic [1:0] rd_valid,
     input logic       lock_valid,
-    input logic [1:0] lock_slot
+    input logic [1:0] lock_slot,
+    input logic       sos,
+    input logic [1:0] write_slot,
+    input logic       lookup_valid,
+    input logic [7:0] lookup_tag,
+    input logic       lookup_hit,
+    input logic [1:0] lookup_slot,
+    input logic       lookup_refused
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -68,6 +75,22 @@ module wrc_sample_buffer_checker (
       lock_valid |-> slot_state[2*lock_slot+:2] == STATE_READY)
   else $error("wrc_sample_buffer: lock of a slot that is not ready");
 
+  // exclusive ownership, also proved in the slots formal wrapper
+  a_sector_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sos |-> write_slot != 2'd3 && !held[write_slot])
+  else $error("wrc_sample_buffer: new sector given held slot %0d", write_slot);
+
+  a_reserve_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && lookup_hit && !lookup_refused |->
+      live(slot_state[2*int'(lookup_slot)+:2]) && slot_tag[8*int'(lookup_slot)+:8] == lookup_tag)
+  else $error("wrc_sample_buffer: reservation of slot %0d, not live with the tag", lookup_slot);
+
+  a_lock_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_valid |-> slot_tag[8*int'(lock_slot)+:8] == lookup_tag)
+  else $error("wrc_sample_buffer: lock of slot %0d with another tag", lock_slot);
+
   // port
   a_write_wins :
   assert property (@(posedge clk) disable iff (!rst_n) write_reg |-> rd_ready == 2'b00 && !rb_ready)
@@ -99,5 +122,12 @@ bind wrc_sample_buffer wrc_sample_buffer_checker u_wrc_sample_buffer_checker (
     .rb_ready     (rb_ready),
     .rd_valid     (rd_valid),
     .lock_valid   (lock_valid),
-    .lock_slot    (lock_slot)
+    .lock_slot    (lock_slot),
+    .sos          (word_sos),
+    .write_slot   (write_slot),
+    .lookup_valid (lookup_valid),
+    .lookup_tag   (lookup_tag),
+    .lookup_hit   (lookup_hit),
+    .lookup_slot  (lookup_slot),
+    .lookup_refused(lookup_refused)
 );
