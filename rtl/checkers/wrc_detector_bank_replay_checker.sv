@@ -17,7 +17,15 @@ module wrc_detector_bank_replay_checker (
     input logic [1:0] count1,
     input logic [1:0] inflight0,
     input logic [1:0] inflight1,
-    input logic [1:0] finish
+    input logic [1:0] finish,
+    input logic [7:0] half_busy,
+    input logic [3:0] running,
+    input logic [3:0] loading_mask,
+    input logic       placing,
+    input logic [1:0] target_engine,
+    input logic [3:0] replay_mask,
+    input logic       next_last,
+    input logic       prior_done
 );
 
   // codeword order, checked against a window count of its own
@@ -76,6 +84,22 @@ module wrc_detector_bank_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n) finish[1] |-> inflight1 == 2'd0)
   else $error("wrc_detector_bank_replay: stream 1 ended with reads in flight");
 
+  // engine ownership and priors, also proved in the dispatch formal wrapper
+  a_replay_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |->
+      half_busy[2*chosen+:2] == 2'b00 && !running[chosen] && !loading_mask[chosen] &&
+      !(placing && target_engine == chosen) && !replay_full[chosen] && !replay_mask[chosen])
+  else $error("wrc_detector_bank_replay: window dispatched to busy engine %0d", chosen);
+
+  a_line_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) placing |->
+      !replay_mask[target_engine] && !(dispatch && chosen == target_engine))
+  else $error("wrc_detector_bank_replay: line window placed on replay engine %0d", target_engine);
+
+  a_last_priors :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch && next_last |-> prior_done)
+  else $error("wrc_detector_bank_replay: last window dispatched before the packet's tlast");
+
 endmodule
 
 bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_bank_replay_checker (
@@ -97,5 +121,13 @@ bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_ba
     .count1        (g_stream[1].count_reg),
     .inflight0     (g_stream[0].inflight_reg),
     .inflight1     (g_stream[1].inflight_reg),
-    .finish        (stream_finish)
+    .finish        (stream_finish),
+    .half_busy     (half_busy),
+    .running       (running),
+    .loading_mask  (loading_mask),
+    .placing       (placing),
+    .target_engine (target_engine),
+    .replay_mask   (replay_mask),
+    .next_last     (next_last_reg),
+    .prior_done    (prior_done)
 );
