@@ -6,6 +6,15 @@ module wrc_reassembler_checker #(
     input logic                     clk,
     input logic                     rst_n,
     input logic [      ENGINES-1:0] s_pair_valid,
+    input logic [      ENGINES-1:0] s_pair_context,
+    input logic [   ENGINES*12-1:0] s_pair_llr,
+    input logic [    2*ENGINES-1:0] s_pair_dec,
+    input logic [    2*ENGINES-1:0] s_pair_erase,
+    input logic [      ENGINES-1:0] s_pair_codeword_end,
+    input logic [      ENGINES-1:0] s_pair_abort,
+    input logic [              1:0] s_order_engine,
+    input logic                     s_replay_order_valid,
+    input logic [              1:0] s_replay_order_engine,
     input logic [      ENGINES-1:0] s_pair_window_end,
     input logic [    2*ENGINES-1:0] s_pair_emit,
     input logic [ORDER_COUNT_W-1:0] line_order_count,
@@ -17,6 +26,13 @@ module wrc_reassembler_checker #(
     input logic                     m_line_first,
     input logic                     m_line_last,
     input logic [              7:0] m_line_tag,
+    input logic [             23:0] m_line_llr,
+    input logic [              3:0] m_line_erase,
+    input logic                     m_line_abort,
+    input logic [              3:0] m_dec_bits,
+    input logic [              3:0] m_replay_keep,
+    input logic [              3:0] m_replay_erase,
+    input logic                     m_replay_abort,
     input logic                     m_replay_valid,
     input logic                     m_replay_ready,
     input logic [             23:0] m_replay_llr,
@@ -40,6 +56,98 @@ module wrc_reassembler_checker #(
       line_tag  <= m_line_tag;
     end
   end
+
+  // reference stitching: the emitted lanes of every engine and context, taken in window order
+  typedef struct packed {
+    logic [5:0] llr;
+    logic       dec;
+    logic       erase;
+    logic       window_end;
+    logic       codeword_end;
+    logic       aborted;
+  } lane_t;
+
+  lane_t lanes[2][ENGINES][$];
+  logic [1:0] order[2][$];
+  logic  line_ok;
+  logic  replay_ok;
+
+  function automatic logic take_beat(input logic ctx, input logic [23:0] llr, input logic [3:0] erase,
+                                     input logic [3:0] dec, input logic check_dec,
+                                     input logic [3:0] keep, input logic last, input logic abort);
+    logic [1:0] engine;
+    int taken;
+    lane_t lane;
+    logic ok;
+    ok = 1'b1;
+    taken = 0;
+    lane = '0;
+    if (order[ctx].size() == 0) return 1'b0;
+    engine = order[ctx][0];
+    for (int k = 0; k < 4; k++) begin
+      if (lanes[ctx][engine].size() == 0) break;
+      lane = lanes[ctx][engine].pop_front();
+      taken++;
+      if (!keep[k] || llr[6*k+:6] != lane.llr || erase[k] != lane.erase) ok = 1'b0;
+      if (check_dec && dec[k] != lane.dec) ok = 1'b0;
+      if (lane.window_end) break;
+    end
+    if (taken != $countones(keep)) ok = 1'b0;
+    if (lane.window_end) begin
+      void'(order[ctx].pop_front());
+      if (last != lane.codeword_end || abort != (lane.codeword_end && lane.aborted)) ok = 1'b0;
+    end else if (last) begin
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    line_ok   <= 1'b1;
+    replay_ok <= 1'b1;
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        order[ctx].delete();
+        for (int engine = 0; engine < ENGINES; engine++) lanes[ctx][engine].delete();
+      end
+    end else begin
+      if (s_order_valid) order[s_order_context].push_back(s_order_engine);
+      if (s_replay_order_valid) order[1].push_back(s_replay_order_engine);
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (s_pair_valid[engine]) begin
+          for (int k = 0; k < 2; k++) begin
+            if (s_pair_emit[2*engine+k]) begin
+              lanes[s_pair_context[engine]][engine].push_back('{
+                  llr: s_pair_llr[12*engine+6*k+:6],
+                  dec: s_pair_dec[2*engine+k],
+                  erase: s_pair_erase[2*engine+k],
+                  window_end: s_pair_window_end[engine] &&
+                      (k == 1 || !s_pair_emit[2*engine+1]),
+                  codeword_end: s_pair_codeword_end[engine],
+                  aborted: s_pair_abort[engine]});
+            end
+          end
+        end
+      end
+      if (m_line_valid) begin
+        line_ok <= take_beat(1'b0, m_line_llr, m_line_erase, m_dec_bits, 1'b1, m_line_keep, m_line_last,
+                             m_line_abort);
+      end
+      if (m_replay_valid && m_replay_ready) begin
+        replay_ok <= take_beat(1'b1, m_replay_llr, m_replay_erase, 4'd0, 1'b0, m_replay_keep,
+                               m_replay_last, m_replay_abort);
+      end
+    end
+  end
+
+  // every emitted bit leaves once, in window order, also proved in the reassembler formal wrapper
+  a_line_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) line_ok)
+  else $error("wrc_reassembler: line beat differs from the engines' bits in window order");
+
+  a_replay_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_ok)
+  else $error("wrc_reassembler: replay beat differs from the engines' bits in window order");
 
   // window order queues
   a_line_order_room :
@@ -104,6 +212,15 @@ bind wrc_reassembler wrc_reassembler_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .s_pair_valid      (s_pair_valid),
+    .s_pair_context    (s_pair_context),
+    .s_pair_llr        (s_pair_llr),
+    .s_pair_dec        (s_pair_dec),
+    .s_pair_erase      (s_pair_erase),
+    .s_pair_codeword_end(s_pair_codeword_end),
+    .s_pair_abort      (s_pair_abort),
+    .s_order_engine    (s_order_engine),
+    .s_replay_order_valid(s_replay_order_valid),
+    .s_replay_order_engine(s_replay_order_engine),
     .s_pair_window_end (s_pair_window_end),
     .s_pair_emit       (s_pair_emit),
     .line_order_count  (g_context[0].order_count_reg),
@@ -115,6 +232,13 @@ bind wrc_reassembler wrc_reassembler_checker #(
     .m_line_first      (m_line_first),
     .m_line_last       (m_line_last),
     .m_line_tag        (m_line_tag),
+    .m_line_llr        (m_line_llr),
+    .m_line_erase      (m_line_erase),
+    .m_line_abort      (m_line_abort),
+    .m_dec_bits        (m_dec_bits),
+    .m_replay_keep     (m_replay_keep),
+    .m_replay_erase    (m_replay_erase),
+    .m_replay_abort    (m_replay_abort),
     .m_replay_valid    (m_replay_valid),
     .m_replay_ready    (m_replay_ready),
     .m_replay_llr      (m_replay_llr),
