@@ -734,8 +734,9 @@ Four-state checks
 
 Verilator simulates two states, with X and Z replaced by random or fixed
 values (``--x-assign unique --x-initial unique``). X is therefore checked in
-one place only: at the ports of ``wrc_top``, in a run of the RTL from X in
-Icarus Verilog (``dv/xcheck/tb_xcheck.v``). Every register and memory starts
+runs of the RTL from X in Icarus Verilog (``dv/xcheck/tb_xcheck.v``), at the
+ports of ``wrc_top`` and, in a second build, by the checkers' ``$isunknown``
+assertions. Every register and memory starts
 at X, and the inputs are driven to known idle values from time zero. The
 testbench holds ``rst_n`` low for 17 clock edges, releases it, reads ``ID``,
 writes and reads back ``SCRATCH``, writes ``IRQ_MASK``, and then drives 120
@@ -779,10 +780,270 @@ builds once. Compile and run took 148 s of CPU time in ``make test`` on the
 The testbench uses only the ports of ``wrc_top``, so that the synthesized
 netlist with the platform's cell models can take the place of the RTL, as a
 release needs. That run is not built.
-Icarus does not run the concurrent assertions of the bound checkers. The
-checkers' ``!$isunknown`` assertions are kept for a four-state gate-level run
-with SVA, which the project does not have, and they cannot fail in
-``make test``.
+Icarus does not run the concurrent assertions of the bound checkers, and it
+takes no ``bind``. The checkers' ``!$isunknown`` assertions are therefore run
+by a second build of the same testbench, ``xcheck_checkers``. The script
+``dv/xcheck/isunknown.py`` reads every checker under ``rtl/checkers``, takes
+each assertion whose property has the form
+``disable iff (!rst_n) [condition |->] !$isunknown(expression)``, replaces
+the checker's port names by the expressions of its ``bind`` statement and
+writes one clocked check for every instance of the bound module, found in
+the hierarchy that ``slang-hier`` prints. The checks sample at the rising
+edge, are active while the instance's ``rst_n`` and the condition are 1, and
+test the expression with a reduction XOR against X, because Icarus 13
+returns 1 from ``$isunknown`` of a concatenation of hierarchical names even
+when every bit is known. The generated module is written into the build
+folder and is not kept in the repository. An assertion of any other form, or
+one that names a checker signal that is not a port, is printed as
+``NOT TAKEN`` with its reason and fails nothing, and the run's last line
+counts them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - instances
+     - active in the run
+   * - ``wrc_aligner_checker.a_outputs_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_frontend_checker.a_codes_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_timing_checker.a_valids_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_timing_checker.a_word_known``
+     - 1
+     - while ``tr_valid`` is 1, 295 of the 417 cycles after the release
+   * - ``wrc_regs_checker.a_controls_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_noise_stats_checker.a_controls_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_sova_tables_checker.a_done_known``
+     - 1
+     - all 417 cycles after the release
+   * - ``wrc_llr_out_fifo_checker.a_controls_known``
+     - 9
+     - all 417 cycles after the release
+   * - ``wrc_ram_checker.a_enables_known``
+     - 17
+     - all 417 cycles after the release
+   * - ``wrc_ram_checker.a_wr_addr_known``, ``a_rd_addr_known``
+     - 17 each
+     - never, because no RAM is written or read in this run
+
+All 11 ``$isunknown`` assertions are taken, none is left out. The run has
+the stimulus of ``xcheck``, so no sector is framed, and the checks whose
+condition is a write, a read or a timing word are active only where the
+table says. The test fails on any X or Z found, on a run that ends before
+its summary line, and on an error of the generator or the build. With the
+aligner's overflow register reset to X in a copy of ``rtl``, the run fails on
+``wrc_aligner_checker.a_outputs_known`` in the first cycle after the release. It takes
+about 5 minutes of wall time in ``make test`` (compile and run) at a load average
+of about 17 on the 8-core machine.
+
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run.sh``) runs the SymbiYosys proofs in
+``dv/formal``, two at a time. Each proof has a wrapper that instantiates the
+unit at a small size, constrains its inputs with assumptions and keeps the
+bookkeeping that the property needs, such as a count of beats in flight or a
+beat picked freely and followed to the output. Yosys proves immediate
+assertions only, so every property is written in the wrapper as one boolean
+expression checked in every cycle after the wrapper's own reset. Each is also
+a concurrent assertion in the unit's bound checker, which runs in Verilator in
+``make test``. The target prints one ``PASS`` or ``FAIL`` line per proof with
+its wall time and a closing count, and it fails on a failed, undecided or
+errored proof, on a proof that passes ``FORMAL_TIMEOUT`` (540 s by default)
+and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - properties
+     - method
+     - time
+     - checker assertions
+   * - ``llr_out``
+     - ``wrc_llr_out`` with a 4-beat FIFO
+     - a beat picked freely among the written ones leaves after exactly the
+       beats written before it, with its LLRs, ``tkeep``, ``tlast``, tag,
+       erasures and flags as written; ``tvalid`` only with a beat in flight;
+       with a beat in the FIFO and ``tready`` high, a beat is transferred
+       within three cycles; every beat
+       that is not written raises the overflow event once per codeword, and a
+       dropped first beat the drop event; a data beat is dropped only when at
+       most one entry is free, and the closing beat of an admitted
+       codeword is always written
+     - ``abc pdr``, unbounded
+     - 164 s
+     - ``wrc_llr_out_checker``: ``a_beat_in_order``, ``a_beat_moves``,
+       ``a_overflow_flagged``, ``a_drop_flagged``, ``a_data_room``,
+       ``a_close_fits``
+   * - ``llr_out_replay``
+     - ``wrc_llr_out_replay`` with 4 entries
+     - the picked beat leaves after exactly the beats accepted before it, with
+       its fields; ``s_beat_ready`` exactly while an entry is free;
+       ``tvalid`` exactly while a beat is held; ``evt_replay_done`` on the
+       transfer of ``tlast``
+     - ``abc pdr``, unbounded
+     - 102 s
+     - ``wrc_llr_out_replay_checker``: ``a_beat_in_order``,
+       ``a_ready_with_room``, ``a_valid_with_count``, ``a_done_on_last``
+   * - ``slots``
+     - ``wrc_sample_buffer_slots`` (3 slots) and ``wrc_ext_in`` with the
+       prior ring's read data left free
+     - a new sector never takes a locked or reserved slot, nor the slot of
+       the loading replay, and always finds a slot; a lookup reserves only a
+       slot that is writing or ready and holds the packet's tag; a lock only
+       a ready slot with the packet's tag; at most one slot locked, one
+       reserved and two held
+     - ``abc pdr``, unbounded
+     - 8 s
+     - ``wrc_sample_buffer_checker``: ``a_sector_not_held``,
+       ``a_reserve_live``, ``a_lock_tag``, ``a_lock_ready``,
+       ``a_one_locked``, ``a_one_reserved``, ``a_two_held``
+   * - ``dispatch``
+     - ``wrc_scheduler`` and ``wrc_detector_bank_replay`` (4 engines) with
+       the engine state free
+     - a replay window is opened only on an engine that, in its dispatch
+       cycle, had both halves free, ran no window, held no open line window,
+       was not the line target and had fewer than two reserved replay
+       windows; a line window is never placed on an engine that a replay
+       window holds or takes in the same cycle; the last window of a replay
+       is dispatched only after the packet's ``tlast``
+     - k-induction (``smtbmc yices``, depth 3)
+     - 5 s
+     - ``wrc_detector_bank_replay_checker``: ``a_replay_idle``,
+       ``a_line_apart``, ``a_last_priors``
+   * - ``reassembler``
+     - ``wrc_reassembler`` with 2 engines, beat buffers of 2 beats and
+       order queues of 2 windows
+     - on both streams every kept lane carries the next bit position of its
+       codeword, ``tkeep`` is packed and full before the closing beat, the
+       closing beat holds the codeword's last bit in its last kept lane and
+       no earlier beat reaches it, bit 0 carries the first flag, each
+       codeword keeps its own tag and has its abort flag on the closing beat
+       only, every lane carries the erasure mark of its own context, the line
+       decisions mark only the codeword's last bit, and a stalled replay beat
+       holds
+     - bounded (``abc bmc3``), 14 steps, 12 cycles after the wrapper's reset
+     - 74 s
+     - ``wrc_reassembler_checker``: ``a_line_in_order``,
+       ``a_replay_in_order``, ``a_replay_holds``
+
+The checker assertions state the same properties over the full-size unit in
+simulation, the FIFO ones against a queue of the beats written. The
+wrappers' helper assertions that only bound their own counts or strengthen
+the induction (the replay unit's window count and the geometry of its next
+window) have no checker counterpart.
+
+The times are wall times of one ``make formal`` on the 8-core machine at a
+load average of about 21, 3 minutes for the whole target. ``abc pdr`` took
+35 s to 47 s for the two FIFO proofs at lower load.
+
+The reassembler wrapper plays the engines and the window order. Windows are
+eight bits and the last window of a codeword holds one to eight, so a window
+takes two beats and every codeword ends in a partial or full beat. Codewords
+are at most 24 bits, each engine holds at most one reserved window of each
+context (the bank allows two), line and replay windows share an engine, an
+engine sends a pair in any cycle and ``m_replay_ready`` changes freely. A
+window's bits carry their position in the LLR field and the last bit of a
+codeword is marked in the decision, which the wrapper compares against its
+own count of positions on each stream. The proof is bounded. At this size a
+bit leaves the unit at most five cycles after its pair when its window heads
+the order queue and the replay stream is ready (packing register, buffer
+write, fetch, output stage, beat register). In the 12 cycles after
+the reset each engine can send 12 pairs, three windows, which covers codewords of
+two and three windows on both engines that finish out of order, partial beats
+at codeword ends, both contexts on one engine, full beat buffers and order
+queues and a wrap of every buffer and queue pointer. A failure that needs a
+longer run is not excluded. Step 15 alone took more than a minute, so the
+depth is held at 14. ``abc pdr`` ran for about 10 minutes at this size
+with four-bit windows and at a larger one (order queues of 4, two reserved
+windows) without deciding the unbounded property.
+
+The other wrappers assume what the surrounding units guarantee and no more. The
+line FIFO takes codewords one after another with ``tkeep`` packed on the
+closing beat. The replay FIFO's source holds a stalled beat. The slot proof
+lets the sector boundaries, the table-set results, the line overflows, the
+extrinsic stream and the ring base change freely, and it ends a replay only
+while one loads. The dispatch proof places a line window only on the
+scheduler's target, returns only reservations that are held, starts one
+replay at a time and keeps codeword lengths within 36,864 bits.
+
+``dv/formal/fault.sh`` plants one fault in a copy of ``rtl`` and runs one
+proof on the copy. It is not part of ``make formal``. Each proof failed on
+the faults below.
+
+* ``llr_out``: the overflow flag of the closing beat set without a lost beat
+  (``s_beat_last & truncate_reg`` changed to ``s_beat_last``) fails
+  ``a_tracked_beat`` at step 5, and a head beat dropped without ``tready``
+  (``head_valid_reg & pop_ready`` changed to ``head_valid_reg``) fails
+  ``a_tracked_beat`` at step 6.
+* ``llr_out_replay``: ``s_beat_ready`` also with the FIFO full
+  (``count_reg < DEPTH`` changed to ``<=``) fails ``a_ready_with_room`` at
+  step 6.
+* ``slots``: the allocation without its ``!held`` term, a lock of a slot that
+  is not ready, and a lookup that matches any slot that is not free each fail
+  the proof.
+* ``dispatch``: a replay candidate without ``!running`` fails
+  ``a_replay_idle``, and a scheduler that places line windows on an engine
+  with ``replay_mask`` set fails ``a_line_apart``.
+* ``reassembler``: the order queue popped on every beat instead of on the
+  window's last beat (``take & head_entry[ENTRY_WINDOW_END]`` changed to
+  ``take``) fails the proof.
+
+Two faults planted in ``wrc_llr_out_fifo`` left ``llr_out`` passing, and
+both are equivalent to the design: the spare entry never fills while a
+fetch is in flight, and while the spare entry is valid the RAM's read
+register holds the same word, so taking the head from the read register
+instead of the spare changes nothing.
+
+Not proved
+~~~~~~~~~~
+
+The spread of the path metrics (``wrc_sova_acs``) is not proved. The wrapper
+``dv/formal/open/wrc_sova_acs_formal.sv`` asserts, for the full-size ACS
+with any branch inputs, that valid metrics differ by at most 1,020 modulo
+4,096, that candidates of one compare differ by at most 1,530, that no
+radix-4 sum exceeds 510 and that states with the same four predecessors stay
+within 510 of each other and share validity after the first step. The last
+two make the property inductive in one step, because the states of one class
+take their minimum over the same four predecessors and every such set holds
+one state of each class. No solver decided the step. Without the class terms, the
+full-size step ran 10 minutes with bitwuzla and 400 s each with yices and
+boolector without a result. With them, bitwuzla ran 4 minutes on a copy whose
+branch and path metrics were made 4 and 8 bits wide and yices 9 minutes on a
+3 and 8-bit copy before they were stopped, and the full-size wrapper as kept
+was run for one minute. ``abc pdr`` on the 3 and 8-bit copy was stopped after
+2 minutes in its second frame. Bounded runs from reset got to step 6 at full
+size in 4 minutes and to step 4 on the copy (``abc bmc3``), short of the first
+modulo wrap. The copies were not kept. The wrapper is kept outside ``make formal`` and can be run
+with ``sby -f dv/formal/open/sova_acs.sby``. The property is checked in
+simulation only, by ``a_spread`` and ``a_candidate_gap`` of the bound
+``wrc_sova_acs_checker`` in every test that runs an engine.
+
+Progress is not proved. That a line window finds an input half and starts
+within 320 cycles of its first sample, and that a replay finishes within a
+bound once its priors are loaded, depend on the run length of a window, and
+``wrc_window_loader``, ``wrc_detector_bank_lane`` and
+``wrc_detector_bank_replay`` fix the window at 512 bits and 320 engine
+cycles with no parameter for a small size, while the lane holds a full
+``wrc_sova_engine``. The ``dispatch`` proof covers the engine choice only.
+The 320-cycle start bound is asserted in simulation by ``a_start_bound`` of
+``wrc_detector_bank_lane_checker``, and no assertion states a replay's
+completion bound; the replay time is measured by ``top_replay_time``.
+
+The ``slots`` proof follows the interface specification (Sample buffer
+slots), under which a waiting packet reserves a slot that is writing or
+ready, and locks it only once it is ready.
 
 Replay path
 -----------

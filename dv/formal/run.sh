@@ -3,7 +3,7 @@
 set -u
 build=${BUILD:-build}/formal
 jobs=${FORMAL_JOBS:-2}
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-540}
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
@@ -14,6 +14,7 @@ if ! command -v sby >/dev/null 2>&1; then
 fi
 
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 rm -f "$build"/*.result
 mapfile -t proofs < <(cd "$here" && ls ./*.sby | sed 's#^\./##; s#\.sby$##' | sort)
 if [ "${#proofs[@]}" -eq 0 ]; then
