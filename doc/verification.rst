@@ -872,15 +872,16 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
      - checker assertions
    * - ``llr_out``
      - ``wrc_llr_out`` with a 4-beat FIFO
-     - a beat picked freely among the written ones leaves after exactly the
-       beats written before it, with its LLRs, ``tkeep``, ``tlast``, tag,
-       erasures and flags as written; ``tvalid`` only with a beat in flight;
-       with a beat in the FIFO and ``tready`` high, a beat is transferred
-       within three cycles; every beat
-       that is not written raises the overflow event once per codeword, and a
-       dropped first beat the drop event; a data beat is dropped only when at
-       most one entry is free, and the closing beat of an admitted
-       codeword is always written
+     - * A beat picked freely among the written ones leaves after exactly the
+         beats written before it, with its LLRs, ``tkeep``, ``tlast``, tag,
+         erasures and flags as written.
+       * ``tvalid`` only with a beat in flight.
+       * With a beat in the FIFO and ``tready`` high, a beat is transferred
+         within three cycles.
+       * Every beat that is not written raises the overflow event once per
+         codeword, and a dropped first beat the drop event.
+       * A data beat is dropped only when at most one entry is free, and the
+         closing beat of an admitted codeword is always written.
      - ``abc pdr``, unbounded
      - 164 s
      - ``wrc_llr_out_checker``: ``a_beat_in_order``, ``a_beat_moves``,
@@ -888,10 +889,11 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
        ``a_close_fits``
    * - ``llr_out_replay``
      - ``wrc_llr_out_replay`` with 4 entries
-     - the picked beat leaves after exactly the beats accepted before it, with
-       its fields; ``s_beat_ready`` exactly while an entry is free;
-       ``tvalid`` exactly while a beat is held; ``evt_replay_done`` on the
-       transfer of ``tlast``
+     - * The picked beat leaves after exactly the beats accepted before it, with
+         its fields.
+       * ``s_beat_ready`` exactly while an entry is free.
+       * ``tvalid`` exactly while a beat is held.
+       * ``evt_replay_done`` on the transfer of ``tlast``.
      - ``abc pdr``, unbounded
      - 102 s
      - ``wrc_llr_out_replay_checker``: ``a_beat_in_order``,
@@ -899,11 +901,12 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
    * - ``slots``
      - ``wrc_sample_buffer_slots`` (3 slots) and ``wrc_ext_in`` with the
        prior ring's read data left free
-     - a new sector never takes a locked or reserved slot, nor the slot of
-       the loading replay, and always finds a slot; a lookup reserves only a
-       slot that is writing or ready and holds the packet's tag; a lock only
-       a ready slot with the packet's tag; at most one slot locked, one
-       reserved and two held
+     - * A new sector never takes a locked or reserved slot, nor the slot of the
+         loading replay, and always finds a slot.
+       * A lookup reserves only a slot that is writing or ready and holds the
+         packet's tag.
+       * A lock takes only a ready slot with the packet's tag.
+       * At most one slot locked, one reserved and two held.
      - ``abc pdr``, unbounded
      - 8 s
      - ``wrc_sample_buffer_checker``: ``a_sector_not_held``,
@@ -912,31 +915,37 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
    * - ``dispatch``
      - ``wrc_scheduler`` and ``wrc_detector_bank_replay`` (4 engines) with
        the engine state free
-     - a replay window is opened only on an engine that, in its dispatch
-       cycle, had both halves free, ran no window, held no open line window,
-       was not the line target and had fewer than two reserved replay
-       windows; a line window is never placed on an engine that a replay
-       window holds or takes in the same cycle; the last window of a replay
-       is dispatched only after the packet's ``tlast``
+     - * A replay window is opened only on an engine that, in its dispatch
+         cycle, had both halves free, ran no window, held no open line window,
+         was not the line target and had fewer than two reserved replay windows.
+       * A line window is never placed on an engine that a replay window holds
+         or takes in the same cycle.
+       * The last window of a replay is dispatched only after the packet's
+         ``tlast``.
+       * A window that meets every dispatch condition (priors loaded, a stream
+         free, an idle engine) waits at most one cycle.
      - k-induction (``smtbmc yices``, depth 3)
      - 5 s
      - ``wrc_detector_bank_replay_checker``: ``a_replay_idle``,
-       ``a_line_apart``, ``a_last_priors``
+       ``a_line_apart``, ``a_last_priors``, ``a_dispatch_prompt``
    * - ``reassembler``
      - ``wrc_reassembler`` with 2 engines, beat buffers of 2 beats and
        order queues of 2 windows
-     - on both streams every kept lane carries the next bit position of its
-       codeword, ``tkeep`` is packed and full before the closing beat, the
-       closing beat holds the codeword's last bit in its last kept lane and
-       no earlier beat reaches it, bit 0 carries the first flag, each
-       codeword keeps its own tag and has its abort flag on the closing beat
-       only, every lane carries the erasure mark of its own context, the line
-       decisions mark only the codeword's last bit, and a stalled replay beat
-       holds
+     - * On both streams every kept lane carries the next bit position of its
+         codeword, and ``tkeep`` is packed and full before the closing beat.
+       * The closing beat holds the codeword's last bit in its last kept lane,
+         and no earlier beat reaches it.
+       * Bit 0 carries the first flag, each codeword keeps its own tag, and the
+         abort flag is on the closing beat only.
+       * Every lane carries the erasure mark of its own context, and the line
+         decisions mark only the codeword's last bit.
+       * A stalled replay beat holds.
      - bounded (``abc bmc3``), 14 steps, 12 cycles after the wrapper's reset
      - 74 s
      - ``wrc_reassembler_checker``: ``a_line_in_order``,
-       ``a_replay_in_order``, ``a_replay_holds``
+       ``a_replay_in_order``, ``a_line_first``, ``a_line_tag``,
+       ``a_replay_holds``, and ``a_one_tag`` of
+       ``wrc_llr_out_replay_checker`` for the replay tag
 
 The checker assertions state the same properties over the full-size unit in
 simulation, the FIFO ones against a queue of the beats written. The
@@ -995,7 +1004,9 @@ the faults below.
   the proof.
 * ``dispatch``: a replay candidate without ``!running`` fails
   ``a_replay_idle``, and a scheduler that places line windows on an engine
-  with ``replay_mask`` set fails ``a_line_apart``.
+  with ``replay_mask`` set fails ``a_line_apart``, and a replay unit that
+  holds its dispatch while either replay stream is active fails
+  ``a_dispatch_prompt``.
 * ``reassembler``: the order queue popped on every beat instead of on the
   window's last beat (``take & head_entry[ENTRY_WINDOW_END]`` changed to
   ``take``) fails the proof.
@@ -1017,16 +1028,16 @@ radix-4 sum exceeds 510 and that states with the same four predecessors stay
 within 510 of each other and share validity after the first step. The last
 two make the property inductive in one step, because the states of one class
 take their minimum over the same four predecessors and every such set holds
-one state of each class. No solver decided the step. Without the class terms, the
-full-size step ran 10 minutes with bitwuzla and 400 s each with yices and
+one state of each class. No solver decided the step. Without the class
+terms, the full-size step ran 10 minutes with bitwuzla and 400 s each with yices and
 boolector without a result. With them, bitwuzla ran 4 minutes on a copy whose
 branch and path metrics were made 4 and 8 bits wide and yices 9 minutes on a
 3 and 8-bit copy before they were stopped, and the full-size wrapper as kept
 was run for one minute. ``abc pdr`` on the 3 and 8-bit copy was stopped after
 2 minutes in its second frame. Bounded runs from reset got to step 6 at full
 size in 4 minutes and to step 4 on the copy (``abc bmc3``), short of the first
-modulo wrap. The copies were not kept. The wrapper is kept outside ``make formal`` and can be run
-with ``sby -f dv/formal/open/sova_acs.sby``. The property is checked in
+modulo wrap. The copies were not kept. The wrapper is kept outside
+``make formal`` and runs with ``sby -f sova_acs.sby`` in ``dv/formal/open``. The property is checked in
 simulation only, by ``a_spread`` and ``a_candidate_gap`` of the bound
 ``wrc_sova_acs_checker`` in every test that runs an engine.
 
@@ -1036,10 +1047,12 @@ bound once its priors are loaded, depend on the run length of a window, and
 ``wrc_window_loader``, ``wrc_detector_bank_lane`` and
 ``wrc_detector_bank_replay`` fix the window at 512 bits and 320 engine
 cycles with no parameter for a small size, while the lane holds a full
-``wrc_sova_engine``. The ``dispatch`` proof covers the engine choice only.
-The 320-cycle start bound is asserted in simulation by ``a_start_bound`` of
-``wrc_detector_bank_lane_checker``, and no assertion states a replay's
-completion bound; the replay time is measured by ``top_replay_time``.
+``wrc_sova_engine``. The ``dispatch`` proof covers the engine choice and the
+dispatch of a window whose conditions are met, not the time until an engine
+becomes idle. The 320-cycle start bound is asserted in simulation by
+``a_start_bound`` of ``wrc_detector_bank_lane_checker``, and no assertion
+states a replay's completion bound. The replay time is measured by
+``top_replay_time``.
 
 The ``slots`` proof follows the interface specification (Sample buffer
 slots), under which a waiting packet reserves a slot that is writing or

@@ -164,8 +164,15 @@ module wrc_dispatch_formal (
     done_reg <= prior_done;
   end
 
+  // a window that meets every dispatch condition waits at most one cycle
+  wire due = u_replay.active_reg && u_replay.window_reg < u_replay.total_reg &&
+      u_replay.priors_loaded && u_replay.stream_free && u_replay.found;
+  logic due_reg;
+  always_ff @(posedge clk) due_reg <= rst_n && due && !dispatch;
+
   always_comb begin
     if (rst_n) begin
+      a_dispatch_prompt : assert (!(due_reg && due) || dispatch);
       a_open_dispatched : assert (open_valid == chose_reg);
       a_open_engine : assert (!open_valid || open_engine == chosen_reg);
       a_replay_idle : assert (!open_valid || idle_reg);

@@ -25,7 +25,8 @@ module wrc_detector_bank_replay_checker (
     input logic [1:0] target_engine,
     input logic [3:0] replay_mask,
     input logic       next_last,
-    input logic       prior_done
+    input logic       prior_done,
+    input logic       active
 );
 
   // codeword order, checked against a window count of its own
@@ -96,6 +97,13 @@ module wrc_detector_bank_replay_checker (
       !replay_mask[target_engine] && !(dispatch && chosen == target_engine))
   else $error("wrc_detector_bank_replay: line window placed on replay engine %0d", target_engine);
 
+  // a window that meets every dispatch condition waits at most one cycle
+  wire due = active && window < total && priors_loaded && !(&stream_active) && |candidate;
+
+  a_dispatch_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) due && !dispatch |=> !due || dispatch)
+  else $error("wrc_detector_bank_replay: window ready for dispatch waited two cycles");
+
   a_last_priors :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch && next_last |-> prior_done)
   else $error("wrc_detector_bank_replay: last window dispatched before the packet's tlast");
@@ -129,5 +137,6 @@ bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_ba
     .target_engine (target_engine),
     .replay_mask   (replay_mask),
     .next_last     (next_last_reg),
-    .prior_done    (prior_done)
+    .prior_done    (prior_done),
+    .active        (active_reg)
 );

@@ -15,7 +15,8 @@ module wrc_llr_out_replay_checker (
     input logic [31:0] tdata,
     input logic [ 3:0] tkeep,
     input logic        tlast,
-    input logic [15:0] tuser
+    input logic [15:0] tuser,
+    input logic        evt_replay_done
 );
 
   logic       in_packet;
@@ -106,6 +107,10 @@ module wrc_llr_out_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n) s_beat_ready == (count < 5'd16))
   else $error("wrc_llr_out_replay: ready does not follow the fifo level");
 
+  a_done_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_replay_done == (tvalid && tready && tlast))
+  else $error("wrc_llr_out_replay: replay done event without the transfer of tlast");
+
   a_valid_with_count :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid == (count != 5'd0))
   else $error("m_axis_rllr: tvalid does not follow the fifo level");
@@ -129,5 +134,6 @@ bind wrc_llr_out_replay wrc_llr_out_replay_checker u_wrc_llr_out_replay_checker 
     .tdata (m_axis_rllr_tdata),
     .tkeep (m_axis_rllr_tkeep),
     .tlast (m_axis_rllr_tlast),
-    .tuser (m_axis_rllr_tuser)
+    .tuser (m_axis_rllr_tuser),
+    .evt_replay_done(evt_replay_done)
 );
