@@ -883,7 +883,7 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
        * A data beat is dropped only when at most one entry is free, and the
          closing beat of an admitted codeword is always written.
      - ``abc pdr``, unbounded
-     - 164 s
+     - 122 to 164 s
      - ``wrc_llr_out_checker``: ``a_beat_in_order``, ``a_beat_moves``,
        ``a_overflow_flagged``, ``a_drop_flagged``, ``a_data_room``,
        ``a_close_fits``
@@ -895,7 +895,7 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
        * ``tvalid`` exactly while a beat is held.
        * ``evt_replay_done`` on the transfer of ``tlast``.
      - ``abc pdr``, unbounded
-     - 102 s
+     - 75 to 102 s
      - ``wrc_llr_out_replay_checker``: ``a_beat_in_order``,
        ``a_ready_with_room``, ``a_valid_with_count``, ``a_done_on_last``
    * - ``slots``
@@ -908,7 +908,7 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
        * A lock takes only a ready slot with the packet's tag.
        * At most one slot locked, one reserved and two held.
      - ``abc pdr``, unbounded
-     - 8 s
+     - 4 to 8 s
      - ``wrc_sample_buffer_checker``: ``a_sector_not_held``,
        ``a_reserve_live``, ``a_lock_tag``, ``a_lock_ready``,
        ``a_one_locked``, ``a_one_reserved``, ``a_two_held``
@@ -925,7 +925,7 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
        * A window that meets every dispatch condition (priors loaded, a stream
          free, an idle engine) waits at most one cycle.
      - k-induction (``smtbmc yices``, depth 3)
-     - 5 s
+     - 4 to 5 s
      - ``wrc_detector_bank_replay_checker``: ``a_replay_idle``,
        ``a_line_apart``, ``a_last_priors``, ``a_dispatch_prompt``
    * - ``reassembler``
@@ -941,7 +941,7 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
          decisions mark only the codeword's last bit.
        * A stalled replay beat holds.
      - bounded (``abc bmc3``), 14 steps, 12 cycles after the wrapper's reset
-     - 74 s
+     - 56 to 74 s
      - ``wrc_reassembler_checker``: ``a_line_in_order``,
        ``a_replay_in_order``, ``a_line_first``, ``a_line_tag``,
        ``a_replay_holds``, and ``a_one_tag`` of
@@ -953,8 +953,9 @@ wrappers' helper assertions that only bound their own counts or strengthen
 the induction (the replay unit's window count and the geometry of its next
 window) have no checker counterpart.
 
-The times are wall times of one ``make formal`` on the 8-core machine at a
-load average of about 21, 3 minutes for the whole target. ``abc pdr`` took
+The times are wall times of two runs of ``make formal`` on the 8-core
+machine at load averages between 21 and 27, which took 2 minutes 15 s and
+3 minutes for the whole target. ``abc pdr`` took
 35 s to 47 s for the two FIFO proofs at lower load.
 
 The reassembler wrapper plays the engines and the window order. Windows are
