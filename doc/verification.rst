@@ -1010,7 +1010,9 @@ the faults below.
   ``a_dispatch_prompt``.
 * ``reassembler``: the order queue popped on every beat instead of on the
   window's last beat (``take & head_entry[ENTRY_WINDOW_END]`` changed to
-  ``take``) fails the proof.
+  ``take``) fails the proof. With the same fault in a copy,
+  ``det_bank_overflow`` stops on ``a_line_in_order`` of the reassembler
+  checker at cycle 791, ahead of every other checker.
 
 Two faults planted in ``wrc_llr_out_fifo`` left ``llr_out`` passing, and
 both are equivalent to the design: the spare entry never fills while a
