@@ -841,9 +841,9 @@ condition is a write, a read or a timing word are active only where the
 table says. The test fails on any X or Z found, on a run that ends before
 its summary line, and on an error of the generator or the build. With the
 aligner's overflow register reset to X in a copy of ``rtl``, the run fails on
-``wrc_aligner_checker.a_outputs_known`` in the first cycle after the release. It takes
-about 5 minutes of wall time in ``make test`` (compile and run) at a load average
-of about 17 on the 8-core machine.
+``wrc_aligner_checker.a_outputs_known`` in the first cycle after the release. It took
+121 s of wall time in ``make test`` (compile and run) at a load average of
+about 26 on the 8-core machine, and 5 minutes in an earlier run at about 17.
 
 Formal proofs
 -------------
