@@ -8,3 +8,6 @@ checkers/wrc_scheduler_checker.sv
 checkers/wrc_table_pool_checker.sv
 checkers/wrc_detector_bank_lane_checker.sv
 checkers/wrc_detector_bank_checker.sv
+checkers/wrc_llr_out_cover.sv
+checkers/wrc_table_pool_cover.sv
+checkers/wrc_window_loader_cover.sv

@@ -1,2 +1,3 @@
 checkers/wrc_sample_buffer_checker.sv
 checkers/wrc_ext_in_checker.sv
+checkers/wrc_sample_buffer_cover.sv

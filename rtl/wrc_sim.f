@@ -9,3 +9,4 @@
 -F detector_sim.f
 -F noise_sim.f
 -F sample_buffer_sim.f
+checkers/wrc_top_cover.sv

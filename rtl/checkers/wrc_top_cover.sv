@@ -1,0 +1,189 @@
+module wrc_top_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        adc_valid,
+    input logic        read_gate,
+    input logic        m_axis_llr_tvalid,
+    input logic        m_axis_llr_tready,
+    input logic        m_axis_llr_tlast,
+    input logic [15:0] m_axis_llr_tuser,
+    input logic        m_axis_rllr_tvalid,
+    input logic        m_axis_rllr_tready,
+    input logic        m_axis_rllr_tlast,
+    input logic        s_axis_ext_tvalid,
+    input logic        s_axis_ext_tready,
+    input logic        s_axis_ext_tlast,
+    input logic        s_apb_psel,
+    input logic        irq,
+    input logic        sos_pulse,
+    input logic [ 1:0] sos_zone,
+    input logic [ 3:0] zone_freq_learned,
+    input logic        wb_eq_valid,
+    input logic        cfg_eq_adapt_taps,
+    input logic [15:0] cfg_codeword_length,
+    input logic        tr_track,
+    input logic        evt_ta,
+    input logic        evt_alternate,
+    input logic        evt_abort,
+    input logic        evt_abort_early,
+    input logic        evt_llr_overflow,
+    input logic        evt_llr_drop
+);
+
+  localparam int TUSER_ABORT = 12;
+  localparam int TUSER_OVERFLOW = 13;
+  localparam logic [15:0] CODEWORD_MAX = 16'd36864;
+  localparam logic [15:0] GATE_WAIT = 16'd64;
+  localparam logic [15:0] IDLE_WAIT = 16'd400;
+
+  logic llr_open;
+  logic rllr_open;
+  logic ext_open;
+  logic llr_close;
+  logic rllr_beat;
+  logic [15:0] gate_cycles;
+  logic [15:0] idle_cycles;
+  logic [ 1:0] zone_before;
+  logic        zone_seen;
+
+  assign llr_close = m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tlast;
+  assign rllr_beat = m_axis_rllr_tvalid && m_axis_rllr_tready;
+
+  // packets open on each stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      llr_open <= 1'b0;
+      rllr_open <= 1'b0;
+      ext_open <= 1'b0;
+    end else begin
+      if (m_axis_llr_tvalid && m_axis_llr_tready) llr_open <= !m_axis_llr_tlast;
+      if (rllr_beat) rllr_open <= !m_axis_rllr_tlast;
+      if (s_axis_ext_tvalid && s_axis_ext_tready) ext_open <= !s_axis_ext_tlast;
+    end
+  end
+
+  // cycles with the gate high, and with it low since its fall
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_cycles <= '0;
+      idle_cycles <= '0;
+    end else begin
+      gate_cycles <= read_gate ? gate_cycles + 16'(gate_cycles != 16'hffff) : '0;
+      idle_cycles <= read_gate ? '0 : idle_cycles + 16'(idle_cycles != 16'hffff);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zone_before <= '0;
+      zone_seen <= 1'b0;
+    end else if (sos_pulse) begin
+      zone_before <= sos_zone;
+      zone_seen <= 1'b1;
+    end
+  end
+
+  // reset in mid-traffic, every stream
+  c_reset_adc_stream :
+  cover property (@(posedge clk) rst_n && read_gate && adc_valid ##1 !rst_n);
+  c_reset_llr_packet :
+  cover property (@(posedge clk) rst_n && (llr_open || m_axis_llr_tvalid) ##1 !rst_n);
+  c_reset_rllr_packet :
+  cover property (@(posedge clk) rst_n && (rllr_open || m_axis_rllr_tvalid) ##1 !rst_n);
+  c_reset_ext_packet :
+  cover property (@(posedge clk) rst_n && (ext_open || s_axis_ext_tvalid) ##1 !rst_n);
+  c_reset_apb_transfer :
+  cover property (@(posedge clk) rst_n && s_apb_psel ##1 !rst_n);
+  c_reset_irq_high :
+  cover property (@(posedge clk) rst_n && irq ##1 !rst_n);
+
+  // an access in the first cycle after a reset
+  c_apb_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && s_apb_psel);
+  c_ext_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && s_axis_ext_tvalid);
+  c_adc_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && read_gate && adc_valid);
+
+  // corner cases of the requirements
+  c_alternate_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_alternate);
+  c_asperity_mid_sector :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_ta && gate_cycles > GATE_WAIT);
+  c_gate_drop_mid_codeword :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_abort);
+  c_gate_drop_before_codeword :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_abort_early);
+  c_ext_stall_rllr_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ext_open && !s_axis_ext_tvalid && m_axis_rllr_tvalid && !m_axis_rllr_tready);
+  c_ext_stall_both_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ext_open && !s_axis_ext_tvalid && m_axis_rllr_tvalid && !m_axis_rllr_tready &&
+      m_axis_llr_tvalid && !m_axis_llr_tready);
+  c_ext_waits_rllr_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axis_ext_tvalid && !s_axis_ext_tready && m_axis_rllr_tvalid && !m_axis_rllr_tready);
+
+  // design-review cases
+  c_r1_packet_closes_in_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_close && idle_cycles > IDLE_WAIT);
+  c_r2_packet_overflow_flag :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_close && m_axis_llr_tuser[TUSER_OVERFLOW]);
+  c_r2_codeword_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_llr_drop);
+  c_r2_overflow_event :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_llr_overflow);
+  c_r3_zone_change_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sos_pulse && zone_seen && sos_zone != zone_before && llr_open);
+  c_r4_eq_write_back_adapting :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_eq_valid && cfg_eq_adapt_taps);
+  c_r5_r15_abort_on_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_close && m_axis_llr_tuser[TUSER_ABORT]);
+  c_r7_tracking_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) !tr_track && read_gate ##1 tr_track);
+  c_r8_replay_with_line_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rllr_open && m_axis_llr_tvalid && !m_axis_llr_tready && !m_axis_rllr_tready);
+  c_r11_longest_codeword :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      llr_close && cfg_codeword_length == CODEWORD_MAX && !m_axis_llr_tuser[TUSER_ABORT]);
+  c_r13_first_read :
+  cover property (@(posedge clk) disable iff (!rst_n) sos_pulse && !zone_freq_learned[sos_zone]);
+  c_r13_learned_frequency :
+  cover property (@(posedge clk) disable iff (!rst_n) sos_pulse && zone_freq_learned[sos_zone]);
+
+endmodule
+
+bind wrc_top wrc_top_cover u_wrc_top_cover (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .adc_valid          (adc_valid),
+    .read_gate          (read_gate),
+    .m_axis_llr_tvalid  (m_axis_llr_tvalid),
+    .m_axis_llr_tready  (m_axis_llr_tready),
+    .m_axis_llr_tlast   (m_axis_llr_tlast),
+    .m_axis_llr_tuser   (m_axis_llr_tuser),
+    .m_axis_rllr_tvalid (m_axis_rllr_tvalid),
+    .m_axis_rllr_tready (m_axis_rllr_tready),
+    .m_axis_rllr_tlast  (m_axis_rllr_tlast),
+    .s_axis_ext_tvalid  (s_axis_ext_tvalid),
+    .s_axis_ext_tready  (s_axis_ext_tready),
+    .s_axis_ext_tlast   (s_axis_ext_tlast),
+    .s_apb_psel         (s_apb_psel),
+    .irq                (irq),
+    .sos_pulse          (sos_pulse),
+    .sos_zone           (sos_zone),
+    .zone_freq_learned  (zone_freq_learned),
+    .wb_eq_valid        (wb_eq_valid),
+    .cfg_eq_adapt_taps  (cfg_eq_adapt_taps),
+    .cfg_codeword_length(cfg_codeword_length),
+    .tr_track           (tr_track[0]),
+    .evt_ta             (evt_ta),
+    .evt_alternate      (evt_alternate),
+    .evt_abort          (evt_abort),
+    .evt_abort_early    (evt_abort_early),
+    .evt_llr_overflow   (evt_llr_overflow),
+    .evt_llr_drop       (evt_llr_drop)
+);
