@@ -30,6 +30,9 @@ module wrc_table_pool_cover #(
   c_four_sets_in_use :
   cover property (@(posedge clk) disable iff (!rst_n) in_use >= InFlight);
 
+  // three line sectors in the detector at once, after an early abort
+  c_three_unpinned_sets :
+  cover property (@(posedge clk) disable iff (!rst_n) in_use - pinned_count >= SlotsPinned);
   c_most_sets_in_use :
   cover property (@(posedge clk) disable iff (!rst_n) in_use == MostInUse);
   c_three_pinned :

@@ -27,7 +27,18 @@ module wrc_top_cover (
     input logic        evt_abort,
     input logic        evt_abort_early,
     input logic        evt_llr_overflow,
-    input logic        evt_llr_drop
+    input logic        evt_llr_drop,
+    input logic        res_valid,
+    input logic [ 1:0] res_code,
+    input logic [ 2:0] res_seq,
+    input logic        wb_tr_valid,
+    input logic [ 2:0] wb_tr_seq,
+    input logic        evt_ns_discard,
+    input logic        rb_valid,
+    input logic        rb_ready,
+    input logic        ns_valid,
+    input logic        ns_first,
+    input logic        ns_last
 );
 
   localparam int TUSER_ABORT = 12;
@@ -45,6 +56,7 @@ module wrc_top_cover (
   logic [15:0] idle_cycles;
   logic [ 1:0] zone_before;
   logic        zone_seen;
+  logic [ 7:0] result_failed;
 
   assign llr_close = m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tlast;
   assign rllr_beat = m_axis_rllr_tvalid && m_axis_rllr_tready;
@@ -80,6 +92,15 @@ module wrc_top_cover (
     end else if (sos_pulse) begin
       zone_before <= sos_zone;
       zone_seen <= 1'b1;
+    end
+  end
+
+  // sectors whose framer result was a miss or an abort, by sequence number
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_failed <= '0;
+    end else if (res_valid) begin
+      result_failed[res_seq] <= res_code != 2'd0;
     end
   end
 
@@ -149,6 +170,14 @@ module wrc_top_cover (
   c_r11_longest_codeword :
   cover property (@(posedge clk) disable iff (!rst_n)
       llr_close && cfg_codeword_length == CODEWORD_MAX && !m_axis_llr_tuser[TUSER_ABORT]);
+  c_c1_write_back_after_failed_result :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_tr_valid && result_failed[wb_tr_seq]);
+  c_n1_noise_sector_discarded :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_ns_discard);
+  c_n2_read_back_held_off :
+  cover property (@(posedge clk) disable iff (!rst_n) rb_valid && !rb_ready);
+  c_n3_one_beat_noise_run :
+  cover property (@(posedge clk) disable iff (!rst_n) ns_valid && ns_first && ns_last);
   c_r13_first_read :
   cover property (@(posedge clk) disable iff (!rst_n) sos_pulse && !zone_freq_learned[sos_zone]);
   c_r13_learned_frequency :
@@ -185,5 +214,16 @@ bind wrc_top wrc_top_cover u_wrc_top_cover (
     .evt_abort          (evt_abort),
     .evt_abort_early    (evt_abort_early),
     .evt_llr_overflow   (evt_llr_overflow),
-    .evt_llr_drop       (evt_llr_drop)
+    .evt_llr_drop       (evt_llr_drop),
+    .res_valid          (res_valid),
+    .res_code           (res_code),
+    .res_seq            (res_seq),
+    .wb_tr_valid        (wb_tr_valid),
+    .wb_tr_seq          (wb_tr_seq),
+    .evt_ns_discard     (evt_ns_discard),
+    .rb_valid           (rb_valid),
+    .rb_ready           (rb_ready),
+    .ns_valid           (ns_valid),
+    .ns_first           (ns_first),
+    .ns_last            (ns_last)
 );
