@@ -171,7 +171,10 @@ def main():
     covers = {}
     seen_files = set()
     for point in points:
-        path = os.path.normpath(point.get("f", ""))
+        path = point.get("f", "")
+        if os.path.isabs(path):
+            path = os.path.relpath(path)
+        path = os.path.normpath(path)
         kind = point["t"]
         if kind in ("line", "branch") and path in units:
             seen_files.add(path)
@@ -203,6 +206,7 @@ def main():
 
     # tally per unit
     tally = {}
+    per_file = {}
     missed_lines = []
     missed_branches = []
     waived = {"line": 0, "branch": 0}
@@ -219,9 +223,12 @@ def main():
             waived["line"] += 1
             continue
         row = tally.setdefault(units[path], [0, 0, 0, 0])
+        file_row = per_file.setdefault(path, [0, 0, 0, 0])
         row[1] += 1
+        file_row[1] += 1
         if count:
             row[0] += 1
+            file_row[0] += 1
         else:
             missed_lines.append(f"{path}:{line}: {text}")
     for (path, line, _, detail), count in sorted(branches.items()):
@@ -234,9 +241,12 @@ def main():
             waived["branch"] += 1
             continue
         row = tally.setdefault(units[path], [0, 0, 0, 0])
+        file_row = per_file.setdefault(path, [0, 0, 0, 0])
         row[3] += 1
+        file_row[3] += 1
         if count:
             row[2] += 1
+            file_row[2] += 1
         else:
             missed_branches.append(f"{path}:{line}: {detail}: {text}")
 
@@ -260,6 +270,14 @@ def main():
     if line_pct < options.min or branch_pct < options.min:
         low.append("total")
     print(f"excluded: {waived['line']} lines, {waived['branch']} branches")
+
+    print("\nFiles below the target")
+    for path in sorted(per_file):
+        row = per_file[path]
+        file_lines, file_branches = percent(row[0], row[1]), percent(row[2], row[3])
+        if file_lines < options.min or file_branches < options.min:
+            print(f"  {path:<34} lines {row[0]} of {row[1]} ({file_lines:.1f}%), "
+                  f"branches {row[2]} of {row[3]} ({file_branches:.1f}%)")
 
     print("\nExclusions")
     for rule in rules:
