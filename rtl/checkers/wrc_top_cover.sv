@@ -38,7 +38,14 @@ module wrc_top_cover (
     input logic        rb_ready,
     input logic        ns_valid,
     input logic        ns_first,
-    input logic        ns_last
+    input logic        ns_last,
+    input logic        eq_valid,
+    input logic [ 2:0] eq_count,
+    input logic [21:0] eq_sb,
+    input logic [ 7:0] cfg_al_skip,
+    input logic        codeword_found,
+    input logic [15:0] codeword_start,
+    input logic [15:0] codeword_length
 );
 
   localparam int TUSER_ABORT = 12;
@@ -46,6 +53,8 @@ module wrc_top_cover (
   localparam logic [15:0] CODEWORD_MAX = 16'd36864;
   localparam logic [15:0] GATE_WAIT = 16'd64;
   localparam logic [15:0] IDLE_WAIT = 16'd400;
+  localparam int SB_SOS = 0;
+  localparam logic [7:0] SKIP_MIN = 8'd5;
 
   logic llr_open;
   logic rllr_open;
@@ -104,6 +113,35 @@ module wrc_top_cover (
     end
   end
 
+  // The group that carries the codeword's last bit is found on eq_ by the sample index that the
+  // framer's codeword start gives, skip + start + length - 1 from lane 0 of the sector's SOS
+  // group, because the aligner packs the groups into words before the framer sees them.
+  logic [17:0] end_sample;
+  logic [17:0] eq_samples;
+  logic        end_armed;
+  logic        end_group;
+  logic [ 7:0] skip;
+  assign skip = (cfg_al_skip < SKIP_MIN) ? SKIP_MIN : cfg_al_skip;
+  assign end_group = eq_valid && end_armed && !eq_sb[SB_SOS] && end_sample < eq_samples + 18'(eq_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_sample <= '0;
+      eq_samples <= '0;
+      end_armed <= 1'b0;
+    end else begin
+      if (eq_valid) begin
+        eq_samples <= eq_sb[SB_SOS] ? 18'(eq_count) : eq_samples + 18'(eq_count);
+      end
+      if (codeword_found) begin
+        end_sample <= 18'(skip) + 18'(codeword_start) + 18'(codeword_length) - 18'd1;
+        end_armed <= 1'b1;
+      end else if (end_group || (eq_valid && eq_sb[SB_SOS])) begin
+        end_armed <= 1'b0;
+      end
+    end
+  end
+
   // reset in mid-traffic, every stream
   c_reset_adc_stream :
   cover property (@(posedge clk) rst_n && read_gate && adc_valid ##1 !rst_n);
@@ -127,6 +165,12 @@ module wrc_top_cover (
   cover property (@(posedge clk) !rst_n ##1 rst_n && read_gate && adc_valid);
 
   // corner cases of the requirements
+  c_codeword_ends_in_three :
+  cover property (@(posedge clk) disable iff (!rst_n) end_group && eq_count == 3'd3);
+  c_codeword_ends_in_four :
+  cover property (@(posedge clk) disable iff (!rst_n) end_group && eq_count == 3'd4);
+  c_codeword_ends_in_five :
+  cover property (@(posedge clk) disable iff (!rst_n) end_group && eq_count == 3'd5);
   c_alternate_mark :
   cover property (@(posedge clk) disable iff (!rst_n) evt_alternate);
   c_asperity_mid_sector :
@@ -225,5 +269,12 @@ bind wrc_top wrc_top_cover u_wrc_top_cover (
     .rb_ready           (rb_ready),
     .ns_valid           (ns_valid),
     .ns_first           (ns_first),
-    .ns_last            (ns_last)
+    .ns_last            (ns_last),
+    .eq_valid           (eq_valid),
+    .eq_count           (eq_count),
+    .eq_sb              (eq_sb),
+    .cfg_al_skip        (cfg_al_skip),
+    .codeword_found     (u_framer.u_track.rec_create),
+    .codeword_start     (u_framer.u_track.start_next),
+    .codeword_length    (u_framer.u_track.length_next)
 );
