@@ -27,6 +27,10 @@ built yet says so, and its test does not exist yet.
      - ``top_idle_flush``, ``top_boundary_three``, ``top_boundary_five``,
        ``unit_aligner``, ``fe_aligner_smoke`` (erased padding),
        ``spath_r15_last_sector``
+
+       Cover points ``c_r1_packet_closes_in_idle``,
+       ``c_codeword_ends_in_three``, ``c_codeword_ends_in_five``
+       (``make coverage``).
    * - R2
      - With the line FIFO full at a codeword's last beat, the closing beat is
        dropped too, and the sink sees two codewords merged.
@@ -36,6 +40,9 @@ built yet says so, and its test does not exist yet.
        whose first beat finds no room is dropped whole and its tag is
        reported.
      - ``bank_llr_out``, ``det_bank_overflow``
+
+       Cover points ``c_close_into_last_entry``, ``c_close_after_truncation``,
+       ``c_codeword_dropped`` (``make coverage``).
    * - R3
      - One working coefficient set committed at the gate rise serves a
        sector whose predecessor is still in the pipeline, so one zone's taps
@@ -47,6 +54,8 @@ built yet says so, and its test does not exist yet.
      - ``top_random_mix`` (all zones, write-back on), ``top_wb_discard``,
        ``top_zone_race``, ``det_bank_stream``, ``top_zone_targets``
        (alternating zones with different targets, the LMS and write-back on).
+
+       Cover point ``c_r3_zone_change_in_flight`` (``make coverage``).
    * - R4
      - A quarter-bit shift of the interpolation phase and the opposite shift
        of the taps leave the equalizer output unchanged, so tracking and the
@@ -69,6 +78,8 @@ built yet says so, and its test does not exist yet.
        LMS and the equalizer write-back on (``make target-r4-wb``), which
        checks the chapter's bounds on the taps' phase delay and the sampling
        phase.
+
+       Cover point ``c_r4_eq_write_back_adapting`` (``make coverage``).
    * - R5
      - A gate fall inside a window overlap leaves two windows open, and the
        second never closes.
@@ -77,6 +88,10 @@ built yet says so, and its test does not exist yet.
        there and is flushed with 64 erased samples, and a window without data
        bits is cancelled.
      - ``top_gate_drop``, ``bank_detector``, ``det_bank_stream``
+
+       Cover points ``c_gate_fall_in_overlap``, ``c_gate_fall_in_window``,
+       ``c_gate_fall_after_codeword``, ``c_gate_drop_before_codeword``,
+       ``c_window_cancelled`` (``make coverage``).
    * - R6
      - A per-bit metric cap of 511 lets two candidates of one radix-4 compare
        differ by 3,066, which wraps in a 12-bit modulo compare.
@@ -86,6 +101,8 @@ built yet says so, and its test does not exist yet.
      - ``sova_engine``, ``det_sova_engine`` (maximum priors against
        maximum-error samples, checkers on), ``det_sova_corners`` (the same
        with every coefficient and target field at its register limits)
+
+       Cover point ``c_capped_with_extreme_prior`` (``make coverage``).
    * - R7
      - Acquisition ended with the aligner start at bit 64, so the loop coasted
        through bits 80 to 95, where the target is scored.
@@ -94,6 +111,8 @@ built yet says so, and its test does not exist yet.
        the aligner.
      - ``spath_r13_acquisition`` and ``make target-acquisition-all``
        (16 phases at -0.3 %, 0 and +0.3 %).
+
+       Cover point ``c_r7_tracking_starts`` (``make coverage``).
    * - R8
      - Extrinsic acceptance waits on replay dispatch, which waits on
        m_axis_rllr, so a decoder that sends a whole packet before reading
@@ -102,6 +121,9 @@ built yet says so, and its test does not exist yet.
      - The interface specification states the stream dependency rule.
      - ``top_replay_stall_both`` (long extrinsic stalls and backpressure on
        both LLR streams during replays, cycle watchdog), ``top_replay_basic``
+
+       Cover points ``c_ext_stall_both_backpressure``,
+       ``c_ext_waits_rllr_backpressure`` (``make coverage``).
    * - R9
      - An extrinsic packet waiting on tready did not hold its slot, so a new
        sector could overwrite it.
@@ -110,6 +132,8 @@ built yet says so, and its test does not exist yet.
      - ``top_replay_reserve`` (two sectors requested back to back, the second
        the oldest slot, a new sector arriving while it waits),
        ``top_replay_oldest_slot``
+
+       Cover point ``c_lock_and_reserve`` (``make coverage``).
    * - R10
      - The asperity flag rises a few samples after the onset, so the first
        affected samples reach the loops.
@@ -123,6 +147,8 @@ built yet says so, and its test does not exist yet.
        timing integrator holds over the erased samples. ``top_ta_preamble``
        and ``top_ta_sync_mark`` place the asperity in the preamble and over
        the marks.
+
+       Cover point ``c_asperity_mid_sector`` (``make coverage``).
    * - R11
      - The aligner backlog sits inside the tracking and DC loops, so gains set
        for the short delay lose their margin at the end of long sectors, and
@@ -135,6 +161,8 @@ built yet says so, and its test does not exist yet.
      - ``spath_slip_plus`` and ``spath_slip_minus`` (three 36,864-bit sectors
        at +0.3 % and -0.3 % at 18.2 dB with the LMS on, any slip fails), and
        the 200-sector run of ``make target-slip-lms``.
+
+       Cover point ``c_r11_longest_codeword`` (``make coverage``).
    * - R12
      - Replay window 0 needs the two samples before bit 0, and the slot did
        not hold them.
@@ -142,11 +170,16 @@ built yet says so, and its test does not exist yet.
      - Each slot keeps one 32-sample word before bit 0.
      - ``top_replay_head_word`` (replays with zero priors equal their line
        packets bit for bit, one sector found on the alternate mark)
+
+       Cover point ``c_head_word_read`` (``make coverage``).
    * - T1
      - Two ready slots could hold the same tag after a re-read.
      - low
      - A new sector makes an older slot with the same tag not replayable.
      - ``top_replay_duplicate_tag``, ``top_replay_full``
+
+       Cover points ``cg_slot.ready_to_lost``, ``c_not_replayable_event``
+       (``make coverage``).
    * - C1
      - A sector read off track writes bad loop and equalizer values into its
        zone bank, and later sectors of the zone start from them.
@@ -158,6 +191,9 @@ built yet says so, and its test does not exist yet.
        ``top_ns_replay_discard`` (no noise record from a sector without sync
        or an aborted one), ``top_ns_withhold`` (the noise record of a sector
        far below its zone's SNR estimate is withheld)
+
+       Cover point ``c_c1_write_back_after_failed_result``
+       (``make coverage``).
    * - C2
      - With an early abort, three or more line sectors can be in the
        detector at once, and a second table set was overwritten in use.
@@ -168,6 +204,9 @@ built yet says so, and its test does not exist yet.
        sector with a status bit.
      - ``det_bank_spacing``, ``bank_detector``, ``top_pool_pinned_set``
        (a drained sector's set kept for its replay)
+
+       Cover points ``c_three_unpinned_sets``, ``c_most_sets_in_use``
+       (``make coverage``).
    * - C3
      - Samples after an erased run use the erased code -128 as predictor
        history, so the following bits get confident wrong LLRs.
@@ -179,6 +218,8 @@ built yet says so, and its test does not exist yet.
        reference) and ``top_ta_mid_sector`` (erased bits left out of the
        noise statistics against the model), ``top_ns_replay_discard`` (the
        same with replays running).
+
+       Cover point ``c_erased_sample`` (``make coverage``).
    * - C4
      - A sector start in the middle of a multi-register coefficient update
        commits half of the old set and half of the new one.
@@ -187,6 +228,8 @@ built yet says so, and its test does not exist yet.
        copied into the live bank at the next sector start in that zone, and
        it takes priority over write-back.
      - ``top_zone_race``, ``regs_unit``
+
+       Cover point ``c_c4_copy_at_sector_start`` (``make coverage``).
 
 Review of the sample-path change
 --------------------------------
@@ -219,6 +262,9 @@ requirements and the changed plan.
        ``make target-acquisition-all`` (18.2 dB and 24 dB, 16 phases),
        ``top_learned_hold`` (an aborted sector and a sector with an ADC gap
        leave the learned word unchanged).
+
+       Cover points ``c_r13_first_read``, ``c_r13_learned_frequency``
+       (``make coverage``).
    * - R14
      - The arctangent of a four-sample DFT wraps, so a block across the wrap
        puts a step into the fit, and a fitted phase loaded without advancing
@@ -230,6 +276,9 @@ requirements and the changed plan.
      - ``spath_r14_noise_free`` (16 phases at -0.3 %, 0 and +0.3 % without
        noise, error at preamble bit 80), ``unit_timing`` (fit, clamp and load
        against the model).
+
+       No cover point: the wrap depends on the channel phase, which
+       ``spath_r14_noise_free`` sweeps over 16 phases.
    * - R15
      - With a short Viterbi as tentative detector the 12-sample flush drains
        only the equalizer's look-ahead, so the last sector of a read never
@@ -243,6 +292,9 @@ requirements and the changed plan.
        2,222 of the last sector: every bit received before the fall is in the
        packet), ``top_idle_flush``, ``fe_aligner_smoke`` (erased padding with
        decision 0).
+
+       Cover points ``c_r1_packet_closes_in_idle``,
+       ``c_r5_r15_abort_on_packet`` (``make coverage``).
 
 Noise statistics read-back
 --------------------------
@@ -272,6 +324,8 @@ worked through, with the test that covers each.
        ``fr_*`` and ``ns_*`` cycles, so the model follows it exactly.
      - ``noise_unit_stats`` (the decisions of one sector held back 1,500
        cycles), ``top_ns_slot_taken``
+
+       Cover point ``c_n1_noise_sector_discarded`` (``make coverage``).
    * - N2
      - The read-back comes last at the buffer's port, so writes and two
        replay streams can hold it off while the decisions arrive at one beat
@@ -283,6 +337,8 @@ worked through, with the test that covers each.
        that every beat finds a staged word.
      - ``noise_unit_stats`` (random replay reads on both streams),
        ``top_ns_replay``, ``top_ns_slot_lock``
+
+       Cover point ``c_n2_read_back_held_off`` (``make coverage``).
    * - N3
      - The committed values of a run sit in one register set that the next
        run's first beat replaces, so a run that ends in its first two blocks
@@ -293,3 +349,5 @@ worked through, with the test that covers each.
        sends codewords of at least 512 bits, and their statistics are
        discarded. The chapter states the condition.
      - ``noise_unit_stats`` (aborted runs down to one beat)
+
+       Cover point ``c_n3_one_beat_noise_run`` (``make coverage``).
