@@ -726,8 +726,145 @@ Verilator build seconds of each row are written to
 stops at the wall-clock limit, counts as a failure of ``make mutants``, never
 as a kill.
 
-``bash .ci/run`` runs ``make lint`` and ``make elab`` beside ``make test``,
-because each takes one core, and then ``make mutants``.
+``bash .ci/run`` runs ``make lint`` and ``make elab`` beside the tests,
+because each takes one core. The tests run once, in the coverage build of
+``make coverage``, which prints the ``N passed, N failed`` line of the test
+runner before its own report. ``make formal`` and ``make mutants`` follow.
+Lint, elaboration, coverage and formal count as one step each, every test and
+every mutant row as one, and a step whose make target is missing or whose
+summary line is missing counts as failed. The script installs the Debian
+packages of every tool that it calls and does not find (Verilator, Yosys,
+Icarus Verilog, ccache, the compilers, Z3 and Boolector), takes slang and the
+Yices solver from PyPI, and replaces an empty ``HOME`` with ``/tmp``. SymbiYosys
+and Bitwuzla are not packaged by Debian, so on a machine without them the
+formal step fails.
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` again under
+``<build>/coverage`` with Verilator's ``--coverage-line`` and
+``--coverage-user`` and runs the whole suite through the same runner, so
+known issues are handled as in ``make test``. ``dv/coverage/coverage.vlt``
+turns line and branch points off in the testbench, the checkers and the
+macro models, so only the shipped RTL (``rtl/*.v``) carries them, while the
+cover properties and covergroups of the checkers stay on. The binary that
+``--binary`` generates writes its data to ``coverage.dat`` in the working
+folder, and a test can run its binary several times beside other tests. A
+coverage build therefore links ``dv/coverage/coverage_file.cpp`` with
+``ld --wrap`` around ``VerilatedContext::commandArgs``, which names a data
+file of the run's own in ``<build>/coverage/data``. ``verilator_coverage``
+merges the files, and ``dv/coverage/report.py`` reads the merged file.
+
+Line and branch figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 counts a line point per block of statements (its field ``S``
+lists the source lines of the block) and a branch point for each arm of an
+``if`` (``if`` and ``else``, also where the source has no ``else``) and for
+each item of a ``case``, the default included. The conditional operator has
+no branch point. The report counts a source line as hit when any block that
+contains it ran, in any instance and any test, and a branch arm as hit when
+it was taken in any instance. Each file belongs to the unit of the file list
+(``rtl/<unit>.f``) that names it first, and a file in no list is a unit of its
+own, so a new file is reported without a change to the script. The target is
+90 % of lines and 90 % of branches in total and in every unit. It fails when
+a figure is below 90 %, when a shipped file has no point in the data, when
+the data are missing, or when a line of the data file cannot be parsed.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``: a file pattern,
+a kind, a regular expression that matches the excluded source text and the
+reason. Kind ``line`` or ``branch`` drops the points whose source line
+matches (``branch/else`` and the like select one arm), kind ``function``
+drops the whole body of the named function, and kind ``cover`` lists an
+unreached cover point with its reason. No exclusion names a line number, so
+the file follows the code as it moves. The report prints how many points each
+exclusion took and flags one that matches nothing.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points are cover properties and covergroups in bound modules of their
+own, ``rtl/checkers/wrc_<unit>_cover.sv``, listed in the ``*_sim.f`` file
+lists beside the checkers. Verilator merges the points of a generate loop and
+of every instance of a module into one, so each point is written out once,
+and the points of one kind that differ by index (interrupt causes, slot
+states and moves) are covergroup bins. Under Verilator ``get_coverage()``
+returns 0 and ``binsof`` is ignored, so the report reads every hit count from
+the data file. An unreached point fails the target unless the exclusion file
+lists it with its reason.
+
+.. list-table:: cover points
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - case
+     - point
+     - module
+   * - 3- and 5-sample cycle at a codeword boundary
+     - the ``eq_`` group that holds a codeword's last bit has 3, 4 or 5
+       samples (see below)
+     - ``wrc_top_cover``
+   * - sync mark at exactly the threshold
+     - a primary or alternate candidate at exactly its threshold distance, and
+       one code past it
+     - ``wrc_framer_cover``
+   * - fallback to the alternate mark
+     - ``evt_alternate``, and an alternate hit without a primary hit
+     - ``wrc_top_cover``, ``wrc_framer_cover``
+   * - asperity mid-sector
+     - ``evt_ta`` more than 64 cycles after the gate rose
+     - ``wrc_top_cover``
+   * - read gate dropped mid-window
+     - the gate-fall word reaches the window loader with one window open,
+       with two open (overlap), and after the codeword, both windows ending
+       and aborting on one word, a cancelled window, and the abort and early
+       abort results
+     - ``wrc_window_loader_cover``, ``wrc_top_cover``
+   * - extrinsic stalls during a replay with LLR backpressure
+     - an open extrinsic packet with ``tvalid`` low while ``m_axis_rllr``, and
+       also ``m_axis_llr``, is held, and a waiting extrinsic beat while
+       ``m_axis_rllr`` is held
+     - ``wrc_top_cover``
+   * - sample buffer slots
+     - every state of a slot, the moves free to writing, writing to ready and
+       to not replayable, ready to writing and to not replayable, not
+       replayable to writing, the locked and reserved flags on the states
+       where they occur, one slot locked and another reserved, the slot-lost
+       and not-replayable events, a refused look-up, and the replay read of
+       the word before bit 0
+     - ``wrc_sample_buffer_cover``
+   * - line FIFO
+     - a closing beat into the entry that data beats leave free, a closing
+       beat after truncation, the FIFO full, overflow and a codeword dropped
+       whole
+     - ``wrc_llr_out_cover``
+   * - table pool
+     - four sets in use, three sets of line sectors, three pinned sets, and
+       the detector chapter's most, 15 sets in use
+     - ``wrc_table_pool_cover``
+   * - interrupt causes
+     - one covergroup bin per bit of IRQ_RAW, from the event that sets it,
+       ``irq`` rising and two causes pending
+     - ``wrc_regs_cover``
+   * - reset in mid-traffic
+     - reset asserted with the gate and ``adc_valid`` high, with a packet open
+       or ``tvalid`` high on each of the three streams, during an APB
+       transfer, with ``irq`` high, with a slot held or writing and with the
+       line FIFO full, and an APB access, an extrinsic beat and ADC data in the
+       first cycle after the release
+     - ``wrc_top_cover``, ``wrc_sample_buffer_cover``, ``wrc_llr_out_cover``
+   * - design-review rows
+     - the case of each row, named in the review table
+     - as named there
+
+The aligner packs the groups into words before the framer finds the codeword
+start, so no unit sees the group that holds a codeword's last bit. The cover
+module takes the framer's codeword start ``c0`` and length ``L`` when it
+creates the sector record and finds the group on ``eq_`` that holds sample
+``skip + c0 + L - 1``, counted from lane 0 of the sector's SOS group, where
+``skip`` is the aligner's skip count. The model's boundary count in
+``top_boundary_three`` and ``top_boundary_five`` uses the same index.
 
 Four-state checks
 -----------------
