@@ -26,3 +26,22 @@ coverage-report:
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
 	python3 dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
 		--rtl $(RTL_DIR) --min $(COVERAGE_MIN) | tee $(COVERAGE_REPORT); exit $${PIPESTATUS[0]}
+
+# every variance code through the table unit, two runs of the table test against the reference
+TESTS += sova_tables_sweep
+
+.PHONY: test-sova_tables_sweep
+
+test-sova_tables_sweep: VERILATOR_SIM_FLAGS += -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+test-sova_tables_sweep:
+	@mkdir -p $(BUILD)/sova/tables_sweep
+	python3 dv/sova/tables_sweep.py $(BUILD)/sova/tables_sweep
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-DECLFILENAME -Wno-MULTITOP --top-module tb_sova_tables \
+		-F $(RTL_DIR)/sova.f -F $(RTL_DIR)/sova_sim.f dv/sova/tb_sova_tables.sv \
+		--Mdir $(BUILD)/sova/tables_sweep/obj -o tb_sova_tables
+	@rm -f $(BUILD)/sova/tables_sweep/run.log
+	@set -e; for part in 0 1; do \
+	  $(BUILD)/sova/tables_sweep/obj/tb_sova_tables +dir=$(BUILD)/sova/tables_sweep/part$$part \
+	    +verilator+seed+3 +verilator+rand+reset+2 | tee -a $(BUILD)/sova/tables_sweep/run.log; \
+	done
+	@test $$(grep -c '^PASS tb_sova_tables' $(BUILD)/sova/tables_sweep/run.log) -eq 2
