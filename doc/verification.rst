@@ -759,11 +759,14 @@ merges the files, and ``dv/coverage/report.py`` reads the merged file.
 Line and branch figures
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 counts a line point per block of statements (its field ``S``
-lists the source lines of the block) and a branch point for each arm of an
-``if`` (``if`` and ``else``, also where the source has no ``else``) and for
-each item of a ``case``, the default included. The conditional operator has
-no branch point. The report counts a source line as hit when any block that
+Verilator 5.052 writes two kinds of point for ``--coverage-line``. A line
+point stands for a block of statements, whose source lines it lists (field
+``S``): a straight block, each arm of an ``if`` that holds statements and
+each item of a ``case``, the default included, so ``case`` items count as
+lines and not as branches. A branch point stands for one arm of a decision:
+``if`` and ``else`` of every ``if``, also where the source has no ``else``,
+and the two outcomes of every conditional operator (``cond_then`` and
+``cond_else``). The report counts a source line as hit when any block that
 contains it ran, in any instance and any test, and a branch arm as hit when
 it was taken in any instance. Each file belongs to the unit of the file list
 (``rtl/<unit>.f``) that names it first, and a file in no list is a unit of its
