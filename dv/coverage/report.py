@@ -169,6 +169,8 @@ def main():
     lines = {}
     branches = {}
     covers = {}
+    lines_of = {}
+    stale = set()
     seen_files = set()
     for point in points:
         path = point.get("f", "")
@@ -195,7 +197,14 @@ def main():
                 name = point.get("o", "")
             else:
                 name = point.get("page", "").partition("/")[2] + "." + point.get("bin", "")
-            key = (path, int(point.get("l", 0)), name)
+            # keyed by name, so that data of a build before a cover file was edited still merges
+            text = "\n".join(source_lines(path, cache))
+            label = name if kind == "user" else name.partition(".")[0]
+            if not re.search(r"\b" + re.escape(label) + r"\b", text):
+                stale.add((path, name))
+                continue
+            key = (path, name)
+            lines_of[key] = min(lines_of.get(key, 1 << 30), int(point.get("l", 0)))
             covers[key] = covers.get(key, 0) + point["count"]
         elif kind not in ("line", "branch", "user", "covergroup", "toggle", "expr"):
             problems.append(f"unknown point type {kind!r} in {path}")
@@ -288,8 +297,8 @@ def main():
     print("\nCover points")
     unreached = []
     listed = 0
-    for (path, line, label), count in sorted(covers.items()):
-        name = f"{os.path.basename(path)}:{line} {label}"
+    for (path, label), count in sorted(covers.items(), key=lambda item: (item[0][0], lines_of[item[0]])):
+        name = f"{os.path.basename(path)}:{lines_of[(path, label)]} {label}"
         rule = None
         if not count:
             rule = excluded(rules, "cover", path, label)
@@ -304,6 +313,8 @@ def main():
         print(f"  {name}: {state}")
     if not covers:
         problems.append("no cover points in the coverage data")
+    if stale:
+        print(f"  left out: {len(stale)} points whose label is no longer in its cover file")
 
     if missed_lines or missed_branches:
         print("\nUnreached lines and branches")
