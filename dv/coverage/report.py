@@ -209,9 +209,11 @@ def main():
         elif kind not in ("line", "branch", "user", "covergroup", "toggle", "expr"):
             problems.append(f"unknown point type {kind!r} in {path}")
 
+    # a file of instances and continuous assignments only has no point
     for path in shipped:
-        if path not in seen_files:
-            problems.append(f"{path}: no coverage data (no test builds it, or it has no statement)")
+        procedural = re.search(r"\b(always|initial|function|task)\b", "\n".join(source_lines(path, cache)))
+        if path not in seen_files and procedural:
+            problems.append(f"{path}: no coverage data")
 
     # tally per unit
     tally = {}
