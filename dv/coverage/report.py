@@ -290,12 +290,6 @@ def main():
             print(f"  {path:<34} lines {row[0]} of {row[1]} ({file_lines:.1f}%), "
                   f"branches {row[2]} of {row[3]} ({file_branches:.1f}%)")
 
-    print("\nExclusions")
-    for rule in rules:
-        state = f"{rule['used']} points" if rule["used"] else "unused, matches nothing"
-        print(f"  line {rule['where']}: {rule['file']} {rule['kind']}{'/' + rule['detail'] if rule['detail'] else ''}"
-              f" /{rule['text']}/: {state}")
-
     print("\nCover points")
     unreached = []
     listed = 0
@@ -317,6 +311,12 @@ def main():
         problems.append("no cover points in the coverage data")
     if stale:
         print(f"  left out: {len(stale)} points whose label is no longer in its cover file")
+
+    print("\nExclusions")
+    for rule in rules:
+        state = f"{rule['used']} points" if rule["used"] else "unused, matches nothing"
+        print(f"  line {rule['where']}: {rule['file']} {rule['kind']}{'/' + rule['detail'] if rule['detail'] else ''}"
+              f" /{rule['text']}/: {state}")
 
     if missed_lines or missed_branches:
         print("\nUnreached lines and branches")
