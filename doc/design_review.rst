@@ -205,8 +205,9 @@ built yet says so, and its test does not exist yet.
      - ``det_bank_spacing``, ``bank_detector``, ``top_pool_pinned_set``
        (a drained sector's set kept for its replay)
 
-       Cover points ``c_three_unpinned_sets``, ``c_most_sets_in_use``
-       (``make coverage``).
+       Cover points ``c_three_unpinned_sets`` and ``c_most_sets_in_use``
+       (``make coverage``). The second, the chapter's 15 sets, is not reached
+       by any test and is listed as a known issue.
    * - C3
      - Samples after an erased run use the erased code -128 as predictor
        history, so the following bits get confident wrong LLRs.
@@ -350,4 +351,6 @@ worked through, with the test that covers each.
        discarded. The chapter states the condition.
      - ``noise_unit_stats`` (aborted runs down to one beat)
 
-       Cover point ``c_n3_one_beat_noise_run`` (``make coverage``).
+       Cover point ``c_n3_one_beat_noise_run`` (``make coverage``) is not
+       reached at the top level and is listed as a known issue, because
+       ``noise_unit_stats`` builds the unit without ``wrc_top``.

@@ -869,6 +869,131 @@ creates the sector record and finds the group on ``eq_`` that holds sample
 ``skip`` is the aligner's skip count. The model's boundary count in
 ``top_boundary_three`` and ``top_boundary_five`` uses the same index.
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` was run once on this revision with ``JOBS=2 TEST_JOBS=2``
+on the shared eight-core machine (load average 15 to 29). The tests ended
+``103 passed, 0 failed`` with ``top_ns_converge`` failing as listed in
+``dv/known_issues.txt``. ``sova_tables_sweep`` was added to the suite after
+that run had started and was run with ``make test-sova_tables_sweep
+BUILD=build/coverage COVERAGE=1`` into the same data folder, where it passed.
+The report of the merged data passes.
+
+.. list-table:: line and branch coverage of the shipped RTL (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - aligner
+     - 79 of 79 (100 %)
+     - 48 of 48 (100 %)
+   * - detector
+     - 241 of 241 (100 %)
+     - 288 of 288 (100 %)
+   * - equalizer
+     - 280 of 283 (98.9 %)
+     - 78 of 78 (100 %)
+   * - framer
+     - 133 of 133 (100 %)
+     - 79 of 80 (98.8 %)
+   * - frontend
+     - 189 of 189 (100 %)
+     - 70 of 70 (100 %)
+   * - noise
+     - 370 of 373 (99.2 %)
+     - 124 of 124 (100 %)
+   * - ram
+     - 4 of 4 (100 %)
+     - 12 of 12 (100 %)
+   * - regs
+     - 112 of 112 (100 %)
+     - 83 of 84 (98.8 %)
+   * - sample_buffer
+     - 73 of 73 (100 %)
+     - 70 of 70 (100 %)
+   * - sova
+     - 679 of 679 (100 %)
+     - 62 of 62 (100 %)
+   * - timing
+     - 410 of 424 (96.7 %)
+     - 206 of 210 (98.1 %)
+   * - wrc_ext_in
+     - 51 of 51 (100 %)
+     - 42 of 42 (100 %)
+   * - total
+     - 2,621 of 2,641 (99.2 %)
+     - 1,162 of 1,168 (99.5 %)
+
+``wrc_top.v`` and ``wrc_framer.v`` hold only instances and continuous
+assignments and have no points. The exclusions take 100 lines and 4 branches,
+all inside functions that are evaluated at elaboration only (the macro choice
+of the RAM wrappers and the reset and defined-word vectors of the register
+block). Before ``sova_tables_sweep`` the variance table of the engine's table
+unit (``wrc_sova_tables_rom.v``, one ``case`` item per code) had 137 of its
+386 lines hit, and the sova unit was at 63 %. The lines still unreached are
+saturation arms of the LMS target sum, the noise-statistics update and the
+timing loop filters, and seven entries of the timing unit's reciprocal table,
+so ``wrc_timing_dd.v`` alone is at 87.0 % of its lines. None is excluded.
+
+Of 111 cover points, 107 were hit. Four are not reached by any test and are
+listed in the exclusion file as known issues: the table pool at the detector
+chapter's 15 sets (``c_most_sets_in_use``), a reset with the line FIFO at
+1,023 beats or more (``c_reset_full``), a reset during an APB transfer
+(``c_reset_apb_transfer``) and a one-beat noise-statistics run at the top
+level (``c_n3_one_beat_noise_run``). The codeword-end points were hit 1, 431
+and 5 times for groups of 3, 4 and 5 samples. Over the top-level tests, whose
+model counts the same groups, the model counted 1, 213 and 3 (the single
+group of 3 in ``top_boundary_three``). The other hits come from the target
+harness, whose model does not count them.
+
+Cost of the coverage build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench and three of its tests were built and run in a plain
+build (``BUILD=build/plain``, one compile job, cold ccache) beside the
+coverage run, and CPU seconds are compared, because the wall time of either
+depended on the load.
+
+.. list-table:: plain and coverage build, CPU seconds
+   :header-rows: 1
+
+   * - item
+     - plain
+     - coverage
+     - ratio
+   * - ``tb_top`` build (C model library included in the plain figure)
+     - 378
+     - 548
+     - 1.45
+   * - ``top_offset_zero``
+     - 9.1
+     - 17
+     - 1.9
+   * - ``top_replay_basic``
+     - 10.2
+     - 20
+     - 2.0
+   * - ``top_sync_threshold``
+     - 12.4
+     - 26
+     - 2.1
+
+The coverage ``tb_top`` figure comes from the run above, whose ccache held
+the objects of an earlier, stopped coverage build, so the build ratio may be
+low. The whole ``make coverage`` run took 68.6 minutes of wall time and 71
+minutes of CPU time. A plain ``make test`` was not run under the same
+conditions, so what coverage adds is given by the ratios above, not as a
+measured difference: about half again on the builds and twice the
+simulation time.
+
+CI runs the tests once, in the coverage build, and takes the test count from
+it, because running ``make test`` and ``make coverage`` would compile every
+model twice. The mutant rows then find no plain objects in ccache, so the
+first row on each shared model compiles it whole. The two-hour limit on two
+cores was not checked with a full ``bash .ci/run``.
+
 Four-state checks
 -----------------
 
