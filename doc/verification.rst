@@ -733,11 +733,11 @@ runner before its own report. ``make formal`` and ``make mutants`` follow.
 Lint, elaboration, coverage and formal count as one step each, every test and
 every mutant row as one, and a step whose make target is missing or whose
 summary line is missing counts as failed. The script installs the Debian
-packages of every tool that it calls and does not find (Verilator, Yosys,
-Icarus Verilog, ccache, the compilers, Z3 and Boolector), takes slang and the
-Yices solver from PyPI, and replaces an empty ``HOME`` with ``/tmp``. SymbiYosys
-and Bitwuzla are not packaged by Debian, so on a machine without them the
-formal step fails.
+packages of every tool that it calls and does not find (Verilator, Yosys
+with ``yosys-abc`` and ``yosys-smtbmc``, Icarus Verilog, ccache and the
+compilers), takes slang and the Yices solver from PyPI, and replaces an empty
+``HOME`` with ``/tmp``. SymbiYosys and Bitwuzla are not packaged by Debian,
+so on a machine without them the formal step fails.
 
 Coverage
 --------

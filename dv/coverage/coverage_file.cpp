@@ -6,10 +6,10 @@
 #include <string>
 #include <unistd.h>
 
-// The --binary main writes every run's coverage to coverage.dat in the working folder, and the
-// tests of one target run a binary several times, in parallel with other tests. A coverage build
-// therefore links with ld --wrap on VerilatedContext::commandArgs, and this wrapper names a file of
-// the run's own in COVERAGE_DATA.
+// the --binary main writes every run's coverage to coverage.dat in the working folder, and a test
+// can run its binary several times beside other tests. a coverage build therefore links with
+// ld --wrap on VerilatedContext::commandArgs, and this wrapper gives each run its own file in
+// COVERAGE_DATA.
 extern "C" void __real__ZN16VerilatedContext11commandArgsEiPPKc(VerilatedContext* contextp, int argc,
                                                                  const char** argv);
 

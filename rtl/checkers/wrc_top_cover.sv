@@ -113,9 +113,8 @@ module wrc_top_cover (
     end
   end
 
-  // The group that carries the codeword's last bit is found on eq_ by the sample index that the
-  // framer's codeword start gives, skip + start + length - 1 from lane 0 of the sector's SOS
-  // group, because the aligner packs the groups into words before the framer sees them.
+  // the aligner packs the groups into words before the framer finds the codeword, so the group
+  // of the last bit is found on eq_ at sample skip + start + length - 1 of the sector
   logic [17:0] end_sample;
   logic [17:0] eq_samples;
   logic        end_armed;
