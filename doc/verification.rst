@@ -930,9 +930,10 @@ The report of the merged data passes.
 assignments and have no points. The exclusions take 100 lines and 4 branches,
 all inside functions that are evaluated at elaboration only (the macro choice
 of the RAM wrappers and the reset and defined-word vectors of the register
-block). Before ``sova_tables_sweep`` the variance table of the engine's table
-unit (``wrc_sova_tables_rom.v``, one ``case`` item per code) had 137 of its
-386 lines hit, and the sova unit was at 63 %. The lines still unreached are
+block). Without the data of ``sova_tables_sweep``, four entries of the variance
+table of the engine's table unit (``wrc_sova_tables_rom.v``, one ``case``
+item per code) stay unreached, and the sova unit has 667 of 679 lines
+(98.2 %). The lines still unreached are
 saturation arms of the LMS target sum, the noise-statistics update and the
 timing loop filters, and seven entries of the timing unit's reciprocal table,
 so ``wrc_timing_dd.v`` alone is at 87.0 % of its lines. None is excluded.
