@@ -16,7 +16,10 @@ first read the estimator also fits the frequency. A known-pattern detector on
 the interpolator output keeps a low-gain acquisition loop closed to the end of
 the preamble, and the Mueller and Muller errors that the equalizer forms from
 its tentative decisions close the tracking loop for the rest of the sector,
-with a constant delay and a gain normalized to the sector's target.
+with a constant delay and a gain normalized to the sector's target. On a first
+read the tracking loop closes already at the load, beside the acquisition
+loop, and starts in a pull-in gear that takes up the residual error of the
+frequency fit (see `Pull-in on a first read`_).
 
 All arithmetic is on integers. ``>>>`` is an arithmetic shift right, which
 rounds toward minus infinity, ``sat(v, lo, hi)`` clamps ``v`` to ``[lo, hi]``
@@ -237,11 +240,14 @@ EOS, SEQ, ZONE and TAG stay with the samples of the word they came with.
 ``tr_index`` and ``tr_mu`` hold ``b`` and ``mu`` of each lane, zero beyond
 ``tr_count``.
 
-``tr_track`` marks the end of acquisition in band. Bit ``j`` is 1 when
-``j < n[k]``, cycle ``k`` is an acquisition or tracking cycle (see `Sector
-sequence`_), ``N[k] + j >= cfg_acq_bits`` and the sector's ``trk_en`` is 1.
-The equalizer takes only these samples into the tracking error, so no
-sample is used by both detectors.
+``tr_track`` marks the tracking samples in band. Bit ``j`` is 1 when
+``j < n[k]``, cycle ``k`` is an acquisition or tracking mode cycle (see
+`Sector sequence`_), the sector's ``trk_en`` is 1, and either
+``N[k] + j >= cfg_acq_bits`` or the sector is a first read. The equalizer
+takes only these samples into the tracking error, its LMS update and its
+decision-directed DC and gain errors. With a learned frequency no sample is
+therefore used by both detectors, while on a first read the preamble samples
+from the load on are used by both.
 
 Sector sequence
 ---------------
@@ -271,6 +277,12 @@ Cycles outside an open sector, the EOS cycle included, and cycles after
 acquisition with ``trk_en`` 0 are idle with a zero loop error, so the NCO
 coasts on its integrator between sectors and the stream stays continuous for
 the equalizer's look-ahead and the aligner's flush.
+
+A tracking cycle is a cycle in tracking mode and, on a first read with
+``trk_en`` 1, also a cycle in acquisition mode. The tracking loop error belongs
+to the tracking cycles, so an acquisition cycle of a first read has both loop
+errors, and the first read's tracking loop is closed from the load cycle
+``r`` on.
 
 In the NCO step of the SOS cycle ``s`` the unit commits the sector's zone
 (the ZONE field of the SOS word): ``I[s+2] = 256 * zone_freq_init``, and the
@@ -527,10 +539,32 @@ where each gain field is ``{m, s}`` with a 4-bit mantissa ``m`` (0 gives a
 zero error) and a 5-bit shift ``s``. The product fits 50 bits. The errors are
 formed in the second step after the take (the product with ``RT[m]`` in the
 step of the take, the mantissa in the next), and they are zero unless cycle
-``j`` is a tracking cycle. The fields are ``trk_kp1`` and ``trk_ki1`` while fewer than
-``cfg_trk_gear`` tracking cycles of the sector came before cycle ``j``, and
-``trk_kp2`` and ``trk_ki2`` after. The loop filter uses them in the NCO step of
-cycle ``j + 3``.
+``j`` is a tracking cycle. With ``c`` the number of tracking cycles of the
+sector before cycle ``j``, the gains are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - gear
+     - cycles
+     - ``{m_p, s_p}``
+     - ``{m_i, s_i}``
+   * - pull-in
+     - first read and ``c < 128``
+     - ``trk_kp1`` with ``s_p = max(s - 1, 0)``
+     - ``trk_ki1`` with ``s_i = max(s - 2, 0)``
+   * - first
+     - otherwise, ``c < cfg_trk_gear``
+     - ``trk_kp1``
+     - ``trk_ki1``
+   * - second
+     - otherwise
+     - ``trk_kp2``
+     - ``trk_ki2``
+
+The pull-in gear takes the mantissas of the first gear and shifts one and two
+less than its fields, whatever ``cfg_trk_gear`` is. The loop filter uses the
+errors in the NCO step of cycle ``j + 3``.
 
 With ``fe_valid`` high in every cycle the ``tr_*`` word of cycle ``k`` leaves
 in the cycle after ``T(k + 27)``, the equalizer's record of the matching
@@ -582,11 +616,124 @@ per cycle, with ``D`` the delay of the previous section.
      - 0.022
      - 61 degrees
      - 55 degrees
+   * - pull-in (first read, 128 cycles)
+     - ``{15, 12}``
+     - ``{10, 16}``
+     - 0.067
+     - 7.0e-4
+     - 0.067
+     - 10 degrees
+     - unstable
 
-The first gear pulls in the residual frequency error of a first read, which
-is about 0.08 % rms at 18.17 dB, and the second keeps the sector's loop noise
-low. The margins are computed from ``G(z)`` with the slope ``kappa`` of the
+The pull-in and first gears take up the residual frequency error of a first
+read, which is about 0.09 % rms at 18.17 dB, and the second keeps the
+sector's loop noise low. The pull-in gear trades its margin for hold range
+over 512 bits only, for the reason given in the next section. The margins are computed from ``G(z)`` with the slope ``kappa`` of the
 reference channel. The normalization keeps them the same for every target.
+
+Pull-in on a first read
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The frequency fit of a first read leaves a residual ``delta`` (the loaded
+word minus the true ratio of samples per bit minus one). At 18.2 dB its
+spread is 0.086 % rms at -0.3 % and 0.079 % at +0.3 % over 300 sectors each,
+with a mean below 0.006 %, and 0.01 % without noise. The load
+places the phase right at the window centre, block 10.5, and from there the
+phase error grows by ``4 * delta`` T a word. The acquisition loop is
+proportional only and too weak to hold that drift, so the error grows almost
+freely to the end of the preamble. With tracking starting after the preamble,
+the first tracking correction arrives about 30 words after the window centre,
+12 cycles after the last acquisition correction, and the first gear, which is
+proportional in effect until its integrator answers some 200 cycles later,
+holds a drift of ``4 * delta`` T a word only where the detector's S-curve has
+already flattened. A sector slips once ``delta`` passes about 0.2 %.
+
+In the double-precision model, sector 40 of the first-read run at -0.3 %
+(seed 31, 200 sectors of 36,864 bits at 18.2 dB with the LMS) has a fit of
+-0.061 % against a true word of +0.301 %, so ``delta`` is -0.362 %, 4.2 times
+the spread. Its phase error is -0.07 T at the load, -0.19 T at preamble
+bit 95 and -0.45 T when the first tracking correction arrives, 17 cycles into
+tracking, and it crosses -0.5 T two cycles later, 20 bits into the codeword.
+The other slipping sector, 123, has ``delta`` of -0.253 %. Both come from the
+cycle trace of the model (``WRC_DM_TRACE`` below). Nothing in the loop
+depends on the sign of the offset in a way that explains why only -0.3 %
+slipped in that run. The clamp of the fit cuts the residual on the far side of
+the programmed word at either offset (at -0.3 % the true word is 9 LSB beyond
+the clamp), no 3-sample cycle falls between the load and the slip, and the
+tracking detector on the preamble samples has 0.72 of its slope on data and
+its zero within 0.011 T. The loop does tolerate a negative residual better
+than a positive one (table below), and the clamp keeps the positive
+residuals at -0.3 %, so in expectation -0.3 % is the better offset, and the
+two slipping sectors are the draw of that run.
+
+The cure follows from the figures. A first read therefore differs from a
+sector with a learned frequency in two ways:
+
+* The tracking loop closes at the load cycle ``r`` (see `Sector sequence`_),
+  beside the acquisition loop, so its first correction reaches ``p[r + 19]``,
+  eight cycles earlier. The scored preamble bits 80 to 95 still come before
+  any tracking correction, so acquisition is unchanged (0.0356 T at -0.3 %
+  and 0.0300 T at +0.3 % over bits 80 to 95 of the seed-31 runs, before and
+  after).
+* The first 128 tracking cycles run in the pull-in gear (see `Loop errors and
+  delay`_), which doubles ``Kp`` and quadruples ``Ki`` of the first gear and
+  so raises the drift that the loop holds and shortens the integrator's
+  answer. Its phase margin is 10 degrees at ``D`` = 19, which is acceptable
+  for 512 bits and would not be for a sector.
+
+Neither change is enough alone. With every fit replaced by the true word
+plus a fixed residual (``WRC_DM_FIT_ERROR``), 200 sectors of 4,096 bits at
+18.2 dB slip as follows (``make timing-fit-sweep``, and the same script on
+the model before the change). At -0.3 % and a residual of -0.3 %, the pull-in
+gear alone slips in 24 sectors and the early close alone in 191.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - residual
+     - sectors that slip, before
+     - sectors that slip, now
+   * - -0.3 %
+     - -0.4 %, -0.3 %, -0.25 %, -0.2 %, -0.15 %
+     - 200, 196, 130, 16, 0
+     - 37, 2, 0, 0, 0
+   * - -0.3 %
+     - +0.2 %, +0.25 %, +0.3 %, +0.4 %
+     - 25, 156, 199, 200
+     - 0, 0, 7, 75
+   * - +0.3 %
+     - -0.4 %, -0.3 %, -0.25 %, -0.2 %, -0.15 %
+     - 200, 198, 124, 13, 0
+     - 39, 1, 0, 0, 0
+
+Weighted with a normal residual of the measured spread, on the side that the
+clamp leaves, this is about one slipping sector in 200 first reads before the
+change and 0.003 after it. Sector 40 of the seed-31 run lies where the table
+still gives about 7 %, and it still slips (``make
+timing-first-read-double``): 432 slip events at -0.3 % against 789 in two
+sectors before, none at +0.3 %, and none at either offset with a learned
+frequency. The requirement of no slip in 200 sectors is therefore still
+missed on first reads at -0.3 % in that run, and a fit residual beyond about
+0.3 % remains the limit of this architecture at 18.2 dB. A shorter tracking
+delay or a longer preamble would move it, a stronger pull-in gear would not
+(it loses margin faster than it gains hold range).
+
+With the noise of the loop left out, the phase error after the preamble for a
+residual ``delta`` follows from ``G(z)`` with the pull-in gear, the drift
+starting at the window centre, ``D`` from 18 to 20 and the detector's slope on
+the preamble at 0.72 of its slope on data. Without the acquisition loop's
+help it peaks at 0.27 to 0.29 T for ``delta`` of 0.25 %, against 0.35 to
+0.37 T before the change. The unit test ``timing_pullin`` holds the peak to
+0.30 T at 30 dB.
+
+The double-precision model reads three diagnostic settings from the
+environment: ``WRC_DM_TRACE`` (a list of sector tags) prints every NCO cycle
+of those sectors from the SOS for ``WRC_DM_TRACE_CYCLES`` cycles with the
+mode, gear, integrator, true word, fit, clamp, ``p``, the loop errors, and
+``mu``, timing error and slip offset of every instant; ``WRC_DM_FIT_LOG``
+prints every first-read fit against the true word; and ``WRC_DM_FIT_ERROR``
+(in %) replaces every fit by the true word plus that residual.
 
 Loop filter
 -----------
@@ -597,7 +744,8 @@ In the NCO step of cycle ``m`` the loop filter takes
 | ``LE_i = LEa_i(m - 5) + LEt_i(m - 3)``
 
 where each term is zero unless its cycle was an acquisition or a tracking
-cycle respectively (at most one of them is nonzero), and sets the correction
+cycle respectively (both are nonzero only in the acquisition cycles of a
+first read), and sets the correction
 of cycle ``m + 1`` and the integrator of cycle ``m + 2``:
 
 | ``p[m+1] = sat(LE_p - C, -2^23, 2^23 - 1)``
@@ -811,6 +959,12 @@ count and the bit index after preamble bit 88.
        and one reset in mid-sector with the words still arriving
      - no slip from bit 88 to the sector end in every sector that is neither
        cut nor reset, every bound assertion
+   * - ``timing_pullin``
+     - first reads at -0.3 % and +0.3 %, 30 dB, four phases each, with the
+       fit held at a residual of -0.25 % and of +0.25 % by a zero
+       ``freq_clamp`` around a ``freq_prog`` that far from the true word
+     - peak timing error from preamble bit 96 to bit 1,119 below 0.30 T (see
+       `Pull-in on a first read`_), no slip, a fit reported in every run
    * - ``timing_learn``
      - four sectors of 4,096 bits at +0.2 %, 30 dB, the second with eight
        erased words in its codeword, the clamp narrowed to 1,000 from the

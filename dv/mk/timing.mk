@@ -50,3 +50,12 @@ test-timing_learn: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+8 +verilator+rand+reset+2 +test=learn +snr=30 \
 		| tee $(TIMING_BUILD)/learn.log
 	@grep -q '^PASS tb_timing learn' $(TIMING_BUILD)/learn.log
+
+# first-read figures of the timing chapter from the double-precision model (long, outside make test)
+.PHONY: timing-fit-sweep timing-first-read-double
+
+timing-fit-sweep: det-double
+	MODEL=$(DET_BUILD)/double_main OUT=$(TIMING_BUILD)/first_read bash dv/timing/first_read.sh sweep
+
+timing-first-read-double: det-double
+	MODEL=$(DET_BUILD)/double_main OUT=$(TIMING_BUILD)/first_read bash dv/timing/first_read.sh sectors

@@ -1,4 +1,5 @@
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -116,6 +117,7 @@ struct wrc_dchain {
   double lei_into[RING];
   double corr_p[RING];
   int mode[RING];
+  int track_cycle[RING];
   double y_of[RING][MAX_GROUP];
   int label_of[RING][MAX_GROUP];
   int erase_of[RING][MAX_GROUP];
@@ -207,6 +209,26 @@ struct wrc_dchain {
   int instant_head;
   int instant_tail;
 
+  /*
+   * diagnostics, from the environment: WRC_DM_TRACE lists sector tags to trace cycle by cycle on
+   * stderr for WRC_DM_TRACE_CYCLES cycles from the sos, WRC_DM_FIT_LOG logs every first-read fit,
+   * and WRC_DM_FIT_ERROR (in %) replaces every fit by the true word plus that error
+   */
+  int fit_error_set;
+  double fit_error;
+  int fit_log;
+  int trace_tags[16];
+  int trace_count;
+  int trace_cycles;
+  int trace_on;
+  int64_t trace_sos;
+  int trace_tag;
+  double trace_fit_raw;
+  int trace_clamped;
+  int trace_offset;         /* instant count minus bit index at the first traced instant */
+  int trace_offset_ok;
+  int trace_index;
+
   /* noise statistics in double precision, from the decisions of every earlier sector */
   wrc_dns_t np_stats;
   int np_sectors;
@@ -272,6 +294,18 @@ wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
   ch->sos_cycle = -1000;
   ch->load_cycle = -1;
   ch->instant = calloc(INSTANT_QUEUE, sizeof(wrc_dchain_instant_t));
+  const char *trace = getenv("WRC_DM_TRACE");
+  while (trace && *trace && ch->trace_count < 16) {
+    char *end;
+    ch->trace_tags[ch->trace_count++] = (int)strtol(trace, &end, 10);
+    trace = *end == ',' ? end + 1 : NULL;
+  }
+  const char *trace_cycles = getenv("WRC_DM_TRACE_CYCLES");
+  ch->trace_cycles = trace_cycles ? atoi(trace_cycles) : 200;
+  const char *fit_error = getenv("WRC_DM_FIT_ERROR");
+  ch->fit_error_set = fit_error != NULL;
+  ch->fit_error = fit_error ? atof(fit_error) / 100.0 : 0.0;
+  ch->fit_log = getenv("WRC_DM_FIT_LOG") != NULL;
   for (int j = 0; j < WRC_DM_TAPS; j++) ch->zone_taps[j] = cfg->taps[j];
   ch->zone_g1 = cfg->g1;
   ch->zone_g2 = cfg->g2;
@@ -466,19 +500,32 @@ static void loop_error(wrc_dchain_t *ch, int64_t k, double *lep, double *lei) {
   }
 }
 
+/* pull-in gear of a first read: its tracking cycles, and the first gear's shifts less these */
+#define PULL_CYCLES 128
+#define PULL_KP_SHIFT 1
+#define PULL_KI_SHIFT 2
+
 /* tracking errors of nco cycle j from the h taken in its step, normalized to the target */
 static void tracking_error(wrc_dchain_t *ch, int64_t j, double *lep, double *lei) {
   const wrc_dchain_cfg_t *cfg = &ch->cfg;
   int slot = (int)(j & RING_MASK);
   *lep = 0.0;
   *lei = 0.0;
-  if (j < 0 || ch->mode[slot] != 2) return;
+  if (j < 0 || !ch->track_cycle[slot]) return;
   double n = ch->h_taken[slot] * 65536.0 / ch->sg;
   int second = ch->trk_before[slot] >= cfg->trk_gear;
   const int *kp = ch->trk_kp[second];
   const int *ki = ch->trk_ki[second];
-  *lep = kp[0] ? n * kp[0] * pow2(12 - kp[1] - 24) : 0.0;
-  *lei = ki[0] ? n * ki[0] * pow2(12 - ki[1] - 28) : 0.0;
+  int sp = kp[1];
+  int si = ki[1];
+  if (ch->first_read && ch->trk_before[slot] < PULL_CYCLES) {
+    kp = ch->trk_kp[0];
+    ki = ch->trk_ki[0];
+    sp = kp[1] > PULL_KP_SHIFT ? kp[1] - PULL_KP_SHIFT : 0;
+    si = ki[1] > PULL_KI_SHIFT ? ki[1] - PULL_KI_SHIFT : 0;
+  }
+  *lep = kp[0] ? n * kp[0] * pow2(12 - sp - 24) : 0.0;
+  *lei = ki[0] ? n * ki[0] * pow2(12 - si - 28) : 0.0;
 }
 
 /* a preset replaces I[m]; I[m + 1] was formed from the old value and follows it */
@@ -551,6 +598,12 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     memcpy(ch->trk_ki, cfg->trk_ki, sizeof(ch->trk_ki));
     ch->load_cycle = m + ch->zps_skip + 14;
     ch->trk_count = 0;
+    ch->trace_on = 0;
+    for (int i = 0; i < ch->trace_count; i++) ch->trace_on |= ch->trace_tags[i] == wm->tag;
+    ch->trace_sos = m;
+    ch->trace_tag = wm->tag;
+    ch->trace_offset_ok = 0;
+    ch->trace_index = 0;
   }
   int commit_pending_2 = wm->sos;
   if (ch->open) ch->erased |= wm->erase[0] | wm->erase[1] | wm->erase[2] | wm->erase[3];
@@ -574,10 +627,14 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       mode = 2;
   }
   if (wm->eos) mode = 0;
+  /* a first read tracks from its load cycle, beside the acquisition loop */
+  int track = mode == 2 || (mode == 1 && ch->first_read);
   ch->trk_before[slot] = ch->trk_count;
-  if (mode == 2) ch->trk_count++;
+  if (track) ch->trk_count++;
+  if (!cfg->trk_en) track = 0;
   if (mode == 2 && !cfg->trk_en) mode = 0;
   ch->mode[slot] = mode;
+  ch->track_cycle[slot] = track;
 
   double psi = ch->phi + ch->corr_p[slot];
   int q = ch->q;
@@ -587,7 +644,17 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
       double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
       fl = clampd(-ch->est_slope, lo, hi);
+      if (ch->fit_error_set && adc_m >= 0)
+        fl = 1.0 / ch->period[adc_m & RING_MASK] - 1.0 + ch->fit_error;
+      ch->trace_fit_raw = -ch->est_slope;
+      ch->trace_clamped = fl != -ch->est_slope;
       preset(ch, m, fl);
+      if (ch->fit_log && adc_m >= 0) {
+        double truth = 1.0 / ch->period[adc_m & RING_MASK] - 1.0;
+        fprintf(stderr, "fit tag %d true %+.5f%% fit %+.5f%% loaded %+.5f%% error %+.5f%% clamp %d\n",
+                wm->tag, 100.0 * truth, 100.0 * ch->trace_fit_raw, 100.0 * fl, 100.0 * (fl - truth),
+                ch->trace_clamped);
+      }
     }
     double zr = ch->est_zc - 3.5 * fl;
     double turns = -zr - floor(-zr);
@@ -627,7 +694,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     double y = t1 + mu * (c1 + mu * (c2 + mu * c3));
     tr->data[j] = y;
     tr->erase[j] = erase;
-    tr->track[j] = (mode == 1 || mode == 2) && ch->count_n + j >= cfg->acq_bits;
+    tr->track[j] = track || ((mode == 1 || mode == 2) && ch->count_n + j >= cfg->acq_bits && cfg->trk_en);
     ch->y_of[slot][j] = y;
     ch->erase_of[slot][j] = erase;
     ch->label_of[slot][j] = ((q + j) & 3) < 2 ? 1 : -1;
@@ -669,6 +736,36 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   ch->lei_into[(m + 2) & RING_MASK] = lei;
   double next_i = ch->integ[(m + 1) & RING_MASK] + lei;
   if (!commit_pending_2) ch->integ[(m + 2) & RING_MASK] = clampd(next_i, -1.0 / 32.0, 1.0 / 32.0);
+
+  /* cycle trace of a listed sector: words in %, phases in samples, errors in T */
+  if (ch->trace_on && ch->open && adc_m >= 0 && m - ch->trace_sos < ch->trace_cycles) {
+    double per = ch->period[adc_m & RING_MASK];
+    double truth = 1.0 / per - 1.0;
+    /* acquisition gear 0 or 1, tracking gear 0 (pull-in), 1 or 2, -1 otherwise */
+    int gear = -1;
+    if (mode == 1) gear = m >= ch->load_cycle + cfg->acq_gear;
+    if (mode == 2)
+      gear = ch->first_read && ch->trk_before[slot] < PULL_CYCLES ? 0 : 1 + (ch->trk_before[slot] >= cfg->trk_gear);
+    fprintf(stderr,
+            "trace %d c %lld mode %d gear %d n %d N %d I %+.5f true %+.5f ferr %+.5f fit %+.5f clamp %d p %+.5f"
+            " psi %.5f le_p %+.6f le_i %+.3e te_p %+.6f te_i %+.3e |",
+            ch->trace_tag, (long long)(m - ch->trace_sos), mode, gear, n, ch->count_n - n,
+            100.0 * ch->integ[slot], 100.0 * truth, 100.0 * (ch->integ[slot] - truth), 100.0 * ch->trace_fit_raw,
+            ch->trace_clamped, ch->corr_p[slot], psi, lep - tep, lei - tei, tep, tei);
+    for (int j = 0; j < n; j++) {
+      double t = ch->time0[adc_m & RING_MASK] + x[j] * per;
+      double nearest = floor(t + 0.5);
+      int index = ch->trace_index + j;
+      if (!ch->trace_offset_ok) {
+        ch->trace_offset = (int)nearest - index;
+        ch->trace_offset_ok = 1;
+      }
+      fprintf(stderr, " mu %.3f e %+.3f s %d", x[j] - floor(x[j]), t - nearest,
+              (int)nearest - index - ch->trace_offset);
+    }
+    fprintf(stderr, "\n");
+    ch->trace_index += n;
+  }
 }
 
 /* tracking error of the te record of cycle u, added at the end of u */
