@@ -77,6 +77,7 @@ module wrc_timing (
   localparam ACQ_COUNT_W = 5;
   localparam [ACQ_COUNT_W-1:0] ACQ_COUNT_MAX = 31;
   localparam [GEAR_COUNT_W-1:0] TRK_COUNT_MAX = 4095;
+  localparam [GEAR_COUNT_W-1:0] PULL_CYCLES = 128;
 
   // unsigned strides for the zone field selects
   localparam [31:0] FREQ_STRIDE = FREQ_W;
@@ -254,6 +255,10 @@ module wrc_timing (
   wire [GEAR_COUNT_W-1:0] trk_count = word_sos ? {GEAR_COUNT_W{1'b0}} : trk_count_reg;
   wire acq_first = acq_count < acq_gear_reg;
   wire trk_first = trk_count < trk_gear_reg;
+  wire trk_pull = fit_reg && (trk_count < PULL_CYCLES);
+
+  // a first read also tracks in its acquisition cycles
+  wire take = word_valid && (mode == MODE_TRACK || (mode == MODE_ACQ && fit_reg && trk_en_reg));
 
 
   always @(posedge clk) begin
@@ -292,7 +297,7 @@ module wrc_timing (
       if (load_next) acq_count_reg <= {ACQ_COUNT_W{1'b0}};
       else if (acq_count != ACQ_COUNT_MAX) acq_count_reg <= acq_count + 1'b1;
       else acq_count_reg <= ACQ_COUNT_MAX;
-      if (mode == MODE_TRACK && trk_count != TRK_COUNT_MAX) trk_count_reg <= trk_count + 1'b1;
+      if (take && trk_count != TRK_COUNT_MAX) trk_count_reg <= trk_count + 1'b1;
       else trk_count_reg <= trk_count;
       if (word_sos) begin
         seq_reg         <= word_seq;
@@ -448,7 +453,7 @@ module wrc_timing (
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_number = {1'b0, cycle_number} + lane[8:0];
       use_lanes[lane] = lane_number < {1'b0, acq_bits_reg};
-      track_lanes[lane] = (mode == MODE_ACQ || mode == MODE_TRACK) && trk_en_reg && !use_lanes[lane];
+      track_lanes[lane] = (mode == MODE_ACQ || mode == MODE_TRACK) && trk_en_reg && (fit_reg || !use_lanes[lane]);
       label_phase = cycle_q + lane[1:0];
       labels[lane] = label_phase < 2'd2;
     end
@@ -568,7 +573,6 @@ module wrc_timing (
   assign tr_mu    = tr_mu_reg;
 
   // tracking take in the nco step of a tracking cycle, with that cycle's gear
-  wire               take = word_valid && mode == MODE_TRACK;
   wire signed [37:0] track_product_p;
   wire signed [37:0] track_product_i;
   wire        [ 5:0] track_shift_p;
@@ -590,6 +594,7 @@ module wrc_timing (
       .sector_ki2   (trk_ki2_reg),
       .take         (take),
       .take_first   (trk_first),
+      .take_pull    (trk_pull),
       .product_p_reg(track_product_p),
       .product_i_reg(track_product_i),
       .shift_p_reg  (track_shift_p),

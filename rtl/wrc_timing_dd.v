@@ -17,9 +17,10 @@ module wrc_timing_dd (
     input wire [8:0] sector_ki1,
     input wire [8:0] sector_ki2,
 
-    // take in the nco step of a tracking cycle, first gear or not
+    // take in the nco step of a tracking cycle, with its gear
     input wire take,
     input wire take_first,
+    input wire take_pull,
 
     // accumulator times the reciprocal and the gain mantissa, two steps after the take, and the
     // shifts that go with it
@@ -171,12 +172,22 @@ module wrc_timing_dd (
 
   // take: the accumulator times the reciprocal, with the gear's mantissas and shifts
   localparam GAIN_SHIFT_W = GAIN_W - MANT_W;
+  localparam [GAIN_SHIFT_W-1:0] PULL_P = 1;
+  localparam [GAIN_SHIFT_W-1:0] PULL_I = 2;
   localparam NORM_W = SUM_W + RT_W + 1;
   localparam signed [NORM_W-1:0] NORM_ZERO = 0;
   localparam signed [PRODUCT_W-1:0] PRODUCT_ZERO = 0;
 
-  wire [GAIN_W-1:0] gain_p = take_first ? sector_kp1 : sector_kp2;
-  wire [GAIN_W-1:0] gain_i = take_first ? sector_ki1 : sector_ki2;
+  wire [GAIN_W-1:0] gain_p = (take_pull || take_first) ? sector_kp1 : sector_kp2;
+  wire [GAIN_W-1:0] gain_i = (take_pull || take_first) ? sector_ki1 : sector_ki2;
+
+  // the pull-in gear of a first read shifts one and two less than the first gear, down to zero
+  wire [GAIN_SHIFT_W-1:0] field_shift_p = gain_p[GAIN_SHIFT_W-1:0];
+  wire [GAIN_SHIFT_W-1:0] field_shift_i = gain_i[GAIN_SHIFT_W-1:0];
+  wire [GAIN_SHIFT_W-1:0] pull_shift_p = (field_shift_p > PULL_P) ? field_shift_p - PULL_P : {GAIN_SHIFT_W{1'b0}};
+  wire [GAIN_SHIFT_W-1:0] pull_shift_i = (field_shift_i > PULL_I) ? field_shift_i - PULL_I : {GAIN_SHIFT_W{1'b0}};
+  wire [GAIN_SHIFT_W-1:0] gear_shift_p = take_pull ? pull_shift_p : field_shift_p;
+  wire [GAIN_SHIFT_W-1:0] gear_shift_i = take_pull ? pull_shift_i : field_shift_i;
   wire signed [NORM_W-1:0] sum_wide = $signed({{(RT_W + 1) {sum_reg[SUM_W-1]}}, sum_reg});
   wire signed [NORM_W-1:0] scale_wide = $signed({{(SUM_W + 1) {1'b0}}, scale_reg});
 
@@ -197,8 +208,8 @@ module wrc_timing_dd (
       norm_reg         <= take ? sum_wide * scale_wide : NORM_ZERO;
       mant_p_reg       <= gain_p[GAIN_W-1:GAIN_SHIFT_W];
       mant_i_reg       <= gain_i[GAIN_W-1:GAIN_SHIFT_W];
-      norm_shift_p_reg <= {2'b00, shift_reg} + {1'b0, gain_p[GAIN_SHIFT_W-1:0]};
-      norm_shift_i_reg <= {2'b00, shift_reg} + {1'b0, gain_i[GAIN_SHIFT_W-1:0]};
+      norm_shift_p_reg <= {2'b00, shift_reg} + {1'b0, gear_shift_p};
+      norm_shift_i_reg <= {2'b00, shift_reg} + {1'b0, gear_shift_i};
     end
   end
 

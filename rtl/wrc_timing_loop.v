@@ -233,7 +233,7 @@ module wrc_timing_loop (
   wire signed [DIFF_W-1:0] comp_history = $signed(
       {{(DIFF_W - HIST_W) {history_shift_reg[HIST_W-1]}}, history_shift_reg}
   );
-  // at most one of the two errors is nonzero in a step
+  // both errors are nonzero only in the acquisition cycles of a first read
   wire signed [DIFF_W-1:0] le_p_wide = $signed(
       {{(DIFF_W - HELD_W) {le_p_reg[HELD_W-1]}}, le_p_reg}
   ) + $signed(

@@ -7,9 +7,9 @@ TIMING_SIM := $(TIMING_BUILD)/tb/tb_timing
 TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f $(RTL_DIR)/equalizer.f 2>/dev/null)) \
 	$(RTL_DIR)/checkers/wrc_timing_checker.sv
 
-TESTS += timing_acq timing_acq_clean timing_slip timing_learn
+TESTS += timing_acq timing_acq_clean timing_slip timing_learn timing_pullin
 
-.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn
+.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn test-timing_pullin
 
 # the channel model is plain c, built by gcc and linked into the simulation
 $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
@@ -45,6 +45,12 @@ test-timing_acq_clean: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+7 +verilator+rand+reset+2 +test=acq +snr=0 +phases=16 +per_run=1 \
 		| tee $(TIMING_BUILD)/acq_clean.log
 	@grep -q '^PASS tb_timing acq' $(TIMING_BUILD)/acq_clean.log
+
+# first reads with the fit held off the true word: peak error after the preamble within the chapter's bound
+test-timing_pullin: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+9 +verilator+rand+reset+2 +test=pullin +snr=30 +phases=4 \
+		| tee $(TIMING_BUILD)/pullin.log
+	@grep -q '^PASS tb_timing pullin' $(TIMING_BUILD)/pullin.log
 
 test-timing_learn: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+8 +verilator+rand+reset+2 +test=learn +snr=30 \

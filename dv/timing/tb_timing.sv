@@ -28,6 +28,11 @@ module tb_timing;
   import "DPI-C" function int tbt_sector_interrupted(int sector);
   import "DPI-C" function int tbt_sector_dropped(int sector);
   import "DPI-C" function int tbt_sector_count();
+  import "DPI-C" function void tbt_sector_peak(
+    int sector,
+    output real peak,
+    output int samples
+  );
   import "DPI-C" function void tbt_sector_result(
     int sector,
     output real rms,
@@ -39,6 +44,9 @@ module tb_timing;
   // the equalizer taps of the results document are scaled for 24 LSB per saturation unit
   localparam real LSB_PER_UNIT = 24.0;
   localparam real TARGET_RMS = 0.04;
+  // peak error after the preamble for a fit residual of 0.25 %, from the chapter's pull-in section
+  localparam real PULL_RESIDUAL = 0.0025;
+  localparam real PULL_PEAK = 0.30;
   localparam logic [191:0] TAPS = {
     -12'sd1,
     12'sd1,
@@ -90,6 +98,7 @@ module tb_timing;
   logic [15:0] freq_memory = 16'd0;
   logic        freq_learned = 1'b0;
   logic [15:0] freq_clamp = 16'd3146;
+  logic [15:0] freq_prog = 16'd0;
   int          written_back = 0;
   int          fits = 0;
   int          fit_words[$];
@@ -131,7 +140,7 @@ module tb_timing;
       .cfg_trk_gear     (12'd512),
       .zone_freq_init   ({4{freq_memory}}),
       .zone_freq_learned({4{freq_learned}}),
-      .zone_freq_prog   ({4{16'd0}}),
+      .zone_freq_prog   ({4{freq_prog}}),
       .zone_g1          ({4{8'sd54}}),
       .zone_g2          ({4{8'sd18}}),
       .zone_acq_kp1     ({4{5'd6}}),
@@ -405,6 +414,44 @@ module tb_timing;
         end
         if (use_memory && written_back == 0) failures++;
       end
+    end else if (test == "pullin") begin
+      // a zero clamp holds the fit at a programmed word the residual away from the true word
+      static real residuals[2] = '{-PULL_RESIDUAL, PULL_RESIDUAL};
+      real peak;
+      int peaked;
+      int truth;
+      $display("pull-in: first reads at -0.3%% and +0.3%%, fit residual %0.2f%% and %0.2f%%, %0d phases, snr %0.1f dB, limit %0.2f T",
+               -100.0 * PULL_RESIDUAL, 100.0 * PULL_RESIDUAL, phases, snr, PULL_PEAK);
+      worst = 0.0;
+      runs  = 0;
+      for (int o = 0; o < 3; o += 2) begin
+        foreach (residuals[r]) begin
+          for (int p = 0; p < phases; p++) begin
+            truth = $rtoi($floor((1.0 / (1.0 + offsets[o]) - 1.0) * 1048576.0 + 0.5));
+            freq_memory  = 16'd0;
+            freq_learned = 1'b0;
+            freq_clamp   = 16'd0;
+            freq_prog    = 16'(truth + $rtoi($floor(residuals[r] * 1048576.0 + 0.5)));
+            run_channel(offsets[o], 0.2 + real'(p) / real'(phases), snr, 300 + 10 * o + 4 * r + p, 4096,
+                        1, 1, 1400);
+            runs++;
+            if (tbt_sector_count() != 1) begin
+              $display("  offset %0.4f residual %0.4f phase %0d: no sector on the output", offsets[o],
+                       residuals[r], p);
+              failures++;
+              continue;
+            end
+            tbt_sector_result(0, rms, scored, slips, track_rms);
+            tbt_sector_peak(0, peak, peaked);
+            if (peak > worst) worst = peak;
+            $display("  offset %0.4f residual %0.4f phase %0d: peak %0.3f T over %0d samples, %0d slips",
+                     offsets[o], residuals[r], p, peak, peaked, slips);
+            if (peaked < 900 || slips != 0 || peak >= PULL_PEAK) failures++;
+          end
+        end
+      end
+      $display("  %0d runs, worst peak %0.3f T, %0d fits", runs, worst, fits);
+      if (fits != runs) failures++;
     end else if (test == "learn") begin
       // first read, then a sector with an adc gap, then a learned sector with a narrow clamp
       int truth;

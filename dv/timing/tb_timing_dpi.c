@@ -12,6 +12,8 @@
 #define SCORE_FIRST 80
 #define SCORE_LAST 95
 #define LOCK_BIT 88
+#define PEAK_FIRST 96
+#define PEAK_LAST 1119
 
 typedef struct {
   int interrupted;
@@ -22,6 +24,8 @@ typedef struct {
   int64_t offset;           /* media bit minus output sample number */
   int64_t tracked;          /* samples checked for slips */
   double track_sum_sq;
+  double peak;              /* largest error magnitude over PEAK_FIRST to PEAK_LAST */
+  int peaked;
 } sector_stats_t;
 
 static struct {
@@ -160,6 +164,12 @@ void tbt_lane(int word, int sos, int index, int mu) {
     st->sum_sq += error * error;
     st->scored++;
   }
+  if (preamble_bit >= PEAK_FIRST && preamble_bit <= PEAK_LAST) {
+    if (fabs(error) > st->peak) {
+      st->peak = fabs(error);
+    }
+    st->peaked++;
+  }
   /* an acquisition run counts slips up to the marks, a tracking run to the sector end */
   int64_t check_end = tb.track ? sec->end_bit : sec->primary_bit;
   if (preamble_bit >= LOCK_BIT && bit < check_end) {
@@ -219,4 +229,15 @@ void tbt_sector_result(int sector, double *rms, int *scored, int *slips, double 
   *rms = st->scored ? sqrt(st->sum_sq / st->scored) : 1.0;
   *slips = st->slips + (st->locked ? 0 : 1);
   *track_rms = st->tracked ? sqrt(st->track_sum_sq / (double)st->tracked) : 0.0;
+}
+
+/* largest timing error after the preamble, over preamble bits PEAK_FIRST to PEAK_LAST */
+void tbt_sector_peak(int sector, double *peak, int *samples) {
+  if (sector < 0 || sector >= MAX_SECTORS) {
+    *peak = 1.0;
+    *samples = 0;
+    return;
+  }
+  *peak = tb.stats[sector].peak;
+  *samples = tb.stats[sector].peaked;
 }
