@@ -5,3 +5,4 @@ wrc_farrow_coef.v
 wrc_farrow_lane.v
 wrc_timing_dd.v
 wrc_timing_loop.v
+wrc_timing_sector.v

@@ -73,17 +73,6 @@ module wrc_timing (
   localparam I_W = 24;
   localparam ACQ_SHIFT_W = 5;
   localparam GAIN_W = 9;
-  localparam GEAR_COUNT_W = 12;
-  localparam ACQ_COUNT_W = 5;
-  localparam [ACQ_COUNT_W-1:0] ACQ_COUNT_MAX = 31;
-  localparam [GEAR_COUNT_W-1:0] TRK_COUNT_MAX = 4095;
-  localparam [GEAR_COUNT_W-1:0] PULL_CYCLES = 128;
-
-  // unsigned strides for the zone field selects
-  localparam [31:0] FREQ_STRIDE = FREQ_W;
-  localparam [31:0] ACQ_STRIDE = ACQ_SHIFT_W;
-  localparam [31:0] GAIN_STRIDE = GAIN_W;
-  localparam [31:0] TARGET_STRIDE = WRC_TARGET_W;
 
   // delay line slots around the nco word
   localparam SLOT_NCO = DELAY_WORDS - 1;
@@ -104,10 +93,10 @@ module wrc_timing (
   wire        [      24:0] load_phi;
   wire        [       1:0] load_q;
 
-  reg                      fit_reg;
-  reg signed  [   I_W-1:0] commit_freq_reg;
-  reg         [FREQ_W-1:0] prog_reg;
-  reg         [FREQ_W-1:0] clamp_reg;
+  wire                     sector_fit;
+  wire signed [   I_W-1:0] sector_freq;
+  wire signed [FREQ_W-1:0] sector_prog;
+  wire        [FREQ_W-1:0] sector_clamp;
 
   wrc_timing_zps u_zps (
       .clk         (clk),
@@ -118,10 +107,10 @@ module wrc_timing (
       .fe_sos      (fe_sb[WRC_SB_SOS]),
       .fe_eos      (fe_sb[WRC_SB_EOS]),
       .cfg_zps_skip(cfg_zps_skip),
-      .sector_fit  (fit_reg),
-      .sector_freq (commit_freq_reg),
-      .sector_prog ($signed(prog_reg)),
-      .sector_clamp(clamp_reg),
+      .sector_fit  (sector_fit),
+      .sector_freq (sector_freq),
+      .sector_prog (sector_prog),
+      .sector_clamp(sector_clamp),
       .zps_ref     (zps_ref),
       .fit_ready   (fit_ready),
       .fit_freq    (fit_freq),
@@ -188,222 +177,110 @@ module wrc_timing (
   );
 
   // sector sequence at the nco
-  localparam MODE_W = 2;
-  localparam [MODE_W-1:0] MODE_IDLE = 2'd0;
-  localparam [MODE_W-1:0] MODE_WAIT = 2'd1;
-  localparam [MODE_W-1:0] MODE_ACQ = 2'd2;
-  localparam [MODE_W-1:0] MODE_TRACK = 2'd3;
-
   wire word_valid = dl_valid_reg[SLOT_NCO];
   wire [WRC_SB_W-1:0] word_sb = dl_sb_reg[SLOT_NCO];
   wire word_erased = word_valid && (dl_erase_reg[SLOT_NCO] != 4'd0);
   wire word_sos = word_valid && word_sb[WRC_SB_SOS];
-  wire word_eos = word_valid && word_sb[WRC_SB_EOS];
-
-  reg open_reg;
-  reg loaded_reg;
-  reg link_reg;
-  reg [WRC_SEQ_W-1:0] seq_reg;
-  reg [ACQ_COUNT_W-1:0] acq_count_reg;
-  reg [GEAR_COUNT_W-1:0] trk_count_reg;
-
-  reg [ACQ_SHIFT_W-1:0] acq_kp1_reg;
-  reg [ACQ_SHIFT_W-1:0] acq_kp2_reg;
-  reg [ACQ_SHIFT_W-1:0] acq_ki1_reg;
-  reg [ACQ_SHIFT_W-1:0] acq_ki2_reg;
-  reg [GAIN_W-1:0] trk_kp1_reg;
-  reg [GAIN_W-1:0] trk_kp2_reg;
-  reg [GAIN_W-1:0] trk_ki1_reg;
-  reg [GAIN_W-1:0] trk_ki2_reg;
-
-  wire [WRC_ZONE_W-1:0] word_zone = word_sb[WRC_SB_ZONE_LSB+:WRC_ZONE_W];
-  wire [WRC_SEQ_W-1:0] word_seq = word_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
-  wire [31:0] zone_index = {30'd0, word_zone};
-  wire [FREQ_W-1:0] zone_freq = zone_freq_init[FREQ_STRIDE*zone_index+:FREQ_W];
-  wire signed [I_W-1:0] commit_value = $signed({zone_freq, 8'd0});
-
-  // the load is applied in the step before the load cycle, which is in the next slot
-  wire open_now = word_sos || open_reg;
-  wire load_next = dl_valid_reg[SLOT_NEXT] && dl_ref_reg[SLOT_NEXT] && open_now && !word_eos &&
-                   !loaded_reg && load_ready;
-  wire loaded_now = !word_sos && loaded_reg;
 
   wire [1:0] cycle_q;
   wire [NUMBER_W-1:0] cycle_number;
-  // global fields of the sector, latched at the commit
-  reg [7:0] acq_bits_reg;
-  reg [4:0] acq_gear_reg;
-  reg [2:0] acq_comp_reg;
-  reg trk_en_reg;
-  reg [11:0] trk_gear_reg;
-  reg [WRC_TARGET_W-1:0] g1_reg;
-  reg [WRC_TARGET_W-1:0] g2_reg;
-  reg erased_reg;
-
-  wire acq_left = cycle_number < acq_bits_reg;
-
-  reg [MODE_W-1:0] mode;
-  always @(*) begin
-    if (!word_valid || !open_now || word_eos) mode = MODE_IDLE;
-    else if (!loaded_now) mode = MODE_WAIT;
-    else if (acq_left) mode = MODE_ACQ;
-    else if (trk_en_reg) mode = MODE_TRACK;
-    else mode = MODE_IDLE;
-  end
-
-  wire [ACQ_COUNT_W-1:0] acq_count = acq_count_reg;
-  wire [GEAR_COUNT_W-1:0] trk_count = word_sos ? {GEAR_COUNT_W{1'b0}} : trk_count_reg;
-  wire acq_first = acq_count < acq_gear_reg;
-  wire trk_first = trk_count < trk_gear_reg;
-  wire trk_pull = fit_reg && (trk_count < PULL_CYCLES);
-
-  // a first read also tracks in its acquisition cycles
-  wire take = word_valid && (mode == MODE_TRACK || (mode == MODE_ACQ && fit_reg && trk_en_reg));
-
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_reg        <= 1'b0;
-      loaded_reg      <= 1'b0;
-      link_reg        <= 1'b0;
-      seq_reg         <= {WRC_SEQ_W{1'b0}};
-      acq_count_reg   <= ACQ_COUNT_MAX;
-      trk_count_reg   <= {GEAR_COUNT_W{1'b0}};
-      acq_kp1_reg     <= {ACQ_SHIFT_W{1'b0}};
-      acq_kp2_reg     <= {ACQ_SHIFT_W{1'b0}};
-      acq_ki1_reg     <= {ACQ_SHIFT_W{1'b0}};
-      acq_ki2_reg     <= {ACQ_SHIFT_W{1'b0}};
-      trk_kp1_reg     <= {GAIN_W{1'b0}};
-      trk_kp2_reg     <= {GAIN_W{1'b0}};
-      trk_ki1_reg     <= {GAIN_W{1'b0}};
-      trk_ki2_reg     <= {GAIN_W{1'b0}};
-      acq_bits_reg    <= 8'd0;
-      acq_gear_reg    <= 5'd0;
-      acq_comp_reg    <= 3'd0;
-      trk_en_reg      <= 1'b0;
-      trk_gear_reg    <= 12'd0;
-      fit_reg         <= 1'b0;
-      commit_freq_reg <= {I_W{1'b0}};
-      prog_reg        <= {FREQ_W{1'b0}};
-      clamp_reg       <= {FREQ_W{1'b0}};
-      g1_reg          <= {WRC_TARGET_W{1'b0}};
-      g2_reg          <= {WRC_TARGET_W{1'b0}};
-      erased_reg      <= 1'b0;
-    end else if (step && word_valid) begin
-      erased_reg <= (!word_sos && erased_reg) || word_erased;
-      open_reg   <= open_now && !word_eos;
-      loaded_reg <= loaded_now || load_next;
-      link_reg   <= mode == MODE_ACQ;
-      if (load_next) acq_count_reg <= {ACQ_COUNT_W{1'b0}};
-      else if (acq_count != ACQ_COUNT_MAX) acq_count_reg <= acq_count + 1'b1;
-      else acq_count_reg <= ACQ_COUNT_MAX;
-      if (take && trk_count != TRK_COUNT_MAX) trk_count_reg <= trk_count + 1'b1;
-      else trk_count_reg <= trk_count;
-      if (word_sos) begin
-        seq_reg         <= word_seq;
-        acq_kp1_reg     <= zone_acq_kp1[ACQ_STRIDE*zone_index+:ACQ_SHIFT_W];
-        acq_kp2_reg     <= zone_acq_kp2[ACQ_STRIDE*zone_index+:ACQ_SHIFT_W];
-        acq_ki1_reg     <= zone_acq_ki1[ACQ_STRIDE*zone_index+:ACQ_SHIFT_W];
-        acq_ki2_reg     <= zone_acq_ki2[ACQ_STRIDE*zone_index+:ACQ_SHIFT_W];
-        trk_kp1_reg     <= zone_trk_kp1[GAIN_STRIDE*zone_index+:GAIN_W];
-        trk_kp2_reg     <= zone_trk_kp2[GAIN_STRIDE*zone_index+:GAIN_W];
-        trk_ki1_reg     <= zone_trk_ki1[GAIN_STRIDE*zone_index+:GAIN_W];
-        trk_ki2_reg     <= zone_trk_ki2[GAIN_STRIDE*zone_index+:GAIN_W];
-        acq_bits_reg    <= cfg_acq_bits;
-        acq_gear_reg    <= cfg_acq_gear;
-        acq_comp_reg    <= cfg_acq_comp;
-        trk_en_reg      <= cfg_trk_en;
-        trk_gear_reg    <= cfg_trk_gear;
-        fit_reg         <= cfg_fit_en && !zone_freq_learned[word_zone];
-        commit_freq_reg <= commit_value;
-        prog_reg        <= zone_freq_prog[FREQ_STRIDE*zone_index+:FREQ_W];
-        clamp_reg       <= cfg_freq_clamp;
-        g1_reg          <= zone_g1[TARGET_STRIDE*zone_index+:WRC_TARGET_W];
-        g2_reg          <= zone_g2[TARGET_STRIDE*zone_index+:WRC_TARGET_W];
-      end
-    end
-  end
-
-  // commit, first-read preset and write-back
-  wire commit = step && word_sos;
-  wire preset_word = dl_valid_reg[SLOT_AFTER] && dl_ref_reg[SLOT_AFTER];
-  wire preset_eos = (dl_valid_reg[SLOT_NEXT] && dl_sb_reg[SLOT_NEXT][WRC_SB_EOS]) || word_eos;
-  wire preset_open = step && open_now && !word_sos && !preset_eos;
-  wire preset = preset_open && preset_word && fit_reg && fit_ready;
-
   wire signed [23:0] correction;
   wire signed [23:0] integrator;
 
-  // learned frequency clamped to the window around the programmed word
-  localparam WINDOW_W = FREQ_W + 2;
-  localparam signed [WINDOW_W-1:0] FREQ_MAX = (1 <<< (FREQ_W - 1)) - 1;
-  localparam signed [WINDOW_W-1:0] FREQ_MIN = -(1 <<< (FREQ_W - 1));
+  wire [WRC_SEQ_W-1:0] sector_seq;
+  wire [WRC_TARGET_W-1:0] sector_g1;
+  wire [WRC_TARGET_W-1:0] sector_g2;
+  wire [GAIN_W-1:0] sector_kp1;
+  wire [GAIN_W-1:0] sector_kp2;
+  wire [GAIN_W-1:0] sector_ki1;
+  wire [GAIN_W-1:0] sector_ki2;
+  wire [2:0] sector_acq_comp;
+  wire load_next;
+  wire commit;
+  wire signed [I_W-1:0] commit_value;
+  wire preset;
+  wire take;
+  wire take_first;
+  wire take_pull;
+  wire cycle_acq;
+  wire cycle_link;
+  wire [LANES-1:0] use_lanes;
+  wire [LANES-1:0] labels;
+  wire [LANES-1:0] track_lanes;
+  wire [ACQ_SHIFT_W-1:0] acq_shift_p;
+  wire [ACQ_SHIFT_W-1:0] acq_shift_i;
 
-  wire signed [WINDOW_W-1:0] learned = $signed(
-      {{2{integrator[I_W-1]}}, integrator[I_W-1:I_W-FREQ_W]}
+  wrc_timing_sector u_sector (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .step             (step),
+      .word_valid       (word_valid),
+      .word_sb          (word_sb),
+      .word_erased      (word_erased),
+      .next_ref         (dl_valid_reg[SLOT_NEXT] && dl_ref_reg[SLOT_NEXT]),
+      .next_eos         (dl_valid_reg[SLOT_NEXT] && dl_sb_reg[SLOT_NEXT][WRC_SB_EOS]),
+      .after_ref        (dl_valid_reg[SLOT_AFTER] && dl_ref_reg[SLOT_AFTER]),
+      .load_ready       (load_ready),
+      .fit_ready        (fit_ready),
+      .fit_word         (fit_freq[I_W-1:I_W-FREQ_W]),
+      .fit_clamped      (fit_clamped),
+      .integrator       (integrator),
+      .cycle_number     (cycle_number),
+      .cycle_q          (cycle_q),
+      .cfg_fit_en       (cfg_fit_en),
+      .cfg_freq_clamp   (cfg_freq_clamp),
+      .cfg_acq_bits     (cfg_acq_bits),
+      .cfg_acq_gear     (cfg_acq_gear),
+      .cfg_acq_comp     (cfg_acq_comp),
+      .cfg_trk_en       (cfg_trk_en),
+      .cfg_trk_gear     (cfg_trk_gear),
+      .zone_freq_init   (zone_freq_init),
+      .zone_freq_learned(zone_freq_learned),
+      .zone_freq_prog   (zone_freq_prog),
+      .zone_g1          (zone_g1),
+      .zone_g2          (zone_g2),
+      .zone_acq_kp1     (zone_acq_kp1),
+      .zone_acq_kp2     (zone_acq_kp2),
+      .zone_acq_ki1     (zone_acq_ki1),
+      .zone_acq_ki2     (zone_acq_ki2),
+      .zone_trk_kp1     (zone_trk_kp1),
+      .zone_trk_kp2     (zone_trk_kp2),
+      .zone_trk_ki1     (zone_trk_ki1),
+      .zone_trk_ki2     (zone_trk_ki2),
+      .sector_fit       (sector_fit),
+      .sector_freq      (sector_freq),
+      .sector_prog      (sector_prog),
+      .sector_clamp     (sector_clamp),
+      .sector_seq       (sector_seq),
+      .sector_g1        (sector_g1),
+      .sector_g2        (sector_g2),
+      .sector_kp1       (sector_kp1),
+      .sector_kp2       (sector_kp2),
+      .sector_ki1       (sector_ki1),
+      .sector_ki2       (sector_ki2),
+      .sector_acq_comp  (sector_acq_comp),
+      .load_next        (load_next),
+      .commit           (commit),
+      .commit_value     (commit_value),
+      .preset           (preset),
+      .take             (take),
+      .take_first       (take_first),
+      .take_pull        (take_pull),
+      .cycle_acq        (cycle_acq),
+      .cycle_link       (cycle_link),
+      .cycle_use        (use_lanes),
+      .cycle_label      (labels),
+      .cycle_track      (track_lanes),
+      .cycle_acq_p      (acq_shift_p),
+      .cycle_acq_i      (acq_shift_i),
+      .wb_valid         (wb_valid),
+      .wb_seq           (wb_seq),
+      .wb_freq          (wb_freq),
+      .st_fit_valid     (st_fit_valid),
+      .st_fit_freq      (st_fit_freq),
+      .evt_fit_clamp    (evt_fit_clamp),
+      .evt_wb_clamp     (evt_wb_clamp)
   );
-  wire signed [WINDOW_W-1:0] window_low = $signed(
-      {{2{prog_reg[FREQ_W-1]}}, prog_reg}
-  ) - $signed(
-      {2'b00, clamp_reg}
-  );
-  wire signed [WINDOW_W-1:0] window_high = $signed(
-      {{2{prog_reg[FREQ_W-1]}}, prog_reg}
-  ) + $signed(
-      {2'b00, clamp_reg}
-  );
-  wire signed [WINDOW_W-1:0] learned_windowed = (learned < window_low) ? window_low :
-                                                (learned > window_high) ? window_high : learned;
-  wire signed [WINDOW_W-1:0] learned_saturated = (learned_windowed > FREQ_MAX) ? FREQ_MAX :
-                                                 (learned_windowed < FREQ_MIN) ? FREQ_MIN : learned_windowed;
-  wire wb_now = step && word_eos && open_reg && !erased_reg && !word_erased;
-
-  reg wb_valid_reg;
-  reg [WRC_SEQ_W-1:0] wb_seq_reg;
-  reg [FREQ_W-1:0] wb_freq_reg;
-  reg wb_clamp_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-      wb_seq_reg   <= {WRC_SEQ_W{1'b0}};
-      wb_freq_reg  <= {FREQ_W{1'b0}};
-      wb_clamp_reg <= 1'b0;
-    end else begin
-      wb_valid_reg <= wb_now;
-      wb_clamp_reg <= wb_now && (learned_saturated != learned);
-      if (wb_now) begin
-        wb_seq_reg  <= seq_reg;
-        wb_freq_reg <= learned_saturated[FREQ_W-1:0];
-      end
-    end
-  end
-
-  assign wb_valid = wb_valid_reg;
-  assign wb_seq = wb_seq_reg;
-  assign wb_freq = wb_freq_reg;
-  assign evt_wb_clamp = wb_clamp_reg;
-
-  // fit status in the cycle after a first-read load
-  reg fit_valid_reg;
-  reg fit_clamp_reg;
-  reg [FREQ_W-1:0] fit_status_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fit_valid_reg  <= 1'b0;
-      fit_clamp_reg  <= 1'b0;
-      fit_status_reg <= {FREQ_W{1'b0}};
-    end else begin
-      fit_valid_reg <= step && load_next && fit_reg;
-      fit_clamp_reg <= step && load_next && fit_reg && fit_clamped;
-      if (step && load_next && fit_reg) fit_status_reg <= fit_freq[I_W-1:I_W-FREQ_W];
-    end
-  end
-
-  assign st_fit_valid  = fit_valid_reg;
-  assign st_fit_freq   = fit_status_reg;
-  assign evt_fit_clamp = fit_clamp_reg;
 
   // nco
   wire [ 2:0] inst_count;
@@ -442,32 +319,15 @@ module wrc_timing (
   localparam CTL_ACQ = CTL_LINK + 1;
   localparam CTL_VALID = CTL_ACQ + 1;
 
-  reg [LANES-1:0] use_lanes;
-  reg [LANES-1:0] track_lanes;
-  reg [LANES-1:0] labels;
-  reg [      1:0] label_phase;
-  reg [      8:0] lane_number;
-
-  // preamble bit phases 0 and 1 are the positive half of the pattern
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_number = {1'b0, cycle_number} + lane[8:0];
-      use_lanes[lane] = lane_number < {1'b0, acq_bits_reg};
-      track_lanes[lane] = (mode == MODE_ACQ || mode == MODE_TRACK) && trk_en_reg && (fit_reg || !use_lanes[lane]);
-      label_phase = cycle_q + lane[1:0];
-      labels[lane] = label_phase < 2'd2;
-    end
-  end
-
   wire [CTL_W-1:0] ctl_now = {
     word_valid,
-    mode == MODE_ACQ,
-    link_reg,
+    cycle_acq,
+    cycle_link,
     use_lanes,
     labels,
     track_lanes,
-    acq_first ? acq_kp1_reg : acq_kp2_reg,
-    acq_first ? acq_ki1_reg : acq_ki2_reg,
+    acq_shift_p,
+    acq_shift_i,
     word_sb
   };
 
@@ -585,16 +445,16 @@ module wrc_timing (
       .te_valid     (te_valid),
       .te_error     (te_error),
       .te_seq       (te_seq),
-      .sector_seq   (seq_reg),
-      .sector_g1    (g1_reg),
-      .sector_g2    (g2_reg),
-      .sector_kp1   (trk_kp1_reg),
-      .sector_kp2   (trk_kp2_reg),
-      .sector_ki1   (trk_ki1_reg),
-      .sector_ki2   (trk_ki2_reg),
+      .sector_seq   (sector_seq),
+      .sector_g1    (sector_g1),
+      .sector_g2    (sector_g2),
+      .sector_kp1   (sector_kp1),
+      .sector_kp2   (sector_kp2),
+      .sector_ki1   (sector_ki1),
+      .sector_ki2   (sector_ki2),
       .take         (take),
-      .take_first   (trk_first),
-      .take_pull    (trk_pull),
+      .take_first   (take_first),
+      .take_pull    (take_pull),
       .product_p_reg(track_product_p),
       .product_i_reg(track_product_i),
       .shift_p_reg  (track_shift_p),
@@ -620,7 +480,7 @@ module wrc_timing (
       .cycle_erase      (out_erase),
       .acq_shift_p      (ctl4_reg[CTL_AP_LSB+:ACQ_SHIFT_W]),
       .acq_shift_i      (ctl4_reg[CTL_AI_LSB+:ACQ_SHIFT_W]),
-      .cfg_acq_comp     (acq_comp_reg),
+      .cfg_acq_comp     (sector_acq_comp),
       .clear            (step && load_next),
       .commit           (commit),
       .commit_value     (commit_value),
