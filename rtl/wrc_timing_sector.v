@@ -307,9 +307,9 @@ module wrc_timing_sector (
       fit_clamp_reg  <= 1'b0;
       fit_status_reg <= {FREQ_W{1'b0}};
     end else begin
-      fit_valid_reg <= step && load_next && fit_reg;
-      fit_clamp_reg <= step && load_next && fit_reg && fit_clamped;
-      if (step && load_next && fit_reg) fit_status_reg <= fit_word;
+      fit_valid_reg <= step && load_next && fit_reg && fit_ready;
+      fit_clamp_reg <= step && load_next && fit_reg && fit_ready && fit_clamped;
+      if (step && load_next && fit_reg && fit_ready) fit_status_reg <= fit_word;
     end
   end
 

@@ -88,6 +88,7 @@ module wrc_timing_zps (
   reg     [INDEX_W-1:0] index_reg;
   reg     [        1:0] skip_reg;
   reg                   window_ok_reg;
+  reg                   window_erased_reg;
   wire    [INDEX_W-1:0] word_index = fe_sos ? {INDEX_W{1'b0}} : index_reg;
   wire    [        1:0] skip = fe_sos ? cfg_zps_skip : skip_reg;
   wire    [INDEX_W-1:0] relative = word_index - {4'd0, skip};
@@ -98,9 +99,10 @@ module wrc_timing_zps (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      index_reg     <= INDEX_MAX;
-      skip_reg      <= 2'd0;
-      window_ok_reg <= 1'b0;
+      index_reg         <= INDEX_MAX;
+      skip_reg          <= 2'd0;
+      window_ok_reg     <= 1'b0;
+      window_erased_reg <= 1'b0;
     end else if (fe_valid) begin
       skip_reg <= skip;
       if (word_index != INDEX_MAX) index_reg <= word_index + 1'b1;
@@ -108,8 +110,13 @@ module wrc_timing_zps (
       // an eos before the last window word leaves the sector without a load
       if (fe_sos) window_ok_reg <= !fe_eos;
       else if (fe_eos && index_reg < {4'd0, skip_reg} + LAST_BLOCK) window_ok_reg <= 1'b0;
+      // a zeroed lane gives its block a fixed angle, which the fit cannot tell from the preamble
+      if (fe_sos) window_erased_reg <= in_window && (fe_erase != 4'd0);
+      else if (in_window && (fe_erase != 4'd0)) window_erased_reg <= 1'b1;
     end
   end
+
+  wire fit_used = sector_fit && !window_erased_reg;
 
   // block values of the 2t bin, erased lanes as zero
   wire signed [LANE_W-1:0] lane0 = $signed(
@@ -454,11 +461,11 @@ module wrc_timing_zps (
     end else if (fe_valid) begin
       freq_ready_reg <= fit_raw_valid_reg;
       if (fe_sos) fit_ready_reg <= 1'b0;
-      else if (fit_raw_valid_reg) fit_ready_reg <= window_ok_reg && sector_fit;
+      else if (fit_raw_valid_reg) fit_ready_reg <= window_ok_reg && fit_used;
       if (fit_raw_valid_reg) begin
         fit_clamped_reg <= fit_below || fit_above;
         fit_freq_reg    <= fit_saturated;
-        load_freq_reg   <= sector_fit ? fit_saturated : sector_freq;
+        load_freq_reg   <= fit_used ? fit_saturated : sector_freq;
       end
     end
   end
