@@ -293,3 +293,78 @@ worked through, with the test that covers each.
        sends codewords of at least 512 bits, and their statistics are
        discarded. The chapter states the condition.
      - ``noise_unit_stats`` (aborted runs down to one beat)
+
+First-read pull-in
+------------------
+
+The change of the timing loop for first reads (tracking from the load cycle
+and the pull-in gear, timing chapter, Pull-in on a first read) was reviewed by
+one reviewer with only the requirements and the changed chapter, who worked
+cases through the chapter's arithmetic and a linear model of both loops and
+ran nothing on the RTL or the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - T1
+     - An erased lane zeroes its block, whose CORDIC angle is then fixed, so
+       one erased edge word of the estimator window moves a first read's fit
+       by up to 0.56 % at -0.3 % (block 21 erased, 45 degrees), beyond what
+       the pull-in gear holds.
+     - high
+     - A first read uses its fit only when no window word had an erased
+       lane. Otherwise it loads from ``256 * freq_init``, reports no fit and
+       keeps the tracking from the load and the pull-in gear.
+     - ``timing_fit_erase``
+   * - T2
+     - The chapter called the two slipping sectors of the -0.3 % run a draw
+       of a normal residual, while its own expectation (0.003 slipping
+       sectors in 200 after the change) is refuted by the one sector that
+       still slips, and an estimator outlier (an erased, zero or edge block)
+       was not excluded.
+     - high
+     - The block angles of sectors 40 and 123 were printed: no erased, zero
+       or edge block, scatter 0.031 and 0.027 turn against 0.025. The spread
+       is stated for ``Ifit0``, the layout of the sector is stated, the
+       normal expectation was withdrawn, and the tail of the unclamped
+       residual was counted over many short first reads.
+     - ``make timing-fit-tail``, ``make timing-first-read-double``
+   * - T3
+     - The residual sweep had no row for the residual sign that the clamp
+       leaves at +0.3 %, and none at zero offset.
+     - medium
+     - Rows for +0.3 % with positive residuals and for zero offset with both
+       signs were added, before and after the change.
+     - ``make timing-fit-sweep``
+   * - T4
+     - The pull-in gear's margin was quoted at ``D`` = 19 only. It is 6
+       degrees at 20 and its gain margin 1.16, so a loop gain 20 % above the
+       reference makes the gear unstable.
+     - medium
+     - The margins at ``D`` = 17 to 22, the gain margin and the gain
+       tolerance are stated. The quartered integral shift was kept for its
+       faster integrator. A shift of ``s - 1`` would add 5 degrees and was
+       not swept.
+     - ``timing_pullin_high`` (first-gear fields 20 % above the reference)
+   * - T5
+     - No width or saturation was given for the count of tracking cycles
+       that selects the pull-in gear, so a wrapping 12-bit count would bring
+       the gear back 16,400 bits into a sector.
+     - low
+     - The count saturates at 4,095, which the RTL already did. No
+       assertion checks it.
+     - none beyond ``timing_slip`` (36,864-bit first reads)
+   * - T6
+     - The sum of the acquisition and tracking errors had no stated width,
+       and a 32-bit sum could wrap when both are nonzero.
+     - low
+     - Each term is clamped to 26 bits and the sums are exact, as in the
+       RTL. Both terms are nonzero only when gaps in ``fe_valid`` shorten the
+       tracking delay. No directed test injects full-scale records there.
+     - ``unit_timing`` once the bit-exact model follows the chapter

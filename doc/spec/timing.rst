@@ -288,8 +288,9 @@ In the NCO step of the SOS cycle ``s`` the unit commits the sector's zone
 (the ZONE field of the SOS word): ``I[s+2] = 256 * zone_freq_init``, and the
 other zone fields (``freq_learned``, ``freq_prog``, ``g1``, ``g2`` and the
 gains), the global fields and the SEQ are latched for the sector. ``N[s]`` is
-zero. A sector fits its frequency (a first read) when the latched ``fit_en``
-is 1 and ``freq_learned`` is 0.
+zero. A sector is a first read when the latched ``fit_en`` is 1 and
+``freq_learned`` is 0. A first read fits its frequency unless its estimator
+window holds an erased lane (see `Frequency fit`_).
 
 In the NCO step of the EOS cycle ``e`` the unit forms the learned-frequency
 record ``F = I[e+1] >>> 8`` and clamps it to the window around the
@@ -387,12 +388,21 @@ where 9473 stands for ``6 * 2^24 / 10626`` and ``prog`` and ``clamp`` are the
 sector's latched ``freq_prog`` and ``freq_clamp``. ``evt_fit_clamp`` pulses
 when ``Ifit0`` was outside ``[Ilo, Ihi]``.
 
+An erased lane enters its block as zero, and an all-zero block has the fixed
+CORDIC angle 34,546 whatever the preamble phase, so one erased edge block can
+move the fit by more than 0.5 %. A first read therefore uses its fit only when
+no word of the window had any ``fe_erase`` bit set. Otherwise the sector is
+still a first read for the loop (see `Sector sequence`_), but it loads like a
+sector with a learned frequency, from ``256 * freq_init``, and reports no fit.
+The phase from ``SI`` and ``SQ`` is used in both cases, because one erased
+lane moves it by about 1/44 rad.
+
 Phase load
 ~~~~~~~~~~
 
 The load cycle is ``r = s + a + 14``. The frequency of the load is
-``Fl = Ifit`` on a first read and ``Fl = 256 * freq_init`` (the committed
-word) otherwise. The phase at the window centre is advanced by the 3.5 words
+``Fl = Ifit`` on a first read that uses its fit and ``Fl = 256 * freq_init``
+(the committed word) otherwise. The phase at the window centre is advanced by the 3.5 words
 from block 10.5 to the load cycle:
 
 | ``adv = (7 * -Fl) >>> 13`` (3.5 words of ``-Fl``, from ``2^-28`` to ``2^-16``)
@@ -408,12 +418,14 @@ and the multiply by the step turns it into samples, so ``phi_load`` is below
 the step. The load sets ``phi[r] = phi_load``, ``q[r] = q_load`` and
 ``p[r] = 0`` in place of the values the NCO and the loop filter would give. It
 is applied in the NCO step of cycle ``r - 1``, so that the count and phase
-update carries no load multiplexer. On a first read the integrator update of
-the NCO step of cycle ``r - 2``, which forms ``I[r]``, is replaced by
+update carries no load multiplexer. On a first read that uses its fit the
+integrator update of the NCO step of cycle ``r - 2``, which forms ``I[r]``, is
+replaced by
 ``I[r] = Ifit``, and the update of the next step forms
 ``I[r+1] = sat24(Ifit + LE_i)`` from it as usual. No load takes place when the EOS cycle comes
-before ``r``. In the cycle after a first-read load ``st_fit_valid`` is high
-with ``st_fit_freq = Ifit >>> 8``.
+before ``r``. In the cycle after the load of a first read that uses its fit
+``st_fit_valid`` is high with ``st_fit_freq = Ifit >>> 8``, and
+``evt_fit_clamp`` goes with it.
 
 Noise bound
 ~~~~~~~~~~~
@@ -540,7 +552,8 @@ zero error) and a 5-bit shift ``s``. The product fits 50 bits. The errors are
 formed in the second step after the take (the product with ``RT[m]`` in the
 step of the take, the mantissa in the next), and they are zero unless cycle
 ``j`` is a tracking cycle. With ``c`` the number of tracking cycles of the
-sector before cycle ``j``, the gains are:
+sector before cycle ``j`` (counted from zero at the SOS cycle and saturating
+at 4,095, so the pull-in gear never returns), the gains are:
 
 .. list-table::
    :header-rows: 1
@@ -628,16 +641,33 @@ per cycle, with ``D`` the delay of the previous section.
 The pull-in and first gears take up the residual frequency error of a first
 read, which is about 0.09 % rms at 18.17 dB, and the second keeps the
 sector's loop noise low. The pull-in gear trades its margin for hold range
-over 512 bits only, for the reason given in the next section. The margins are computed from ``G(z)`` with the slope ``kappa`` of the
+over 512 bits only, for the reason given in the next section. Its phase
+margin at ``D`` = 17 to 22 is 17.6, 13.7, 9.9, 6.0, 2.1 and -1.7 degrees and
+its gain margin 1.16 at ``D`` = 19 and 1.09 at 20. A loop gain 10 % above
+the reference (a ``kappa`` above 0.57, the normalization's 1.6 %, or an
+equalized amplitude off the target in a zone whose taps have not adapted)
+leaves 3.7 degrees at ``D`` = 19, and 20 % makes the pull-in gear unstable for
+its 128 cycles. On the preamble, where the detector's slope is 0.72 of its
+slope on data, the margin is 26 degrees at ``D`` = 19. An integral shift of
+``s - 1`` instead of ``s - 2`` would give 14.7 degrees at ``D`` = 19 with the
+same peak error, but half the integrator's pace, and leave about twice the
+frequency error at the end of the gear. It was not swept. The margins are computed from ``G(z)`` with the slope ``kappa`` of the
 reference channel. The normalization keeps them the same for every target.
 
 Pull-in on a first read
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The frequency fit of a first read leaves a residual ``delta`` (the loaded
-word minus the true ratio of samples per bit minus one). At 18.2 dB its
-spread is 0.086 % rms at -0.3 % and 0.079 % at +0.3 % over 300 sectors each,
-with a mean below 0.006 %, and 0.01 % without noise. The load
+word minus the true ratio of samples per bit minus one, in %). Before the
+clamp (``Ifit0``) its spread at 18.2 dB is 0.086 % rms at -0.3 % and
+0.079 % at +0.3 % over 300 sectors each, with a mean below 0.006 %, and
+0.01 % without noise, in line with the 0.084 % that the noise bound gives.
+Over 3,766 first reads of 512 bits at each offset (``make
+timing-fit-tail``) the unclamped residual has an rms of 0.082 % at -0.3 % and
+0.083 % at +0.3 %. Beyond three times the rms lie 12 and 7 fits against 10.2
+for a normal distribution, beyond 3.5 times 3 and 2 against 1.8, and the
+largest are at -4.4 and +3.6 times, so the tail is close to normal, with one
+fit at -0.3 % well beyond it. The load
 places the phase right at the window centre, block 10.5, and from there the
 phase error grows by ``4 * delta`` T a word. The acquisition loop is
 proportional only and too weak to hold that drift, so the error grows almost
@@ -653,18 +683,26 @@ In the double-precision model, sector 40 of the first-read run at -0.3 %
 -0.061 % against a true word of +0.301 %, so ``delta`` is -0.362 %, 4.2 times
 the spread. Its phase error is -0.07 T at the load, -0.19 T at preamble
 bit 95 and -0.45 T when the first tracking correction arrives, 17 cycles into
-tracking, and it crosses -0.5 T two cycles later, 20 bits into the codeword.
-The other slipping sector, 123, has ``delta`` of -0.253 %. Both come from the
-cycle trace of the model (``WRC_DM_TRACE`` below). Nothing in the loop
-depends on the sign of the offset in a way that explains why only -0.3 %
-slipped in that run. The clamp of the fit cuts the residual on the far side of
-the programmed word at either offset (at -0.3 % the true word is 9 LSB beyond
-the clamp), no 3-sample cycle falls between the load and the slip, and the
-tracking detector on the preamble samples has 0.72 of its slope on data and
-its zero within 0.011 T. The loop does tolerate a negative residual better
-than a positive one (table below), and the clamp keeps the positive
-residuals at -0.3 %, so in expectation -0.3 % is the better offset, and the
-two slipping sectors are the draw of that run.
+tracking, and it crosses -0.5 T two cycles later, near the start of the
+codeword (the cycles count from the SOS cycle, the preamble starts in the SOS
+word, and the codeword starts 160 bits after the preamble's first bit, behind
+the primary and the alternate mark). The other slipping sector, 123, has
+``delta`` of -0.253 %. Both come from the cycle trace of the model
+(``WRC_DM_TRACE`` below). The 22 block angles of both sectors show no erased,
+zero or edge block: their scatter about the fitted line is 0.031 and
+0.027 turn against 0.025 turn over all sectors, and no block lies more than
+0.052 turn from it, so both fits come from the block noise that every sector
+has. Two sectors beyond 2.9 times the spread in 200 have a probability of
+about 4 % under a normal residual, so the run is unlikely but not excluded.
+
+Nothing else found depends on the sign of the offset. The clamp of the fit
+cuts the residual on the far side of the programmed word at either offset (at
+-0.3 % the true word is 9 LSB beyond the clamp), no 3-sample cycle falls
+between the load and the slip, and the tracking detector on the preamble
+samples has 0.72 of its slope on data and its zero within 0.011 T. The loop
+tolerates a negative residual better than a positive one (table below), and
+the clamp leaves the negative residuals at -0.3 % and the positive ones at
++0.3 %.
 
 The cure follows from the figures. A first read therefore differs from a
 sector with a learned frequency in two ways:
@@ -678,14 +716,14 @@ sector with a learned frequency in two ways:
 * The first 128 tracking cycles run in the pull-in gear (see `Loop errors and
   delay`_), which doubles ``Kp`` and quadruples ``Ki`` of the first gear and
   so raises the drift that the loop holds and shortens the integrator's
-  answer. Its phase margin is 10 degrees at ``D`` = 19, which is acceptable
-  for 512 bits and would not be for a sector.
+  answer. Its phase margin is 10 degrees at ``D`` = 19 (see `Gains and phase
+  margin`_), which was accepted for 512 bits and would not be for a sector.
 
 Neither change is enough alone. With every fit replaced by the true word
 plus a fixed residual (``WRC_DM_FIT_ERROR``), 200 sectors of 4,096 bits at
 18.2 dB slip as follows (``make timing-fit-sweep``, and the same script on
 the model before the change). At -0.3 % and a residual of -0.3 %, the pull-in
-gear alone slips in 24 sectors and the early close alone in 191.
+gear alone slips in 12 sectors and the early close alone in 191.
 
 .. list-table::
    :header-rows: 1
@@ -706,18 +744,36 @@ gear alone slips in 24 sectors and the early close alone in 191.
      - -0.4 %, -0.3 %, -0.25 %, -0.2 %, -0.15 %
      - 200, 198, 124, 13, 0
      - 39, 1, 0, 0, 0
+   * - +0.3 %
+     - +0.15 %, +0.2 %, +0.25 %, +0.3 %, +0.36 %, +0.4 %
+     - 0, 28, 151, 197, 200, 200
+     - 0, 0, 0, 5, 34, 69
+   * - 0
+     - -0.4 %, -0.3 %, -0.25 %, -0.2 %
+     - 200, 195, 91, 3
+     - 31, 1, 1, 0
+   * - 0
+     - +0.2 %, +0.25 %, +0.3 %, +0.4 %
+     - 21, 148, 197, 200
+     - 0, 0, 2, 63
 
-Weighted with a normal residual of the measured spread, on the side that the
-clamp leaves, this is about one slipping sector in 200 first reads before the
-change and 0.003 after it. Sector 40 of the seed-31 run lies where the table
-still gives about 7 %, and it still slips (``make
-timing-first-read-double``): 432 slip events at -0.3 % against 789 in two
-sectors before, none at +0.3 %, and none at either offset with a learned
-frequency. The requirement of no slip in 200 sectors is therefore still
-missed on first reads at -0.3 % in that run, and a fit residual beyond about
-0.3 % remains the limit of this architecture at 18.2 dB. A shorter tracking
-delay or a longer preamble would move it, a stronger pull-in gear would not
-(it loses margin faster than it gains hold range).
+At -0.3 % a residual of -0.36 % slips in 14 sectors after the change. At
++-0.3 % the clamp leaves only the residuals towards the programmed word
+(negative at -0.3 %, positive at +0.3 %), so the rows of the other sign apply
+at zero offset and when the programmed word is off the true one.
+
+The table moves the residual at which sectors begin to slip from about 0.2 %
+to about 0.3 %, 2.4 and 3.7 times the rms of the fit. No rate of slipping
+sectors is claimed from it, because the tail of the residual is only close
+to normal. Sector 40 of the seed-31 run lies where the table still gives
+about 7 %, and it still slips (``make timing-first-read-double``): 432 slip
+events at -0.3 % against 789 in two sectors before, none at +0.3 %, and none
+at either offset with a learned frequency. The requirement of no slip in 200
+sectors is therefore still missed on first reads at -0.3 % in that run, and a
+fit residual beyond about 0.3 % remains the limit of this architecture at
+18.2 dB. A shorter tracking delay or a longer preamble would move it. A
+stronger pull-in gear would not, because it loses margin faster than it
+gains hold range.
 
 With the noise of the loop left out, the phase error after the preamble for a
 residual ``delta`` follows from ``G(z)`` with the pull-in gear, the drift
@@ -727,25 +783,28 @@ help it peaks at 0.27 to 0.29 T for ``delta`` of 0.25 %, against 0.35 to
 0.37 T before the change. The unit test ``timing_pullin`` holds the peak to
 0.30 T at 30 dB.
 
-The double-precision model reads three diagnostic settings from the
-environment: ``WRC_DM_TRACE`` (a list of sector tags) prints every NCO cycle
+The double-precision model reads four diagnostic settings from the
+environment. ``WRC_DM_TRACE`` (a list of sector tags) prints every NCO cycle
 of those sectors from the SOS for ``WRC_DM_TRACE_CYCLES`` cycles with the
 mode, gear, integrator, true word, fit, clamp, ``p``, the loop errors, and
-``mu``, timing error and slip offset of every instant; ``WRC_DM_FIT_LOG``
-prints every first-read fit against the true word; and ``WRC_DM_FIT_ERROR``
-(in %) replaces every fit by the true word plus that residual.
+``mu``, timing error and slip offset of every instant. ``WRC_DM_FIT_LOG``
+prints every first-read fit against the true word, and ``WRC_DM_BLOCK_LOG``
+the angle and magnitude of the 22 blocks of every window.
+``WRC_DM_FIT_ERROR`` (in %) replaces every fit by the true word plus that
+residual. The 300-sector spreads above come from ``WRC_DM_FIT_LOG`` over
+4,096-bit sectors with seed 5, and the block angles from
+``WRC_DM_BLOCK_LOG`` in the seed-31 run.
 
 Loop filter
 -----------
 
 In the NCO step of cycle ``m`` the loop filter takes
 
-| ``LE_p = LEa_p(m - 5) + LEt_p(m - 3)``
-| ``LE_i = LEa_i(m - 5) + LEt_i(m - 3)``
+| ``LE_p = sat26(LEa_p(m - 5)) + sat26(LEt_p(m - 3))``
+| ``LE_i = sat26(LEa_i(m - 5)) + sat26(LEt_i(m - 3))``
 
 where each term is zero unless its cycle was an acquisition or a tracking
-cycle respectively (both are nonzero only in the acquisition cycles of a
-first read), and sets the correction
+cycle respectively, and sets the correction
 of cycle ``m + 1`` and the integrator of cycle ``m + 2``:
 
 | ``p[m+1] = sat(LE_p - C, -2^23, 2^23 - 1)``
@@ -758,6 +817,13 @@ detector, with ``c = cfg_acq_comp``:
 ``C = (p[m] >>> c) + ((p[m-1] + p[m-2] + p[m-3] + p[m-4]) >>> c)``
 
 ``C`` is zero when ``c`` is 0 or cycle ``m - 5`` is not an acquisition cycle.
+``LE_p``, ``LE_i`` and ``LE_p - C`` are exact (27 and 28 bits). Each term is
+clamped to 26 bits before the sum. With one term nonzero this changes no
+result, because ``p`` saturates at 24 bits and the integrator at 24 bits.
+Both terms can be nonzero on a first read only when gaps in ``fe_valid``
+shorten the tracking delay, since with a step in every cycle the last
+acquisition error reaches the filter at ``m = r + 13`` or ``r + 14`` and the
+first tracking error of cycle ``r`` at ``m = r + 18``.
 The commit and the first-read load replace the integrator update of their
 cycle, in that order of priority.
 
@@ -965,6 +1031,15 @@ count and the bit index after preamble bit 88.
        ``freq_clamp`` around a ``freq_prog`` that far from the true word
      - peak timing error from preamble bit 96 to bit 1,119 below 0.30 T (see
        `Pull-in on a first read`_), no slip, a fit reported in every run
+   * - ``timing_pullin_high``
+     - as ``timing_pullin`` with ``trk_kp1`` ``{9, 12}`` and ``trk_ki1``
+       ``{12, 18}``, a loop gain 20 % above the reference
+     - as ``timing_pullin``
+   * - ``timing_fit_erase``
+     - first reads at -0.3 %, 0 and +0.3 %, 30 dB, four phases each, with
+       ``fe_erase`` on window word 0, on word 21, on lane 0 of word 21 and on
+       words 17 to 21
+     - no fit reported, no slip over 4,096 bits
    * - ``timing_learn``
      - four sectors of 4,096 bits at +0.2 %, 30 dB, the second with eight
        erased words in its codeword, the clamp narrowed to 1,000 from the

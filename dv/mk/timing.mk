@@ -7,9 +7,10 @@ TIMING_SIM := $(TIMING_BUILD)/tb/tb_timing
 TIMING_RTL := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/timing.f $(RTL_DIR)/equalizer.f 2>/dev/null)) \
 	$(RTL_DIR)/checkers/wrc_timing_checker.sv
 
-TESTS += timing_acq timing_acq_clean timing_slip timing_learn timing_pullin
+TESTS += timing_acq timing_acq_clean timing_slip timing_learn timing_pullin timing_pullin_high timing_fit_erase
 
-.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn test-timing_pullin
+.PHONY: test-timing_acq test-timing_acq_clean test-timing_slip test-timing_learn test-timing_pullin \
+	test-timing_pullin_high test-timing_fit_erase
 
 # the channel model is plain c, built by gcc and linked into the simulation
 $(TIMING_LIB): $(TIMING_C_SRC) $(wildcard dv/model/*.h) dv/mk/timing.mk
@@ -52,16 +53,31 @@ test-timing_pullin: $(TIMING_SIM)
 		| tee $(TIMING_BUILD)/pullin.log
 	@grep -q '^PASS tb_timing pullin' $(TIMING_BUILD)/pullin.log
 
+# the same with the loop gain 20 % above the reference, where the pull-in gear has no phase margin left
+test-timing_pullin_high: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+11 +verilator+rand+reset+2 +test=pullin +snr=30 +phases=4 +gain_high=1 \
+		| tee $(TIMING_BUILD)/pullin_high.log
+	@grep -q '^PASS tb_timing pullin' $(TIMING_BUILD)/pullin_high.log
+
+# a first read with erased lanes in the estimator window reports no fit and does not slip
+test-timing_fit_erase: $(TIMING_SIM)
+	$(TIMING_SIM) +verilator+seed+10 +verilator+rand+reset+2 +test=fit_erase +snr=30 +phases=4 \
+		| tee $(TIMING_BUILD)/fit_erase.log
+	@grep -q '^PASS tb_timing fit_erase' $(TIMING_BUILD)/fit_erase.log
+
 test-timing_learn: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+8 +verilator+rand+reset+2 +test=learn +snr=30 \
 		| tee $(TIMING_BUILD)/learn.log
 	@grep -q '^PASS tb_timing learn' $(TIMING_BUILD)/learn.log
 
 # first-read figures of the timing chapter from the double-precision model (long, outside make test)
-.PHONY: timing-fit-sweep timing-first-read-double
+.PHONY: timing-fit-sweep timing-first-read-double timing-fit-tail
 
 timing-fit-sweep: det-double
 	MODEL=$(DET_BUILD)/double_main OUT=$(TIMING_BUILD)/first_read bash dv/timing/first_read.sh sweep
 
 timing-first-read-double: det-double
 	MODEL=$(DET_BUILD)/double_main OUT=$(TIMING_BUILD)/first_read bash dv/timing/first_read.sh sectors
+
+timing-fit-tail: det-double
+	MODEL=$(DET_BUILD)/double_main OUT=$(TIMING_BUILD)/first_read bash dv/timing/first_read.sh tail

@@ -142,6 +142,7 @@ struct wrc_dchain {
   double est_zc;
   double est_slope;
   int est_ok;
+  int est_erased;
   int first_read;
   int erased;
   double sg;
@@ -212,11 +213,13 @@ struct wrc_dchain {
   /*
    * diagnostics, from the environment: WRC_DM_TRACE lists sector tags to trace cycle by cycle on
    * stderr for WRC_DM_TRACE_CYCLES cycles from the sos, WRC_DM_FIT_LOG logs every first-read fit,
-   * and WRC_DM_FIT_ERROR (in %) replaces every fit by the true word plus that error
+   * WRC_DM_BLOCK_LOG the angle (turns) and magnitude of every estimator block, and
+   * WRC_DM_FIT_ERROR (in %) replaces every fit by the true word plus that error
    */
   int fit_error_set;
   double fit_error;
   int fit_log;
+  int block_log;
   int trace_tags[16];
   int trace_count;
   int trace_cycles;
@@ -306,6 +309,7 @@ wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit) {
   ch->fit_error_set = fit_error != NULL;
   ch->fit_error = fit_error ? atof(fit_error) / 100.0 : 0.0;
   ch->fit_log = getenv("WRC_DM_FIT_LOG") != NULL;
+  ch->block_log = getenv("WRC_DM_BLOCK_LOG") != NULL;
   for (int j = 0; j < WRC_DM_TAPS; j++) ch->zone_taps[j] = cfg->taps[j];
   ch->zone_g1 = cfg->g1;
   ch->zone_g2 = cfg->g2;
@@ -548,12 +552,15 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     ch->sos_cycle = k;
     ch->zps_skip = cfg->zps_skip;
     ch->est_ok = 0;
+    ch->est_erased = 0;
   }
   int64_t block = k - ch->sos_cycle - ch->zps_skip;
   if (in->eos && block >= 0 && block < 21) ch->sos_cycle = -1000;
   if (ch->sos_cycle >= 0 && block >= 0 && block < 22) {
     double x[4];
     for (int i = 0; i < 4; i++) x[i] = in->erase[i] ? 0.0 : in->data[i];
+    /* a window with an erased lane leaves the first read without a fit */
+    for (int i = 0; i < 4; i++) ch->est_erased |= in->erase[i];
     ch->est_i[block] = x[0] - x[2];
     ch->est_q[block] = x[3] - x[1];
     if (block == 21) {
@@ -567,6 +574,12 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       for (int i = 1; i < 22; i++) {
         double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
         slope += i * (22 - i) * delta;
+      }
+      if (ch->block_log) {
+        fprintf(stderr, "blocks tag %d", in->tag);
+        for (int i = 0; i < 22; i++)
+          fprintf(stderr, " %.4f/%.0f", angle(ch->est_i[i], ch->est_q[i]), hypot(ch->est_i[i], ch->est_q[i]));
+        fprintf(stderr, "\n");
       }
       ch->est_zc = angle(si, sq);
       ch->est_slope = 6.0 * slope / (22.0 * (22 * 22 - 1));
@@ -640,7 +653,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   int q = ch->q;
   if (ch->open && m == ch->load_cycle && ch->est_ok) {
     double fl = ch->zone_freq;
-    if (ch->first_read) {
+    if (ch->first_read && !ch->est_erased) {
       double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
       double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
       fl = clampd(-ch->est_slope, lo, hi);

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # first-read pull-in figures of the timing chapter from the double-precision model
-# usage: first_read.sh sweep|sectors; environment: MODEL (double_main), OUT, SECTORS
+# usage: first_read.sh sweep|sectors|tail; environment: MODEL (double_main), OUT, SECTORS
 set -u
 part=$1
 model=${MODEL:?path of double_main}
@@ -13,7 +13,7 @@ sweep)
   # every fit replaced by the true word plus a residual, 200 sectors of 4096 bits a point
   table=$out/fit_sweep.txt
   : > "$table"
-  for offset in -0.003 0.003; do
+  for offset in -0.003 0 0.003; do
     for residual in -0.4 -0.36 -0.3 -0.25 -0.2 -0.15 0 0.15 0.2 0.25 0.3 0.36 0.4; do
       line=$(WRC_DM_FIT_ERROR=$residual "$model" -snr 18.2 -sectors 200 -length 4096 -offset "$offset" \
         -seed 7 -adapt 3 2>/dev/null | grep "cycle slips") ||
@@ -44,6 +44,23 @@ sectors)
   done
   [ $status = 0 ] && echo "first-read: sectors PASS" || echo "first-read: sectors FAIL"
   exit $status
+  ;;
+tail)
+  # residual of the unclamped fit over many short first reads, against a normal tail
+  sectors=${SECTORS:-3766}
+  for offset in -0.003 0.003; do
+    fits=$out/fit_tail_$offset.txt
+    WRC_DM_FIT_LOG=1 "$model" -snr 18.2 -sectors "$sectors" -length 512 -offset "$offset" -seed 17 \
+      2>&1 >/dev/null | grep "^fit tag" > "$fits"
+    awk -v o="$offset" '
+      { e[NR] = $7 - $5; s += e[NR]; ss += e[NR] * e[NR] }
+      END {
+        if (NR < 100) { print "first-read: FAIL, only " NR " fits at offset " o; exit 1 }
+        m = s / NR; sd = sqrt(ss / NR - m * m)
+        for (i = 1; i <= NR; i++) { z = (e[i] - m) / sd; if (z > 3.5) hi++; if (z < -3.5) lo++; if (z * z > w * w) w = z }
+        printf "first-read: offset %s, %d fits, unclamped residual mean %+.4f %%, rms %.4f %%, beyond -3.5 sigma %d, beyond +3.5 sigma %d (normal: %.1f each), largest %+.2f sigma\n", o, NR, m, sd, lo, hi, NR * 2.33e-4, w
+      }' "$fits" || exit 1
+  done
   ;;
 *)
   echo "first-read: FAIL, unknown part $part"

@@ -99,14 +99,20 @@ module tb_timing;
   logic        freq_learned = 1'b0;
   logic [15:0] freq_clamp = 16'd3146;
   logic [15:0] freq_prog = 16'd0;
+  // first-gear fields, raised by 20 % with +gain_high=1
+  logic [ 8:0] trk_kp1_field = {4'd15, 5'd13};
+  logic [ 8:0] trk_ki1_field = {4'd10, 5'd18};
   int          written_back = 0;
   int          fits = 0;
   int          fit_words[$];
   int          record_words[$];
   int          record_clamps[$];
 
-  // erasure burst injected into one sector of the learning test
+  // erasure burst injected into one sector, by input word since its sos
   int          erase_sector = -1;
+  int          erase_first = 300;
+  int          erase_last = 307;
+  logic [ 3:0] erase_lanes = 4'hf;
   int          input_sector = -1;
   int          input_cycle = 0;
 
@@ -147,9 +153,9 @@ module tb_timing;
       .zone_acq_kp2     ({4{5'd7}}),
       .zone_acq_ki1     ({4{5'd0}}),
       .zone_acq_ki2     ({4{5'd0}}),
-      .zone_trk_kp1     ({4{4'd15, 5'd13}}),
+      .zone_trk_kp1     ({4{trk_kp1_field}}),
       .zone_trk_kp2     ({4{4'd10, 5'd13}}),
-      .zone_trk_ki1     ({4{4'd10, 5'd18}}),
+      .zone_trk_ki1     ({4{trk_ki1_field}}),
       .zone_trk_ki2     ({4{4'd10, 5'd20}}),
       .wb_valid         (wb_valid),
       .wb_seq           (wb_seq),
@@ -250,8 +256,8 @@ module tb_timing;
       end else begin
         input_cycle = input_cycle + 1;
       end
-      // an adc gap of eight words in the codeword of the chosen sector
-      fe_erase <= (input_sector == erase_sector && input_cycle >= 300 && input_cycle < 308) ? 4'hf : 4'h0;
+      fe_erase <= (input_sector == erase_sector && input_cycle >= erase_first && input_cycle <= erase_last) ?
+          erase_lanes : 4'h0;
       // the word driven at the last edge in reset is the first one accepted
       if (!rst_n) word_base <= tbt_cycle() - 1;
     end else begin
@@ -339,6 +345,10 @@ module tb_timing;
       if ($value$plusargs("reset_at=%d", value)) reset_at = value;
       if ($value$plusargs("drop=%d", value)) drop_bit = value;
       if ($value$plusargs("per_run=%d", value)) per_run = value[0];
+      if ($value$plusargs("gain_high=%d", value) && value != 0) begin
+        trk_kp1_field = {4'd9, 5'd12};
+        trk_ki1_field = {4'd12, 5'd18};
+      end
     end
 
     if (test == "acq") begin
@@ -452,6 +462,42 @@ module tb_timing;
       end
       $display("  %0d runs, worst peak %0.3f T, %0d fits", runs, worst, fits);
       if (fits != runs) failures++;
+    end else if (test == "fit_erase") begin
+      // erased lanes in the estimator window: window word i is input word i + 1 with zps_skip 1
+      static int firsts[4] = '{1, 22, 22, 18};
+      static int lasts[4] = '{1, 22, 22, 22};
+      static logic [3:0] lanes[4] = '{4'hf, 4'hf, 4'h1, 4'hf};
+      $display("erased window: first reads at -0.3%%, 0 and +0.3%%, %0d phases, snr %0.1f dB", phases, snr);
+      runs = 0;
+      foreach (firsts[e]) begin
+        foreach (offsets[o]) begin
+          for (int p = 0; p < phases; p++) begin
+            freq_memory  = 16'd0;
+            freq_learned = 1'b0;
+            erase_sector = 0;
+            erase_first  = firsts[e];
+            erase_last   = lasts[e];
+            erase_lanes  = lanes[e];
+            run_channel(offsets[o], 0.15 + real'(p) / real'(phases), snr, 500 + 20 * e + 5 * o + p, 4096, 1, 1,
+                        1400);
+            runs++;
+            if (tbt_sector_count() != 1) begin
+              $display("  words %0d to %0d lanes %h offset %0.4f phase %0d: no sector on the output", firsts[e],
+                       lasts[e], lanes[e], offsets[o], p);
+              failures++;
+              continue;
+            end
+            tbt_sector_result(0, rms, scored, slips, track_rms);
+            if (slips != 0) begin
+              $display("  words %0d to %0d lanes %h offset %0.4f phase %0d: %0d slips", firsts[e], lasts[e],
+                       lanes[e], offsets[o], p, slips);
+              failures++;
+            end
+          end
+        end
+      end
+      $display("  %0d runs, %0d fits reported (none expected)", runs, fits);
+      if (fits != 0) failures++;
     end else if (test == "learn") begin
       // first read, then a sector with an adc gap, then a learned sector with a narrow clamp
       int truth;
