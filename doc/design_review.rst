@@ -351,7 +351,9 @@ ran nothing on the RTL or the model.
        tolerance are stated. The quartered integral shift was kept for its
        faster integrator. A shift of ``s - 1`` would add 5 degrees and was
        not swept.
-     - ``timing_pullin_high`` (first-gear fields 20 % above the reference)
+     - ``timing_pullin_high`` (first-gear fields 20 % above the reference),
+       which fails in one run of 16 (0.301 T against 0.30 T) and is listed
+       as a known issue
    * - T5
      - No width or saturation was given for the count of tracking cycles
        that selects the pull-in gear, so a wrapping 12-bit count would bring
