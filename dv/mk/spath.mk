@@ -49,9 +49,9 @@ test-spath_r15_abort: det-top
 	$(call spath_run,r15_abort,+seed=55 +sectors=2 +length=4096 +snr=24 +wb=4 +adapt=3 +e2e=1 \
 		+drops=2222 +expect_missed=0 +latency=700)
 
-# acquisition at 24 dB from 4 phases, first read and learned frequency
+# acquisition at 24 dB from 4 phases, first read and learned frequency, 8 sectors a condition
 test-spath_r13_acquisition: det-top
-	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNR=24 PHASES=4 bash dv/targets/targets.sh acquisition
+	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNRS=24 PHASES=4 SEEDS=8 TOOLS=rtl bash dv/targets/targets.sh acquisition
 
 # noise-free acquisition from 16 phases: the error at preamble bit 80 within the timing chapter's bound
 test-spath_r14_noise_free: det-top
@@ -64,9 +64,10 @@ test-spath_r14_noise_free: det-top
 SPATH_R4_DELAY := 0.1
 SPATH_R4_PHASE := 0.1
 
+# 16 phases at -0.3 %, 0 and +0.3 %, first read and learned frequency, 20 sectors a condition,
+# at the ber 1e-3 point and at 24 dB, on the rtl and the double model, conditions in ACQ_JOBS jobs
 target-acquisition-all: det-top det-double
-	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_24 SNR=24 bash dv/targets/targets.sh acquisition; \
-	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_182 SNR=18.2 bash dv/targets/targets.sh acquisition
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq SNRS="18.2 24" ACQ_JOBS=2 bash dv/targets/targets.sh acquisition
 
 target-slip-lms: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip SNR=18.2 bash dv/targets/targets.sh slip
@@ -85,3 +86,12 @@ target-r4-wb: det-top det-double
 # the slip run with every sector a first read (timing write-back off)
 target-slip-first-read: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_first SNR=18.2 ADAPT_SLIP="+adapt=3" bash dv/targets/targets.sh slip
+
+# slips at 17 dB, below the ber 1e-3 point, first reads and learned frequency at both offsets
+.PHONY: target-slip-17db
+target-slip-17db: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_17_first SNR=17 ADAPT_SLIP="+adapt=3" bash dv/targets/targets.sh slip; \
+	first=$$?; \
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_17_learned SNR=17 bash dv/targets/targets.sh slip; \
+	learned=$$?; \
+	test $$first = 0 -a $$learned = 0

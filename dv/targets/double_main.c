@@ -116,6 +116,26 @@ static double tap_delay_2t_int(const int *taps) {
   return tap_delay_2t(values);
 }
 
+/* time of the first sample at or after media bit b, less b, with sample n at phase + n * (1 + offset) */
+static double phase_at(double phase, double offset, int64_t b) {
+  double n = ceil(((double)b - phase) / (1.0 + offset));
+  return phase + n * (1.0 + offset) - (double)b;
+}
+
+static double phase_distance(double a, double b) {
+  double d = fabs(a - b);
+  return d < 1.0 - d ? d : 1.0 - d;
+}
+
+/* the first bit from `from` on, within 400 bits, whose sampling phase is closest to `want` */
+static int64_t aim_bit(double phase, double offset, int64_t from, double want) {
+  int64_t best = from;
+  for (int64_t b = from + 1; b <= from + 400; b++)
+    if (phase_distance(phase_at(phase, offset, b), want) < phase_distance(phase_at(phase, offset, best), want))
+      best = b;
+  return best;
+}
+
 /* double-precision model of the sample path and detector on the target channel */
 static void usage(void) {
   fprintf(stderr,
@@ -123,7 +143,7 @@ static void usage(void) {
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
-          "                   [-watch 0|1]\n");
+          "                   [-watch 0|1] [-sector-phase p] [-gap bits]\n");
 }
 
 int main(int argc, char **argv) {
@@ -146,6 +166,8 @@ int main(int argc, char **argv) {
   int np_adapt = 0;
   int skip = 0;
   int watch = 0;
+  double sector_phase = -1.0;
+  int gap_bits = 64;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -165,6 +187,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-ns-adapt")) np_adapt = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-skip")) skip = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-watch")) watch = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-sector-phase")) sector_phase = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-gap")) gap_bits = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
@@ -182,6 +206,21 @@ int main(int argc, char **argv) {
   ccfg.snr_db = snr;
   ccfg.jitter_share = jitter;
   ccfg.lead_bits = 1024;
+
+  /* with a sector phase the lead and every gap are stretched so that each preamble starts at that phase */
+  int *gaps = calloc((size_t)(sectors > 0 ? sectors : 1), sizeof(int));
+  for (int s = 0; s < sectors; s++) gaps[s] = gap_bits;
+  if (sector_phase >= 0.0) {
+    if (offset == 0.0) ccfg.phase = sector_phase;
+    int64_t start = aim_bit(ccfg.phase, offset, ccfg.lead_bits, sector_phase);
+    ccfg.lead_bits = (int)start;
+    for (int s = 0; s + 1 < sectors; s++) {
+      int64_t end = start + WRC_CHANNEL_PREAMBLE_BITS + 2 * WRC_CHANNEL_MARK_BITS + length + WRC_CHANNEL_POSTAMBLE_BITS;
+      int64_t next = aim_bit(ccfg.phase, offset, end + gap_bits, sector_phase);
+      gaps[s] = (int)(next - end);
+      start = next;
+    }
+  }
   wrc_channel_t *channel = wrc_channel_new(&ccfg);
   wrc_dchain_cfg_t cfg;
   wrc_dchain_defaults(&cfg);
@@ -221,8 +260,15 @@ int main(int argc, char **argv) {
     sector.cw_len = length;
     sector.primary_mark = cfg.primary_mark;
     sector.alternate_mark = cfg.alternate_mark;
+    sector.gap_bits = gaps[s];
     wrc_channel_add_sector(channel, &sector);
+    double at = phase_at(ccfg.phase, offset, wrc_channel_sector(channel, s)->start_bit);
+    if (sector_phase >= 0.0 && phase_distance(at, sector_phase) > 0.002) {
+      printf("double model: FAIL, sector %d starts at phase %.4f, not %.4f\n", s, at, sector_phase);
+      return 1;
+    }
   }
+  free(gaps);
   wrc_dchain_t *chain = wrc_dchain_new(&cfg, WRC_TARGET_LSB_PER_UNIT);
   wrc_ber_t ber = {0, 0};
   wrc_mi_t mi;
@@ -237,6 +283,9 @@ int main(int argc, char **argv) {
   for (int s = 0; s < sectors; s++) last_bit[s] = -1;
   int *slipped = calloc((size_t)sectors, sizeof(int));
   int slip_sectors = 0;
+  double *acq_square = calloc((size_t)sectors, sizeof(double));
+  int *acq_count = calloc((size_t)sectors, sizeof(int));
+  int *acq_from_learned = calloc((size_t)sectors, sizeof(int));
   double *phase_sum = calloc((size_t)sectors, sizeof(double));
   long *phase_count = calloc((size_t)sectors, sizeof(long));
   double centroid_start = tap_centroid_int(cfg.taps);
@@ -261,6 +310,9 @@ int main(int argc, char **argv) {
         if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
           wrc_stat_add(&acq, instant.time - nearest);
           wrc_stat_add(instant.first_read ? &acq_first : &acq_learned, instant.time - nearest);
+          acq_square[s] += (instant.time - nearest) * (instant.time - nearest);
+          acq_count[s]++;
+          acq_from_learned[s] = !instant.first_read;
           break;
         }
         /* after acquisition every instant lands on the next bit */
@@ -331,11 +383,20 @@ int main(int argc, char **argv) {
          "learned frequency\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
          (unsigned long long)acq_learned.count);
+  for (int s = 0; s < sectors; s++) {
+    if (acq_count[s] == 0) continue;
+    printf("double model: sector %d acquisition %s, rms %.4f T over %d instants, phase %.4f\n", s,
+           acq_from_learned[s] ? "learned" : "first", sqrt(acq_square[s] / acq_count[s]), acq_count[s],
+           phase_at(ccfg.phase, offset, wrc_channel_sector(channel, s)->start_bit));
+  }
   if (watch)
     printf("double model: zone 2T phase delay %.4f samples programmed, largest move %.4f; energy centroid largest "
            "move %.4f taps; sector mean timing error %+.4f T to %+.4f T over %d sectors\n",
            delay_start, delay_worst, centroid_worst, phase_low, phase_high, phase_sectors);
   free(last_bit);
+  free(acq_square);
+  free(acq_count);
+  free(acq_from_learned);
   free(phase_sum);
   free(slipped);
   free(phase_count);

@@ -2,7 +2,7 @@
 # measures the stated targets on wrc_top and on the double-precision model
 # usage: targets.sh ber|acquisition|slip|noise-free|r4-wb
 # environment: BUILD, OUT, SECTORS, SNRS, SNR, PHASES, ADAPT (static, lms or detuned),
-# DELAY_BOUND and PHASE_BOUND for r4-wb
+# DELAY_BOUND and PHASE_BOUND for r4-wb, SEEDS, TOOLS and ACQ_JOBS for acquisition
 set -u
 part=$1
 build=${BUILD:-build}/det
@@ -77,45 +77,98 @@ ber)
     }' "$table"
   ;;
 acquisition)
-  # sector 0 of each run is a first read with the frequency fit, and the
-  # timing write-back gives sectors 1 to 3 a learned frequency
-  snr=${SNR:-18.2}
+  # one condition is an offset, a sampling phase at preamble bit 0 and a kind of read (a first read,
+  # or a learned frequency); its rms is taken over preamble bits 80 to 95 of at least SEEDS sectors,
+  # each with its own noise, every sector of a run starting at the condition's phase. A learned-frequency
+  # run has two more sectors, because with 512-bit codewords the second sector can start before the
+  # first one's write-back lands, and every sector counts only in its own kind.
+  snrs=${SNRS:-${SNR:-18.2 24}}
   phases=${PHASES:-16}
-  table=$out/acquisition_$snr.txt
-  : > "$table"
-  for offset in -0.003 0 0.003; do
-    for ((p = 0; p < phases; p++)); do
-      phase=$(awk -v p=$p -v n=$phases 'BEGIN { printf "%.4f", p / n }')
-      log=$out/acq_${snr}_${offset}_$p.log
-      "$rtl" +seed=$((21 + p)) +sectors=4 +length=512 +snr="$snr" +offset="$offset" +phase="$phase" \
-        +latency=0 +expect_all=0 +wb=2 $adapt $run > "$log" 2>&1
-      grep -q '^det top: PASS' "$log" || { echo "targets: FAIL, rtl run at offset $offset phase $phase did not pass"; exit 1; }
-      line=$(grep -m1 "instants of first reads" "$log")
-      first=$(echo "$line" | sed 's/.* \([0-9.]*\) T over \([0-9]*\) instants of first.*/\1 \2/')
-      learned=$(echo "$line" | sed 's/.*reads, \([0-9.]*\) T over \([0-9]*\) instants with.*/\1 \2/')
-      dlog=$out/acq_double_${snr}_${offset}_$p.log
-      "$model" -snr "$snr" -sectors 4 -length 512 -offset "$offset" -phase "$phase" -seed $((21 + p)) -wb 2 \
-        > "$dlog" 2>&1 || { echo "targets: FAIL, double model at offset $offset phase $phase did not finish"; exit 1; }
-      dline=$(grep -m1 "instants of first reads" "$dlog")
-      dfirst=$(echo "$dline" | sed 's/.* \([0-9.]*\) T over \([0-9]*\) instants of first.*/\1 \2/')
-      dlearned=$(echo "$dline" | sed 's/.*reads, \([0-9.]*\) T over \([0-9]*\) instants with.*/\1 \2/')
-      echo "$offset $phase $first $learned $dfirst $dlearned" | tee -a "$table"
+  seeds=${SEEDS:-20}
+  tools=${TOOLS:-rtl double}
+  list=$out/acquisition_jobs.txt
+  : > "$list"
+  for snr in $snrs; do
+    for tool in $tools; do
+      for offset in -0.003 0 0.003; do
+        for ((p = 0; p < phases; p++)); do
+          for kind in first learned; do echo "$tool $snr $offset $p $kind" >> "$list"; done
+        done
+      done
     done
   done
-  awk -v snr="$snr" '
-    { sf += $3 * $3 * $4; nf += $4; sl += $5 * $5 * $6; nl += $6
-      if ($3 > wf) { wf = $3; wfo = $1; wfp = $2 } if ($5 > wl) { wl = $5; wlo = $1; wlp = $2 }
-      df += $7 * $7 * $8; dnf += $8; dl += $9 * $9 * $10; dnl += $10 }
+  began=$(date +%s)
+  OUT=$out PHASES=$phases SEEDS=$seeds xargs -P "${ACQ_JOBS:-2}" -L 1 bash "$0" acquisition-one < "$list"
+  took=$(($(date +%s) - began))
+  table=$out/acquisition.txt
+  : > "$table"
+  status=0
+  while read -r tool snr offset p kind; do
+    log=$out/acq_${tool}_${snr}_${offset}_${p}_$kind.log
+    if [ ! -f "$log.ok" ]; then
+      echo "targets: FAIL, $tool run at $snr dB, offset $offset, phase $p/$phases, $kind did not pass"
+      status=1
+      continue
+    fi
+    # rms of the sectors of the run's own kind
+    grep "sector [0-9]* acquisition $kind, " "$log" |
+      sed 's/.* rms \([0-9.]*\) T over \([0-9]*\) instants, phase \([0-9.]*\).*/\1 \2 \3/' |
+      awk -v head="$tool $snr $offset $p $kind" '
+        { sq += $1 * $1 * $2; n += $2; k++; if ($1 > w) w = $1; ph = $3 }
+        END { printf "%s %d %d %.5f %.4f %.4f\n", head, k, n, n ? sqrt(sq / n) : -1, w, ph }' >> "$table"
+  done < "$list"
+  awk -v seeds="$seeds" -v phases="$phases" -v took="$took" -v jobs="${ACQ_JOBS:-2}" -v failed=$status '
+    function label(o, p, k) { return sprintf("%s, offset %+.1f %%, phase %d/%d", k == "first" ? "first read" : "learned frequency", o * 100, p, phases) }
+    {
+      key = $1 " " $2; keys[key] = 1; conditions[key]++
+      if ($6 < seeds) { short[key]++ }
+      if ($8 >= 0.04) over[key]++
+      if ($8 > worst[key]) { worst[key] = $8; worst_at[key] = label($3, $4, $5) }
+      if ($9 > single[key]) { single[key] = $9; single_at[key] = label($3, $4, $5) }
+      sq[key, $5] += $8 * $8 * $7; n[key, $5] += $7
+    }
     END {
-      if (nf == 0 || nl == 0 || dnf == 0 || dnl == 0) { print "targets: FAIL, no acquisition instant measured"; exit 1 }
-      rf = sqrt(sf / nf); rl = sqrt(sl / nl)
-      printf "targets: double model at %s dB, first read %.4f T, learned frequency %.4f T\n", snr, sqrt(df / dnf), sqrt(dl / dnl)
-      printf "targets: first read at %s dB, rms timing error %.4f T over %d instants, worst run %.4f T (offset %s, phase %s), target 0.04\n", snr, rf, nf, wf, wfo, wfp
-      printf "targets: learned frequency at %s dB, rms timing error %.4f T over %d instants, worst run %.4f T (offset %s, phase %s), target 0.04\n", snr, rl, nl, wl, wlo, wlp
-      ok = rf < 0.04 && wf < 0.04 && rl < 0.04 && wl < 0.04
-      print ok ? "targets: acquisition PASS" : "targets: acquisition FAIL"
-      exit ok ? 0 : 1
+      bad = failed
+      for (key in keys) {
+        split(key, part, " ")
+        who = part[1] == "rtl" ? "rtl" : "double model"
+        printf "targets: %s at %s dB, %d conditions of at least %d sectors, worst condition %.4f T (%s), %d at or above 0.04 T\n", \
+          who, part[2], conditions[key], seeds, worst[key], worst_at[key], over[key] + 0
+        printf "targets: %s at %s dB, all first reads %.4f T, all learned %.4f T, worst single sector %.4f T (%s)\n", \
+          who, part[2], sqrt(sq[key, "first"] / n[key, "first"]), sqrt(sq[key, "learned"] / n[key, "learned"]), single[key], single_at[key]
+        if (short[key]) printf "targets: %s at %s dB, %d conditions with fewer than %d sectors of their kind\n", who, part[2], short[key], seeds
+        met = conditions[key] == 6 * phases && !short[key] && !over[key]
+        printf "targets: %s at %s dB, acquisition %s\n", who, part[2], met ? "met" : "not met"
+        if (part[1] == "rtl" && !met) bad = 1
+        if (part[1] == "rtl") rtl++
+      }
+      printf "targets: %d runs in %d s with %d jobs\n", NR, took, jobs
+      if (!rtl) bad = 1
+      print bad ? "targets: acquisition FAIL" : "targets: acquisition PASS"
+      exit bad ? 1 : 0
     }' "$table"
+  ;;
+acquisition-one)
+  # one condition on one tool, started by the acquisition part
+  tool=$2; snr=$3; offset=$4; p=$5; kind=$6
+  seeds=${SEEDS:-20}
+  phase=$(awk -v p="$p" -v n="${PHASES:-16}" 'BEGIN { printf "%.6f", p / n }')
+  offset_index=$(awk -v o="$offset" 'BEGIN { print (o < 0) ? 0 : (o > 0) ? 2 : 1 }')
+  seed=$((1000 + 100 * offset_index + 2 * p))
+  count=$seeds
+  wb=""; dwb=""
+  if [ "$kind" = learned ]; then seed=$((seed + 1)); count=$((seeds + 2)); wb="+wb=2"; dwb="-wb 2"; fi
+  log=$out/acq_${tool}_${snr}_${offset}_${p}_$kind.log
+  rm -f "$log.ok"
+  if [ "$tool" = rtl ]; then
+    "$rtl" +seed=$seed +sectors=$count +length=512 +snr="$snr" +offset="$offset" +sector_phase="$phase" \
+      +latency=0 +expect_all=0 +adapt=3 $wb $run > "$log" 2>&1
+    grep -q '^det top: PASS' "$log" && touch "$log.ok"
+  else
+    "$model" -snr "$snr" -sectors $count -length 512 -offset "$offset" -sector-phase "$phase" -seed $seed \
+      -adapt 3 $dwb > "$log" 2>&1 && touch "$log.ok"
+  fi
+  exit 0
   ;;
 noise-free)
   # error at preamble bit 80 without noise, from every phase, first read and learned frequency
@@ -138,18 +191,23 @@ noise-free)
   awk -v w="$worst" -v l="$limit" 'BEGIN { exit (w < l) ? 0 : 1 }' && echo "targets: noise-free PASS" || { echo "targets: noise-free FAIL"; exit 1; }
   ;;
 slip)
+  # both offsets at once
   snr=${SNR:-18.2}
   sectors=${SECTORS:-200}
   status=0
   for offset in 0.003 -0.003; do
-    log=$out/slip_$offset.log
     "$rtl" +seed=31 +sectors="$sectors" +length=36864 +snr="$snr" +offset="$offset" +latency=700 \
-      +expect_all=0 ${ADAPT_SLIP:-+wb=2 +adapt=3} $run > "$log" 2>&1
+      +expect_all=0 ${ADAPT_SLIP:-+wb=2 +adapt=3} $run > "$out/slip_$offset.log" 2>&1 &
+  done
+  wait
+  for offset in 0.003 -0.003; do
+    log=$out/slip_$offset.log
     slips=$(grep -m1 "cycle slips" "$log" | sed 's/det top: \([0-9]*\) cycle slips.*/\1/')
+    slipped=$(grep -m1 "cycle slips" "$log" | sed 's/.*, in \([0-9]*\) sectors.*/\1/')
     packets=$(grep -m1 "complete packets" "$log" | sed 's/.* \([0-9]*\) complete packets.*/\1/')
     nosync=$(grep -m1 "without sync" "$log" | sed 's/.* \([0-9]*\) without sync.*/\1/')
     ber=$(field "$log" "raw ber")
-    echo "targets: offset $offset, $sectors sectors at $snr dB, $packets complete packets, $nosync without sync, raw ber $ber, $slips cycle slips"
+    echo "targets: offset $offset, $sectors sectors at $snr dB, $packets complete packets, $nosync without sync, raw ber $ber, $slips cycle slips in $slipped sectors"
     if ! grep -q '^det top: PASS' "$log" || [ "$slips" != 0 ]; then status=1; fi
   done
   [ $status = 0 ] && echo "targets: slip PASS" || echo "targets: slip FAIL"

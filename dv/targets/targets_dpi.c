@@ -66,9 +66,13 @@ typedef struct {
   double phase_sum;
   long long phase_count;
   int learned;              /* the zone's frequency was learned when the timing unit committed the sector */
+  double acq_square;
+  int acq_count;
 } sector_track_t;
 
 static wrc_channel_t *channel;
+static double channel_phase;
+static double channel_offset;
 static wrc_afe_t afe;
 static wrc_dchain_cfg_t design;
 static int64_t cycle;
@@ -148,7 +152,8 @@ static struct {
   int watch_taps;           /* 1: the zone 0 live taps are read over apb after every sector */
   double delay_bound;       /* samples the 2T phase delay of the taps may move, 0 for none given */
   double phase_bound;       /* T the mean tracking error of a sector may reach, 0 for none given */
-} option = {0, 0, 0.0, 0, -1, 1, 1, 0, 0.0, 0.0};
+  double sector_phase;      /* sampling phase at preamble bit 0 of every sector, negative for none */
+} option = {0, 0, 0.0, 0, -1, 1, 1, 0, 0.0, 0.0, -1.0};
 
 int tgt_set(const char *key, double value) {
   if (!strcmp(key, "wb")) option.write_back = (int)value;
@@ -160,6 +165,7 @@ int tgt_set(const char *key, double value) {
   else if (!strcmp(key, "watch_taps")) option.watch_taps = (int)value;
   else if (!strcmp(key, "delay_bound")) option.delay_bound = value;
   else if (!strcmp(key, "phase_bound")) option.phase_bound = value;
+  else if (!strcmp(key, "sector_phase")) option.sector_phase = value;
   else return -1;
   option.hold_taps = !(option.write_back & 4) && option.detune == 0.0;
   return 0;
@@ -189,6 +195,26 @@ static int drop_for(const char *drops, int sector, int32_t *bit) {
   return 1;
 }
 
+/* time of the first sample at or after media bit b, less b, with sample n at phase + n * (1 + offset) */
+static double phase_at(double phase, double offset, int64_t b) {
+  double n = ceil(((double)b - phase) / (1.0 + offset));
+  return phase + n * (1.0 + offset) - (double)b;
+}
+
+static double phase_distance(double a, double b) {
+  double d = fabs(a - b);
+  return d < 1.0 - d ? d : 1.0 - d;
+}
+
+/* the first bit from `from` on, within 400 bits, whose sampling phase is closest to `want` */
+static int64_t aim_bit(double phase, double offset, int64_t from, double want) {
+  int64_t best = from;
+  for (int64_t b = from + 1; b <= from + 400; b++)
+    if (phase_distance(phase_at(phase, offset, b), want) < phase_distance(phase_at(phase, offset, best), want))
+      best = b;
+  return best;
+}
+
 int tgt_init(int seed, double snr_db, double jitter_share, double offset, double phase,
              int sector_count, int length, int gap_bits, int verbosity, double design_snr,
              int strict_overflow, int end_to_end, const char *drops) {
@@ -203,8 +229,24 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
   cfg.snr_db = snr_db;
   cfg.jitter_share = jitter_share;
   cfg.lead_bits = 1024;
+
+  /* with a sector phase the lead and every gap are stretched so that each preamble starts at that phase */
+  int *gaps = calloc((size_t)(sector_count > 0 ? sector_count : 1), sizeof(int));
+  if (option.sector_phase >= 0.0) {
+    if (offset == 0.0) cfg.phase = option.sector_phase;
+    int64_t start = aim_bit(cfg.phase, offset, cfg.lead_bits, option.sector_phase);
+    cfg.lead_bits = (int)start;
+    for (int i = 0; i + 1 < sector_count; i++) {
+      int64_t end = start + WRC_CHANNEL_PREAMBLE_BITS + 2 * WRC_CHANNEL_MARK_BITS + length + WRC_CHANNEL_POSTAMBLE_BITS;
+      int64_t next = aim_bit(cfg.phase, offset, end + gap_bits, option.sector_phase);
+      gaps[i] = (int)(next - end);
+      start = next;
+    }
+  }
   channel = wrc_channel_new(&cfg);
   if (!channel) return -1;
+  channel_phase = cfg.phase;
+  channel_offset = offset;
 
   wrc_dchain_defaults(&design);
   design.codeword_length = length;
@@ -224,14 +266,22 @@ int tgt_init(int seed, double snr_db, double jitter_share, double offset, double
     sector.tag = i & 0xff;
     sector.zone = 0;
     sector.cw_len = length;
-    sector.gap_bits = gap_bits;
+    sector.gap_bits = option.sector_phase >= 0.0 && i + 1 < sector_count ? gaps[i] : gap_bits;
     sector.primary_mark = design.primary_mark;
     sector.alternate_mark = design.alternate_mark;
     if (drop_for(drops, i, &sector.drop_bit))
       printf("det top: sector %d drops its gate at codeword bit %d\n", i, sector.drop_bit);
     if (wrc_channel_add_sector(channel, &sector) < 0) return -1;
     track[i].bit_last = -1;
+    if (option.sector_phase >= 0.0) {
+      double at = phase_at(cfg.phase, offset, wrc_channel_sector(channel, i)->start_bit);
+      if (phase_distance(at, option.sector_phase) > 0.002) {
+        printf("det top: sector %d starts at phase %.4f, not %.4f\n", i, at, option.sector_phase);
+        return -1;
+      }
+    }
   }
+  free(gaps);
 
   wrc_afe_cfg_t afe_cfg;
   wrc_afe_defaults(&afe_cfg);
@@ -587,6 +637,8 @@ void tgt_tr(const svBitVecVal *count, const svBitVecVal *index, const svBitVecVa
     if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
       wrc_stat_add(&acq_error, t - nearest);
       wrc_stat_add(track[s].learned ? &acq_learned : &acq_first, t - nearest);
+      track[s].acq_square += (t - nearest) * (t - nearest);
+      track[s].acq_count++;
     }
     if (nearest == sec->start_bit + 80 && !track[s].bit80_seen) {
       track[s].bit80_seen = 1;
@@ -903,10 +955,20 @@ int tgt_report(double latency_limit, int expect_all, double ber_max, int expect_
          "with a learned frequency%s\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
          (unsigned long long)acq_learned.count, option.write_back & 2 ? "" : " (none learned, the timing write-back is off)");
+  /* per sector, for the acquisition target's conditions */
+  for (int s = 0; s < sectors; s++) {
+    const sector_track_t *t = &track[s];
+    if (t->acq_count == 0) continue;
+    printf("det top: sector %d acquisition %s, rms %.4f T over %d instants, phase %.4f\n", s,
+           t->learned ? "learned" : "first", sqrt(t->acq_square / t->acq_count), t->acq_count,
+           phase_at(channel_phase, channel_offset, wrc_channel_sector(channel, s)->start_bit));
+  }
   printf("det top: timing error at preamble bit 80 at most %.4f T over %d sectors\n", bit80_worst, bit80_sectors);
   printf("det top: tracking rms timing error %.4f T (mean %+.4f T) over %llu instants\n",
          wrc_stat_rms(&track_error), wrc_stat_mean(&track_error), (unsigned long long)track_error.count);
-  printf("det top: %llu cycle slips after acquisition\n", (unsigned long long)slips);
+  int slipped = 0;
+  for (int s = 0; s < sectors; s++) slipped += track[s].slips > 0;
+  printf("det top: %llu cycle slips after acquisition, in %d sectors\n", (unsigned long long)slips, slipped);
   if (e2e) {
     printf("det top: end to end, %d sectors from the sample-path model, %lld beats compared, %d mismatches\n",
            e2e_sectors, e2e_beats, e2e_failures);

@@ -223,7 +223,8 @@ module tb_targets;
       "fit",
       "delay_bound",
       "phase_bound",
-      "watch_taps"
+      "watch_taps",
+      "sector_phase"
   };
   int     watch_taps = 0;
   bit     apb_busy = 1'b0;
