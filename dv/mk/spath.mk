@@ -13,6 +13,10 @@ $(eval $(call sp_top_test,top_zone_targets,zone_targets.case,43,+test=stream))
 $(eval $(call sp_top_test,top_learned_hold,learned_hold.case,44,+test=stream))
 $(eval $(call sp_top_test,top_wb_eq_same_zone,wb_eq_same_zone.case,45,+test=stream +llr_model=1))
 
+# a first read at -0.3 % on a channel seed whose sector slipped: any cycle slip fails
+TESTS += top_slip_first_read
+$(eval $(call sp_top_test,top_slip_first_read,slip_first_read.case,46,+test=stream +max_slips=0))
+
 # top level on the target binary, with the llr stream against the models
 TESTS += spath_slip_plus spath_slip_minus spath_lms_detuned spath_r15_last_sector spath_r15_abort
 TESTS += spath_r13_acquisition spath_r14_noise_free

@@ -226,7 +226,10 @@ int wrc_channel_add_sector(wrc_channel_t *ch, const wrc_sector_cfg_t *cfg) {
   if (start < sample_bit) {
     start = sample_bit;
   }
-  int gap = cfg->gap_bits < WRC_CHANNEL_MIN_GAP_BITS ? WRC_CHANNEL_MIN_GAP_BITS : cfg->gap_bits;
+  int gap = cfg->gap_bits < WRC_CHANNEL_MIN_GAP_BITS && !cfg->short_gap ? WRC_CHANNEL_MIN_GAP_BITS : cfg->gap_bits;
+  if (gap < 1) {
+    gap = 1;
+  }
 
   sec->start_bit = start;
   sec->primary_bit = start + sec->preamble_bits;

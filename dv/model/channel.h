@@ -49,6 +49,7 @@ typedef struct {
   int zone;
   int cw_len;
   int gap_bits;             /* gate-low bits after the sector, at least 64 */
+  int short_gap;            /* 1 keeps a gap_bits below 64, which breaks the sector format */
   int preamble_bits;        /* 0 gives 96 */
   uint32_t primary_mark;
   uint32_t alternate_mark;

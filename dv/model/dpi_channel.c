@@ -156,6 +156,8 @@ static int set_sector_field(wrc_sector_cfg_t *sec, const char *key, double value
     sec->drop_bit = (int32_t)value;
   } else if (!strcmp(key, "data_seed")) {
     sec->data_seed = (uint64_t)value;
+  } else if (!strcmp(key, "short_gap")) {
+    sec->short_gap = (int)value;
   } else {
     return -1;
   }

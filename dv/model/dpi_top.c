@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -239,6 +240,125 @@ static int end_group_count(int seq, int c0) {
   return sample >= 0 && sample < map->samples ? map->count[sample] : 0;
 }
 
+/*
+ * Sector spacing at the framer: the cycle of the al_ word that holds the
+ * next sector's bit 0 against the cycle of the previous sector's last fr_
+ * word, and the cycles between successive fr_ SOS words.
+ */
+static struct {
+  int al_seq;
+  int al_words;
+  int bit0_seen;
+  int fr_busy;
+  int fr_sectors;
+  int64_t fr_end;
+  int64_t fr_sos;
+  int pairs;
+  int64_t least;
+  int least_tag;
+  int late;
+  int64_t sos_least;
+  int want;
+  int want_sos;
+  int pool_tag;
+  int pool_events;
+  int pool_other;
+  uint32_t irq_raw;
+  uint32_t drop_tags;
+  int status_reads;
+} spacing = {.want = -1, .want_sos = -1, .pool_tag = -1, .least = INT64_MAX, .sos_least = INT64_MAX};
+
+void sp_top_spacing_expect(int cycles, int sos_cycles) {
+  spacing.want = cycles;
+  spacing.want_sos = sos_cycles;
+}
+void sp_top_pool_expect(int tag) { spacing.pool_tag = tag; }
+
+void sp_top_pool_event(int valid, int tag) {
+  if (!valid) return;
+  if (tag == spacing.pool_tag) spacing.pool_events++;
+  else spacing.pool_other++;
+}
+
+static void spacing_al(const wrc_word_t *al) {
+  if (!al->valid) return;
+  if (wrc_sb_flag(al->sb, WRC_SB_SOS)) {
+    spacing.al_seq = wrc_sb_seq(al->sb);
+    spacing.al_words = 0;
+    spacing.bit0_seen = 0;
+  }
+  int seq;
+  int c0 = wrc_fr_last_start(top.fr, &seq);
+  if (!spacing.bit0_seen && seq == spacing.al_seq && c0 >= 0 && c0 < 4 * (spacing.al_words + 1)) {
+    spacing.bit0_seen = 1;
+    if (spacing.fr_busy) {
+      spacing.late++;
+      printf("SPACING cycle %lld: bit 0 of the sector of tag %d arrived while the previous sector was still sent\n",
+             (long long)top.cycle, wrc_sb_tag(al->sb));
+    } else if (spacing.fr_sectors > 0) {
+      spacing.pairs++;
+      if (top.cycle - spacing.fr_end < spacing.least) {
+        spacing.least = top.cycle - spacing.fr_end;
+        spacing.least_tag = wrc_sb_tag(al->sb);
+      }
+    }
+  }
+  spacing.al_words++;
+}
+
+static void spacing_fr(const wrc_word_t *fr) {
+  if (!fr->valid) return;
+  if (wrc_sb_flag(fr->sb, WRC_SB_SOS)) {
+    if (spacing.fr_sectors > 0 && top.cycle - spacing.fr_sos < spacing.sos_least)
+      spacing.sos_least = top.cycle - spacing.fr_sos;
+    spacing.fr_sos = top.cycle;
+    spacing.fr_sectors++;
+    spacing.fr_busy = 1;
+  }
+  if (wrc_sb_flag(fr->sb, WRC_SB_EOS)) {
+    spacing.fr_busy = 0;
+    spacing.fr_end = top.cycle;
+  }
+}
+
+static int spacing_report(void) {
+  int bad = 0;
+  if (spacing.pairs)
+    printf("spacing: %d sector pairs at the framer, the next bit 0 at least %lld cycles after the previous sector's "
+           "last fr_ word (tag %d), fr_ SOS words at least %lld cycles apart\n",
+           spacing.pairs, (long long)spacing.least, spacing.least_tag, (long long)spacing.sos_least);
+  if (spacing.late) bad++;
+  if (spacing.want >= 0 && (spacing.pairs == 0 || spacing.least != spacing.want)) {
+    printf("SPACING: the case aims at %d cycles from the last fr_ word to the next bit 0, the run reached %lld\n",
+           spacing.want, spacing.pairs ? (long long)spacing.least : -1LL);
+    bad++;
+  }
+  if (spacing.want_sos >= 0 && (spacing.fr_sectors < 2 || spacing.sos_least != spacing.want_sos)) {
+    printf("SPACING: the case aims at fr_ SOS words %d cycles apart, the run reached %lld\n", spacing.want_sos,
+           spacing.fr_sectors < 2 ? -1LL : (long long)spacing.sos_least);
+    bad++;
+  }
+  if (spacing.pool_tag >= 0) {
+    printf("pool: %d POOL_EXHAUSTED events for tag %d, %d for other tags; IRQ_RAW 0x%08x and DROP_TAGS 0x%08x "
+           "at the last of %d reads\n",
+           spacing.pool_events, spacing.pool_tag, spacing.pool_other, spacing.irq_raw, spacing.drop_tags,
+           spacing.status_reads);
+    int want_drop = spacing.pool_tag < 256;
+    if (spacing.pool_other || spacing.pool_events != want_drop) bad++;
+    if (spacing.status_reads == 0) {
+      printf("POOL: IRQ_RAW and DROP_TAGS were never read\n");
+      bad++;
+    } else if (want_drop && (!(spacing.irq_raw >> 8 & 1) || (int)(spacing.drop_tags >> 8 & 0xff) != spacing.pool_tag)) {
+      printf("POOL: POOL_EXHAUSTED not set or DROP_TAGS.POOL_TAG not %d\n", spacing.pool_tag);
+      bad++;
+    } else if (!want_drop && (spacing.irq_raw >> 8 & 1)) {
+      printf("POOL: POOL_EXHAUSTED set with no sector dropped\n");
+      bad++;
+    }
+  }
+  return bad;
+}
+
 static void track_fr(const wrc_word_t *rtl) {
   if (!rtl->valid) {
     return;
@@ -338,6 +458,90 @@ static void fir_cycle(const wrc_word_t *tr, const wrc_word_t *eq, const wrc_sett
  * ends there. Each unit model runs on the rtl's own input stream of that
  * unit, so a mismatch points at one unit.
  */
+/* cycle slips of the design's interpolation instants, against the channel's sample times */
+static struct {
+  double *time;
+  int64_t words;
+  int64_t alloc;
+  int64_t tr_words;
+  int64_t bit_last[256];
+  long long slips;
+  long long instants;
+  long long limit;
+  int first_tag;
+  int64_t first_bit;
+  double square;
+  long long acquired;
+} slip = {.limit = -1, .first_tag = -1};
+
+void sp_top_slip_limit(int limit) { slip.limit = limit; }
+
+/* sample times of every adc word that the design takes, in order */
+static void slip_word(int reset, const double *time) {
+  if (reset) {
+    slip.words = 0;
+    slip.tr_words = 0;
+    for (int i = 0; i < 256; i++) slip.bit_last[i] = -1;
+    return;
+  }
+  if (!time) return;
+  if (slip.words == slip.alloc) {
+    slip.alloc = slip.alloc ? 2 * slip.alloc : 65536;
+    slip.time = realloc(slip.time, (size_t)slip.alloc * 4 * sizeof(double));
+  }
+  memcpy(&slip.time[slip.words * 4], time, 4 * sizeof(double));
+  slip.words++;
+}
+
+/* the k-th tr_ word interpolates within the k-th adc word the design took */
+void sp_top_instants(int rst_n, int tr_valid, int count, int index, long long mu, int sb) {
+  wrc_channel_t *ch = sp_channel_handle();
+  if (!rst_n || !tr_valid || !ch) return;
+  int64_t k = slip.tr_words++;
+  if (k >= slip.words) return;
+  int tag = (sb >> 14) & 0xff;
+  const wrc_sector_t *sec = NULL;
+  for (int s = 0; s < wrc_channel_sector_count(ch) && !sec; s++)
+    if (wrc_channel_sector(ch, s)->tag == tag) sec = wrc_channel_sector(ch, s);
+  if (!sec) return;
+  double period = slip.time[k * 4 + 1] - slip.time[k * 4];
+  for (int j = 0; j < (count & 7) && j < WRC_TR_LANES; j++) {
+    int b = (index >> (3 * j)) & 7;
+    if (b >= 4) b -= 8;
+    double t = slip.time[k * 4] + (b + (double)((mu >> (8 * j)) & 0xff) / 256.0) * period;
+    double nearest = floor(t + 0.5);
+    if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
+      slip.square += (t - nearest) * (t - nearest);
+      slip.acquired++;
+    }
+    if (nearest <= sec->start_bit + 96 || nearest >= sec->gate_fall_time) continue;
+    slip.instants++;
+    int64_t *bit_last = &slip.bit_last[tag];
+    if (*bit_last >= 0 && (int64_t)nearest != *bit_last + 1) {
+      if (slip.slips++ == 0) {
+        slip.first_tag = tag;
+        slip.first_bit = (int64_t)nearest - sec->cw_bit;
+      }
+    }
+    *bit_last = (int64_t)nearest;
+  }
+}
+
+static int slip_report(void) {
+  if (slip.limit < 0) return 0;
+  printf("slips: %lld cycle slips over %lld instants after preamble bit 96 (at most %lld allowed), "
+         "acquisition rms %.4f T over %lld instants\n",
+         slip.slips, slip.instants, slip.limit, slip.acquired ? sqrt(slip.square / slip.acquired) : 0.0,
+         slip.acquired);
+  if (slip.slips) printf("slips: the first in the sector of tag %d, codeword bit %lld\n", slip.first_tag,
+                         (long long)slip.first_bit);
+  if (slip.instants == 0) {
+    printf("slips: no instant checked\n");
+    return 1;
+  }
+  return slip.slips > slip.limit;
+}
+
 void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
                   int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb, int tr_valid,
                   int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int eq_valid, int eq_count,
@@ -398,6 +602,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
 
   /* mode b, on the channel samples behind this cycle's adc word */
   const wrc_channel_cycle_t *last = sp_channel_last();
+  slip_word(reset, adc_valid && last ? last->time : NULL);
   double silent[WRC_LANES] = {0.0, 0.0, 0.0, 0.0};
   wrc_sp_cycle_t loop;
   wrc_sp_step(top.loop, last && adc_valid ? last->analog : silent, &adc, set, reset, &loop);
@@ -439,6 +644,11 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
 
   if (!reset && access.valid && !access.write && pready && !pslverr) {
     sp_hold_read(top.cycle, access.addr, (uint32_t)prdata);
+    if (access.addr == 0x100) spacing.irq_raw = (uint32_t)prdata;
+    if (access.addr == 0x110) {
+      spacing.drop_tags = (uint32_t)prdata;
+      spacing.status_reads++;
+    }
   }
   if (top.known && !reset) {
     top.mode = MODE_LOOP;
@@ -481,6 +691,8 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   if (top.known && !reset) {
     track_eq(&eq_rtl);
     track_fr(&fr_rtl);
+    spacing_fr(&fr_rtl);
+    spacing_al(&al_rtl);
   }
 
   if (reset) {
@@ -660,6 +872,14 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
     if (!want_llr) {
       continue;
     }
+    if (sec->tag == spacing.pool_tag) {
+      if (packet) {
+        printf("SECTOR %d tag %d: packet of %d beats on m_axis_llr, expected none after POOL_EXHAUSTED\n", i,
+               sec->tag, packet->beats);
+        bad++;
+      }
+      continue;
+    }
     int data_bits = kind == EXPECT_HIT || last_bit >= length ? length : last_bit + 1;
     int beats = (data_bits + 3) / 4;
     if (!packet) {
@@ -703,6 +923,8 @@ int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
   bad += wrc_noise_top_end();
   bad += sector_summary(want_llr, first_sector, margin);
   bad += sp_hold_report();
+  bad += slip_report();
+  bad += spacing_report();
   if (top.fir_check) {
     printf("static filter: %lld samples of %lld sectors compared, %lld mismatches\n", (long long)top.fir_compared,
            (long long)top.fir_sectors, (long long)top.fir_mismatches);

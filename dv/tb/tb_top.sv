@@ -79,6 +79,24 @@ module tb_top;
     input int pslverr,
     input int irq
   );
+  import "DPI-C" function void sp_top_instants(
+    input int     rst_n,
+    input int     tr_valid,
+    input int     tr_count,
+    input int     tr_index,
+    input longint tr_mu,
+    input int     tr_sb
+  );
+  import "DPI-C" function void sp_top_slip_limit(input int limit);
+  import "DPI-C" function void sp_top_spacing_expect(
+    input int cycles,
+    input int sos_cycles
+  );
+  import "DPI-C" function void sp_top_pool_expect(input int tag);
+  import "DPI-C" function void sp_top_pool_event(
+    input int valid,
+    input int tag
+  );
   // noise statistics, asperity detection and the llr model
   import "DPI-C" function void sp_noise_configure(
     input int llr_model,
@@ -356,6 +374,10 @@ module tb_top;
   int           expect_none = -1;
   int           min_withheld = -1;
   int           min_lost = -1;
+  int           max_slips = -1;
+  int           spacing = -1;
+  int           sos_spacing = -1;
+  int           pool_drop = -1;
 
   initial forever #1 clk = ~clk;
 
@@ -399,6 +421,9 @@ module tb_top;
                    int'(s_apb_psel), int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr),
                    int'(s_apb_pwdata), int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata),
                    int'(s_apb_pslverr), int'(irq));
+      sp_top_instants(int'(rst_n), int'(dut.tr_valid), int'(dut.tr_count), int'(dut.tr_index),
+                      longint'(dut.tr_mu), int'(dut.tr_sb));
+      sp_top_pool_event(int'(dut.evt_pool_exhausted), int'(dut.evt_pool_tag));
       word = sp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
       adc_valid   <= valid[0];
       adc_data    <= word[23:0];
@@ -566,6 +591,11 @@ module tb_top;
     void'($value$plusargs("expect_none=%d", expect_none));
     void'($value$plusargs("min_withheld=%d", min_withheld));
     void'($value$plusargs("min_lost=%d", min_lost));
+    if ($value$plusargs("max_slips=%d", max_slips)) sp_top_slip_limit(max_slips);
+    void'($value$plusargs("spacing=%d", spacing));
+    void'($value$plusargs("sos_spacing=%d", sos_spacing));
+    sp_top_spacing_expect(spacing, sos_spacing);
+    if ($value$plusargs("pool_drop=%d", pool_drop)) sp_top_pool_expect(pool_drop);
     sp_noise_configure(llr_model, converge_zone, converge_after, asperities, unfreeze_within, expect_none);
     sp_noise_expect(min_withheld, min_lost);
     sp_channel_defaults();
