@@ -17,6 +17,17 @@ $(eval $(call sp_top_test,top_wb_eq_same_zone,wb_eq_same_zone.case,45,+test=stre
 TESTS += top_slip_first_read
 $(eval $(call sp_top_test,top_slip_first_read,slip_first_read.case,46,+test=stream +max_slips=0))
 
+# framer spacing: the next bit 0 in the cycle of the previous sector's last fr_ word, and the gate low
+# one cycle less than the format allows
+TESTS += top_spacing_shortest top_gate_fast
+$(eval $(call sp_top_test,top_spacing_shortest,spacing_shortest.case,47,+test=stream +spacing=0))
+$(eval $(call sp_top_test,top_gate_fast,gate_fast.case,48,+test=stream))
+
+# table pool: codeword starts 37 cycles apart keep both sectors, 36 apart drop the second with POOL_EXHAUSTED
+TESTS += top_pool_spacing_37 top_pool_spacing_36
+$(eval $(call sp_top_test,top_pool_spacing_37,pool_spacing_37.case,49,+test=stream +pool_drop=256 +sos_spacing=37))
+$(eval $(call sp_top_test,top_pool_spacing_36,pool_spacing_36.case,50,+test=stream +pool_drop=42 +sos_spacing=36))
+
 # top level on the target binary, with the llr stream against the models
 TESTS += spath_slip_plus spath_slip_minus spath_lms_detuned spath_r15_last_sector spath_r15_abort
 TESTS += spath_r13_acquisition spath_r14_noise_free

@@ -274,8 +274,9 @@ void sp_top_spacing_expect(int cycles, int sos_cycles) {
 }
 void sp_top_pool_expect(int tag) { spacing.pool_tag = tag; }
 
-void sp_top_pool_event(int valid, int tag) {
-  if (!valid) return;
+void sp_top_pool_event(int rst_n, int valid, int tag) {
+  if (!rst_n || !valid) return;
+  printf("pool: cycle %lld: POOL_EXHAUSTED for tag %d\n", (long long)top.cycle, tag);
   if (tag == spacing.pool_tag) spacing.pool_events++;
   else spacing.pool_other++;
 }
@@ -293,7 +294,7 @@ static void spacing_al(const wrc_word_t *al) {
     spacing.bit0_seen = 1;
     if (spacing.fr_busy) {
       spacing.late++;
-      printf("SPACING cycle %lld: bit 0 of the sector of tag %d arrived while the previous sector was still sent\n",
+      printf("spacing: cycle %lld: bit 0 of the sector of tag %d arrived while the previous sector was still sent\n",
              (long long)top.cycle, wrc_sb_tag(al->sb));
     } else if (spacing.fr_sectors > 0) {
       spacing.pairs++;
@@ -309,6 +310,7 @@ static void spacing_al(const wrc_word_t *al) {
 static void spacing_fr(const wrc_word_t *fr) {
   if (!fr->valid) return;
   if (wrc_sb_flag(fr->sb, WRC_SB_SOS)) {
+    printf("spacing: cycle %lld: fr_ SOS of tag %d\n", (long long)top.cycle, wrc_sb_tag(fr->sb));
     if (spacing.fr_sectors > 0 && top.cycle - spacing.fr_sos < spacing.sos_least)
       spacing.sos_least = top.cycle - spacing.fr_sos;
     spacing.fr_sos = top.cycle;
@@ -327,7 +329,10 @@ static int spacing_report(void) {
     printf("spacing: %d sector pairs at the framer, the next bit 0 at least %lld cycles after the previous sector's "
            "last fr_ word (tag %d), fr_ SOS words at least %lld cycles apart\n",
            spacing.pairs, (long long)spacing.least, spacing.least_tag, (long long)spacing.sos_least);
-  if (spacing.late) bad++;
+  if (spacing.late) {
+    printf("spacing: %d sectors whose bit 0 arrived before the previous sector's last fr_ word\n", spacing.late);
+    if (spacing.want >= 0) bad++;
+  }
   if (spacing.want >= 0 && (spacing.pairs == 0 || spacing.least != spacing.want)) {
     printf("SPACING: the case aims at %d cycles from the last fr_ word to the next bit 0, the run reached %lld\n",
            spacing.want, spacing.pairs ? (long long)spacing.least : -1LL);
@@ -703,6 +708,9 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     top.known = 1;
     top.fr_open = -1;
     top.packet_open = 0;
+    spacing.fr_busy = 0;
+    spacing.fr_sectors = 0;
+    spacing.al_seq = -1;
   }
   top.cycle++;
 }

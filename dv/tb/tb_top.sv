@@ -94,6 +94,7 @@ module tb_top;
   );
   import "DPI-C" function void sp_top_pool_expect(input int tag);
   import "DPI-C" function void sp_top_pool_event(
+    input int rst_n,
     input int valid,
     input int tag
   );
@@ -423,7 +424,7 @@ module tb_top;
                    int'(s_apb_pslverr), int'(irq));
       sp_top_instants(int'(rst_n), int'(dut.tr_valid), int'(dut.tr_count), int'(dut.tr_index),
                       longint'(dut.tr_mu), int'(dut.tr_sb));
-      sp_top_pool_event(int'(dut.evt_pool_exhausted), int'(dut.evt_pool_tag));
+      sp_top_pool_event(int'(rst_n), int'(dut.evt_pool_exhausted), int'(dut.evt_pool_tag));
       word = sp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
       adc_valid   <= valid[0];
       adc_data    <= word[23:0];
