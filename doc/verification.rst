@@ -235,6 +235,23 @@ convolves the design's own ``tr_*`` samples with the taps committed at each
 SOS and compares every ``eq_*`` lane with the result, independent of the
 model's equalizer.
 
+The testbench also reads ``tr_index`` and ``tr_mu`` of every ``tr_*`` word.
+The ``k``-th word after the reset interpolates within the ``k``-th ADC word
+that the design took, so every instant has a true time, and with
+``+max_slips=n`` the run fails on more than ``n`` cycle slips after preamble
+bit 96 (counted as in the target harness below). At the framer it measures,
+for each sector, the cycles from the previous sector's last ``fr_*`` word to
+the ``al_*`` word that holds the sector's bit 0 (the position ``c0`` of the
+framer model), and the cycles between successive ``fr_*`` SOS words. With
+``+spacing=n`` the least of the first must be exactly ``n`` and no bit 0 may
+arrive while the previous sector is still being sent, and with
+``+sos_spacing=n`` the least of the second must be exactly ``n``, so a case
+that aims at a boundary fails when it misses it. ``+pool_drop=t`` expects
+one ``evt_pool_exhausted`` with tag ``t`` outside reset (none for 256), no
+packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
+polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
+keeps a ``gap_bits`` below the format's 64.
+
 Bound checkers watch the ports.
 
 .. list-table::
@@ -282,6 +299,61 @@ with the watch on and either bound missing fails. The energy centroid of the
 taps, ``sum(j * c[j]^2) / sum(c[j]^2)``, is reported beside them. The
 double-precision model prints the same figures per sector with ``-watch 1``,
 from its zone taps after the write-back.
+
+Acquisition and slip targets
+----------------------------
+
+The acquisition requirement (rms timing error below 4 % of ``T`` over the
+last 16 bits of the 96-bit preamble, from any initial phase and up to plus or
+minus 0.3 % offset) is a statistic of the loop over noise, so it is taken per
+initial condition. A condition is an offset (-0.3 %, 0 or +0.3 %), an initial
+phase (``k/16`` of ``T``, ``k`` = 0 to 15) and a kind of read, a first read,
+which fits the frequency from the preamble, or a read from a learned
+frequency. That gives 96 conditions. The rms of a condition is taken over the
+timing errors of every instant nearest preamble bits 80 to 95 of at least 20
+sectors, each with its own noise. The target is met only if every one of the
+96 conditions is below 0.04 ``T``. The worst condition is reported, and the
+worst single sector for information.
+
+Each condition is one run on its own fixed channel seed, with 512-bit
+codewords and the LMS on taps and target. The initial phase of a sector is
+the time of the first sample at or after preamble bit 0, less the time of
+that bit. The harness stretches the lead and every gate-low gap (by at most
+400 bits beyond the 64 bits of the format) so that every sector of the run
+starts within 0.002 ``T`` of the condition's phase, and a run that cannot
+place a sector there fails. At zero offset the phase does not drift and every
+gap is 64 bits. The 20 noise realizations of a condition are the successive
+sectors of its run, so they share the run's seed. A first-read run has the
+timing write-back off and 20 sectors. A learned-frequency run has the timing
+write-back on and 22 sectors, and a sector counts only when the zone's learned
+flag was set at its SOS, so the first sector, and the second when it starts
+before the first one's record lands, are left out. A condition with fewer
+than 20 sectors of its kind, or a run that fails its own checks (every LLR
+beat against the detector model, the stream checker), fails the target.
+
+``make target-acquisition-all`` measures the target at 18.2 dB (the BER 1e-3
+point of the accuracy target) and at 24 dB, on the RTL and on the
+double-precision model with the same seeds and layout. It ends with
+``targets: acquisition PASS`` only when the RTL meets the target at both
+points, and prints the model's figures beside. The 384 runs are independent
+and run two at a time (``ACQ_JOBS``).
+``test-spath_r13_acquisition`` in ``make test`` runs the same harness on the
+RTL at 24 dB from four phases with eight sectors a condition, as a check of
+the harness and the loop, not as the target.
+
+A cycle slip is counted when an instant after preamble bit 96 lands on any
+bit other than the one after the previous instant's bit. The slip
+requirement is no slip in 200 sectors at +0.3 % and at -0.3 %, with
+36,864-bit codewords and the LMS on taps and target, seed 31, both offsets at
+once. ``make target-slip-lms`` reads every sector after the first from a
+learned frequency (timing write-back on) and ``make target-slip-first-read``
+reads every sector as a first read (timing write-back off), both at 18.2 dB.
+Each fails on any slip or any run that fails its own checks.
+``make target-slip-17db`` runs both at 17 dB, below the BER 1e-3 point, and
+reports the slip count and the sectors that slipped at each offset.
+``top_slip_first_read`` runs one first-read sector at -0.3 % on a channel
+seed on which the loop slipped, through the top-level testbench, and fails on
+any slip.
 
 Tests
 -----
@@ -524,8 +596,8 @@ units outside the sample path.
      - see Status
    * - ``spath_r13_acquisition``
      - acquisition at 24 dB from four phases at -0.3 %, 0 and +0.3 %, first
-       read and learned frequency, rms over preamble bits 80 to 95 below
-       0.04 T
+       read and learned frequency, eight sectors a condition, the rms of
+       every condition over preamble bits 80 to 95 below 0.04 T
      - design review R13
      - see Status
    * - ``spath_r14_noise_free``
@@ -533,6 +605,41 @@ units outside the sample path.
        at preamble bit 80 below the timing chapter's bound
      - design review R14
      - see Status
+   * - ``top_slip_first_read``
+     - one 36,864-bit first read at -0.3 % and 18.2 dB with the LMS on taps
+       and target (channel seed 38, the target harness's taps, lead and AFE
+       scale), on which the loop slipped: every stream against the model,
+       and any cycle slip of the design's instants after preamble bit 96
+       fails (``+max_slips=0``)
+     - tracking on a first read
+     - fails before the timing change for first-read slips, listed as known
+   * - ``top_spacing_shortest``
+     - a 36,864-bit codeword at +0.3 % (the largest aligner backlog of the
+       format), the shortest gap of 64 bits, and a next sector whose
+       alternate threshold of 32 puts its bit 0 at position 32: that bit
+       reaches the framer in exactly the cycle of the previous sector's
+       last ``fr_*`` word (``+spacing=0``), every stream against the model
+     - Framer, Latency and ordering
+     - passes
+   * - ``top_gate_fast``
+     - the same with the gate low for 60 bits, one cycle less than the
+       format allows: every stream against the model and every sector
+       complete. The next bit 0 reaches the framer one cycle before the
+       previous sector's last word, which is reported and not judged,
+       because no document states the outcome of a gap below the format
+     - read gate faster than the format
+     - passes
+   * - ``top_pool_spacing_37``, ``top_pool_spacing_36``
+     - a sector whose gate falls 65 bits into its codeword, a gate-low gap
+       of 48 or 44 bits and a next sector whose alternate threshold of 32
+       puts its bit 0 at position 32, so that the two ``fr_*`` SOS words are
+       37 or 36 cycles apart (``+sos_spacing``). At 37 both sectors give
+       packets and no POOL_EXHAUSTED is seen. At 36 the second sector gives
+       its framer words and no packet, ``evt_pool_exhausted`` pulses once
+       with its tag, and IRQ_RAW.POOL_EXHAUSTED and DROP_TAGS.POOL_TAG show
+       it over APB (``+pool_drop``)
+     - Detector bank, Table pool
+     - 36 passes. 37 fails, because the second sector is dropped (known)
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
@@ -1083,8 +1190,9 @@ LLR-overflow counter or the drop tags. The noise-statistics model in the
 top-level testbench is timed by the design's ``ns_*`` beats, because the
 detector model has no cycle timing, so the cycle of a noise record is checked
 against the design's own decision stream and not against an independent
-prediction. A sector dropped by the detector bank's pool is not produced by
-any top-level test, because the sector format cannot cause it. The slot that
+prediction. A sector dropped by the detector bank's pool is produced only by
+``top_pool_spacing_36`` and ``top_pool_spacing_37``, which break the sector
+format to do it, and the detector model is not run on their packets. The slot that
 the model gives a sector uses the replay model's lock flags, whose release
 the ports show only to within a few cycles, so a test that places a sector
 start next to the end of a replay's loading can find the model and the design
