@@ -45,8 +45,9 @@ interface stays as it is: both sides quantize to 6-bit ADC codes and drive
    * - codewords
      - 36,864 bits unless stated, 64-bit gaps, tags 0 up, all in zone 0
    * - seeds
-     - channel 11 (accuracy), 21 to 36 (acquisition), 31 (slips) and 41 to
-       56 (noise-free acquisition), Verilator initial state 7
+     - channel 11 (accuracy), 1000 to 1231 (acquisition, one a condition), 31
+       (slips) and 41 to 56 (noise-free acquisition), Verilator initial
+       state 7
 
 The taps and target are a least-squares fit to the channel sampled at the
 bit centres with the noise of 18 dB (``dv/model/double_design.c``), scaled to
@@ -90,19 +91,18 @@ Results
      - met
    * - acquisition, first read
      - rms timing error below 4% of T over preamble bits 80 to 95, any phase,
-       up to 0.3% offset
-     - 0.0314 T at 18.2 dB (worst run 0.064 T, model 0.0301 T), 0.0166 T at
-       24 dB (worst run 0.036 T); computed bound 0.041 T and 0.021 T
+       up to 0.3% offset, every one of 48 conditions over 20 sectors
+     - worst condition 0.0532 T at 18.2 dB (zero offset, phase 7/16), 8 of
+       48 conditions at or above 0.04 T, model 0.0535 T and 8; worst
+       condition 0.0279 T at 24 dB
      - ``target-acquisition-all``
-     - not met at 18.2 dB, where 9 of 48 single runs are above 0.04 T
-       although the rms over all runs is below it; met at 24 dB
+     - not met at 18.2 dB; met at 24 dB
    * - acquisition, learned frequency
      - as above
-     - 0.0236 T at 18.2 dB (worst run 0.055 T, model 0.0232 T), 0.0128 T at
-       24 dB (worst run 0.023 T)
+     - worst condition 0.0303 T at 18.2 dB (-0.3%, phase 8/16), model
+       0.0310 T; 0.0163 T at 24 dB
      - ``target-acquisition-all``
-     - not met at 18.2 dB, where 3 of 48 single runs are above 0.04 T
-       although the rms over all runs is below it; met at 24 dB
+     - met at 18.2 dB and 24 dB
    * - cycle slips, learned frequency
      - none in 200 sectors at +0.3% and -0.3% with 36,864-bit codewords
      - none at +0.3% and none at -0.3% in 200 sectors at 18.2 dB with the
@@ -236,50 +236,47 @@ Acquisition
 The interpolation instants are read from ``tr_index`` and ``tr_mu`` inside
 ``wrc_top``, and the true time of each instant is the channel's time of the
 sample position it names. The timing error of an instant is its time minus
-the nearest bit centre. The acquisition figure is the rms over the instants
-nearest preamble bits 80 to 95. Each run reads four 512-bit sectors from one
-of 16 initial phases at -0.3 %, 0 or +0.3 % with the timing write-back on
-(CTRL.WB_TR). The first sector is a first read, which fits the frequency from
-the preamble, and the other three start from the frequency that the previous
-sector wrote back. A sector counts as a learned-frequency sector when the
-zone's frequency word was learned at its SOS. With 512-bit codewords the
-timing record of the first sector reaches the registers after the second
-sector has started, so in the RTL the first two sectors of a run are first
-reads and the last two start from a learned frequency, while in the model,
-whose write-back lands earlier, only the first is a first read. The worst
-run is the largest rms of a single run over its 16 instants. The 18.2 dB
-point is the SNR at which the fixed-tap design reaches BER 1e-3.
+the nearest bit centre. A condition is an offset, an initial phase at
+preamble bit 0 and a kind of read, and its figure is the rms over the
+instants nearest preamble bits 80 to 95 of at least 20 sectors of 512 bits,
+each starting at the condition's phase, with the LMS on taps and target
+(Verification, Acquisition and slip targets). The target is met when every
+condition is below 0.04 T. The worst single sector is the largest rms of one
+sector over its 16 instants, for information.
 
-.. list-table:: target-acquisition-all on the final revision, rms timing error in T over 1,536 instants
+.. list-table:: target-acquisition-all, 96 conditions a point, RTL (double-precision model)
    :header-rows: 1
 
    * - SNR
-     - first read, RTL (worst run)
-     - first read, model
-     - learned frequency, RTL (worst run)
-     - learned frequency, model
+     - worst condition, first read
+     - worst condition, learned frequency
+     - conditions at or above 0.04 T
+     - rms of all first reads
+     - rms of all learned
+     - worst single sector
    * - 18.2 dB
-     - 0.0314 (0.064)
-     - 0.0301
-     - 0.0236 (0.055)
-     - 0.0232
+     - 0.0532 (0.0535), zero offset, phase 7/16
+     - 0.0303 (0.0310), -0.3%, phase 8/16
+     - 8 (8), all first reads, seven of them at zero offset
+     - 0.0331 (0.0331)
+     - 0.0217 (0.0215)
+     - 0.126 (0.128), first read at +0.3%, phase 15/16
    * - 24 dB
-     - 0.0166 (0.036)
-     - 0.0157
-     - 0.0128 (0.023)
-     - 0.0124
+     - 0.0279 (0.0284), zero offset, phase 7/16
+     - 0.0163 (0.0165), -0.3%, phase 8/16
+     - 0 (0)
+     - 0.0176 (0.0175)
+     - 0.0121 (0.0118)
+     - 0.061 (0.063), first read at +0.3%, phase 15/16
 
-The first reads agree with the model and stay below the timing chapter's
-bound (0.041 T at 18.17 dB, 0.021 T at 24 dB). The learned-frequency figure
-is accounted for, in the timing chapter's Noise bound, by the phase
-estimate's noise bound (0.021 T at 18.17 dB), the load error without noise
-and the residual error of the learned word, which is larger after a short
-sector. An earlier split by sector index counted the RTL's second sector as
-learned and read 0.0268 T. The figures over all runs meet the target at
-both points, but single runs at 18.2 dB reach 0.064 T (first read) and
-0.055 T (learned frequency), so the target is not met from every initial
-phase at the BER 1e-3 point. The runs were made with the harness of
-``make target-acquisition-all``.
+These figures were measured on the design before the timing change for the
+first-read slip. The RTL and the model agree condition by condition to within
+a few thousandths of ``T``. The target is met from a learned frequency at
+both points, and on first reads only at 24 dB. At 18.2 dB the first reads
+miss it in 8 of the 48 first-read conditions (zero offset at phases 0, 6, 7,
+11, 12, 13 and 15 of 16, and +0.3% at phase 15), so the zero-offset fit is
+the weakest case. The 384 runs took 328 s with two jobs, and the whole make
+target 5 minutes 46 seconds including its builds.
 
 Without noise (``make test-spath_r14_noise_free``, 16 phases at -0.3 %, 0
 and +0.3 %, three 512-bit sectors each, first read and learned frequency) the
