@@ -11,6 +11,10 @@
 
 enum { MODE_IDLE, MODE_WAIT, MODE_ACQ, MODE_TRK };
 
+/* tracking cycles of a first read in the pull-in gear, and where the count of tracking cycles stops */
+#define TR_PULL_IN_CYCLES 128
+#define TR_TRACKING_COUNT_MAX 4095
+
 typedef struct {
   int data[WRC_LANES];
   int erase[WRC_LANES];
@@ -27,8 +31,11 @@ typedef struct {
   int mu[WRC_TR_LANES];
   int count;                /* instant counter N of the cycle */
   int mode;
-  int gain_p;               /* gain fields of the sector for this cycle */
+  int tracking;             /* a tracking cycle, which on a first read includes the acquisition cycles */
+  int gain_p;               /* acquisition gain fields of the sector for this cycle */
   int gain_i;
+  int trk_gain_p;           /* tracking gain fields of this cycle's gear */
+  int trk_gain_i;
   int acq_bits;
   int acq_comp;
   int norm_rt;              /* normalization of the sector's target */
@@ -42,6 +49,7 @@ typedef struct {
   int64_t r;
   int zc;
   int64_t slope;            /* S of the chapter */
+  int erased;               /* a window word had an fe_erase bit, so a first read loads without its fit */
 } tr_estimate_t;
 
 struct wrc_tr_model {
@@ -82,6 +90,7 @@ struct wrc_tr_model {
   int est_skip;
   int est_i[WRC_TR_WINDOW];
   int est_q[WRC_TR_WINDOW];
+  int est_erased;
   tr_estimate_t estimate;
 
   /* tracking accumulator */
@@ -162,6 +171,8 @@ static int64_t clamp(int64_t value, int64_t low, int64_t high, int *saturated) {
 
 static int64_t sat24(int64_t value, int *saturated) { return clamp(value, -(1LL << 23), (1LL << 23) - 1, saturated); }
 
+static int64_t sat26(int64_t value, int *saturated) { return clamp(value, -(1LL << 25), (1LL << 25) - 1, saturated); }
+
 static int64_t mod(int64_t value, int64_t modulus) {
   int64_t r = value % modulus;
   return r < 0 ? r + modulus : r;
@@ -224,6 +235,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
     m->est_active = 1;
     m->est_start = index;
     m->est_skip = cfg->zps_skip & 3;
+    m->est_erased = 0;
   }
   if (!m->est_active) {
     return;
@@ -239,6 +251,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   int x[WRC_LANES];
   for (int i = 0; i < WRC_LANES; i++) {
     x[i] = word->erase[i] ? 0 : word->data[i];
+    m->est_erased |= word->erase[i];
   }
   m->est_i[block] = x[0] - x[2];
   m->est_q[block] = x[3] - x[1];
@@ -259,6 +272,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
     slope += (int64_t)i * (WRC_TR_WINDOW - i) * wrap16((int64_t)z[i] - z[i - 1]);
   }
   m->estimate.valid = 1;
+  m->estimate.erased = m->est_erased;
   m->estimate.r = m->est_start + m->est_skip + 14;
   m->estimate.zc = wrc_tr_cordic(si, sq, 2);
   m->estimate.slope = slope;
@@ -322,11 +336,11 @@ static void tracking_error(const wrc_tr_model_t *m, int64_t j, int64_t *le_p, in
   const tr_cycle_t *c = &m->cycles[j & TR_MASK];
   *le_p = 0;
   *le_i = 0;
-  if (c->mode != MODE_TRK) {
+  if (!c->tracking) {
     return;
   }
-  *le_p = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->gain_p);
-  *le_i = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->gain_i);
+  *le_p = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->trk_gain_p);
+  *le_i = gain(m->taken[j & TR_MASK], c->norm_rt, c->norm_e, c->trk_gain_i);
 }
 
 /* loop filter in the nco step of cycle k: p[k + 1] and I[k + 2] */
@@ -338,8 +352,9 @@ static void loop_filter(wrc_tr_model_t *m, int64_t k) {
   int64_t trk_p;
   int64_t trk_i;
   tracking_error(m, k - 3, &trk_p, &trk_i);
-  int64_t le_p = m->le_p[(k - 5) & TR_MASK] + trk_p;
-  int64_t le_i = m->le_i[(k - 5) & TR_MASK] + trk_i;
+  int unused = 0;
+  int64_t le_p = sat26(m->le_p[(k - 5) & TR_MASK], &unused) + sat26(trk_p, &unused);
+  int64_t le_i = sat26(m->le_i[(k - 5) & TR_MASK], &unused) + sat26(trk_i, &unused);
   int64_t comp = 0;
   int c = m->cycles[(k - 5) & TR_MASK].acq_comp & 7;
   if (c && m->cycles[(k - 5) & TR_MASK].mode == MODE_ACQ) {
@@ -370,7 +385,8 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   const tr_estimate_t *est = &m->estimate;
   int64_t fl;
   int64_t fit = 0;
-  if (m->first_read) {
+  int use_fit = m->first_read && !est->erased;
+  if (use_fit) {
     int64_t fit0 = shr(-est->slope * 9473, 12);
     int64_t low = 256LL * (m->gains.freq_prog - m->latched.freq_clamp);
     int64_t high = 256LL * (m->gains.freq_prog + m->latched.freq_clamp);
@@ -392,7 +408,7 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   m->phi = shr(f * (TR_ONE + shr(fl, 4)), 14);
   m->q = (int)mod(-shr(v, 14), 4);
   m->p[r & TR_MASK] = 0;
-  if (m->first_read) {
+  if (use_fit) {
     /* the update of this step already formed I[r + 1], which follows the loaded I[r] */
     int unused2 = 0;
     m->integrator[r & TR_MASK] = fit;
@@ -400,6 +416,31 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   }
   m->loaded = 1;
   m->load_r = r;
+}
+
+/* a gain field {m, s} with its shift lowered by `less`, down to 0 */
+static int lower_shift(int field, int less) {
+  int shift = (field & 31) - less;
+  return (field & ~31) | (shift < 0 ? 0 : shift);
+}
+
+/* tracking gear of a tracking cycle: pull-in, first or second */
+static void tracking_gear(wrc_tr_model_t *m, tr_cycle_t *c) {
+  int done = m->tracking_cycles;
+  c->tracking = 1;
+  if (m->first_read && done < TR_PULL_IN_CYCLES) {
+    c->trk_gain_p = lower_shift(m->gains.trk_kp1, 1);
+    c->trk_gain_i = lower_shift(m->gains.trk_ki1, 2);
+  } else if (done < m->latched.trk_gear) {
+    c->trk_gain_p = m->gains.trk_kp1;
+    c->trk_gain_i = m->gains.trk_ki1;
+  } else {
+    c->trk_gain_p = m->gains.trk_kp2;
+    c->trk_gain_i = m->gains.trk_ki2;
+  }
+  if (m->tracking_cycles < TR_TRACKING_COUNT_MAX) {
+    m->tracking_cycles++;
+  }
 }
 
 static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES], const wrc_tr_cfg_t *cfg) {
@@ -443,12 +484,12 @@ static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES
     int first = k < r + m->latched.acq_gear;
     c->gain_p = first ? m->gains.acq_kp1 : m->gains.acq_kp2;
     c->gain_i = first ? m->gains.acq_ki1 : m->gains.acq_ki2;
+    if (m->first_read && m->latched.trk_en) {
+      tracking_gear(m, c);
+    }
   } else if (m->latched.trk_en) {
     c->mode = MODE_TRK;
-    int first = m->tracking_cycles < m->latched.trk_gear;
-    c->gain_p = first ? m->gains.trk_kp1 : m->gains.trk_kp2;
-    c->gain_i = first ? m->gains.trk_ki1 : m->gains.trk_ki2;
-    m->tracking_cycles++;
+    tracking_gear(m, c);
   } else {
     c->mode = MODE_IDLE;
   }
@@ -513,7 +554,8 @@ static void nco(wrc_tr_model_t *m, int64_t k, const wrc_tr_zone_t zone[WRC_ZONES
     c->index[j] = b;
     c->mu[j] = mu;
     c->label[j] = ((q + j) & 3) < 2 ? 1 : -1;
-    c->track[j] = (c->mode == MODE_ACQ || c->mode == MODE_TRK) && c->count + j >= c->acq_bits && trk_en;
+    c->track[j] = (c->mode == MODE_ACQ || c->mode == MODE_TRK) && trk_en &&
+                  (c->count + j >= c->acq_bits || m->first_read);
   }
 
   m->phi = x[n] - TR_CYCLE;
