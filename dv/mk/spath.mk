@@ -13,6 +13,21 @@ $(eval $(call sp_top_test,top_zone_targets,zone_targets.case,43,+test=stream))
 $(eval $(call sp_top_test,top_learned_hold,learned_hold.case,44,+test=stream))
 $(eval $(call sp_top_test,top_wb_eq_same_zone,wb_eq_same_zone.case,45,+test=stream +llr_model=1))
 
+# a first read at -0.3 % on a channel seed whose sector slipped: any cycle slip fails
+TESTS += top_slip_first_read
+$(eval $(call sp_top_test,top_slip_first_read,slip_first_read.case,46,+test=stream +max_slips=0))
+
+# framer spacing: the next bit 0 in the cycle of the previous sector's last fr_ word, and the gate low
+# one cycle less than the format allows
+TESTS += top_spacing_shortest top_gate_fast
+$(eval $(call sp_top_test,top_spacing_shortest,spacing_shortest.case,47,+test=stream +spacing=0))
+$(eval $(call sp_top_test,top_gate_fast,gate_fast.case,48,+test=stream))
+
+# table pool: codeword starts 37 cycles apart keep both sectors, 36 apart drop the second with POOL_EXHAUSTED
+TESTS += top_pool_spacing_37 top_pool_spacing_36
+$(eval $(call sp_top_test,top_pool_spacing_37,pool_spacing_37.case,49,+test=stream +pool_drop=256 +sos_spacing=37))
+$(eval $(call sp_top_test,top_pool_spacing_36,pool_spacing_36.case,50,+test=stream +pool_drop=42 +sos_spacing=36))
+
 # top level on the target binary, with the llr stream against the models
 TESTS += spath_slip_plus spath_slip_minus spath_lms_detuned spath_r15_last_sector spath_r15_abort
 TESTS += spath_r13_acquisition spath_r14_noise_free
@@ -49,9 +64,9 @@ test-spath_r15_abort: det-top
 	$(call spath_run,r15_abort,+seed=55 +sectors=2 +length=4096 +snr=24 +wb=4 +adapt=3 +e2e=1 \
 		+drops=2222 +expect_missed=0 +latency=700)
 
-# acquisition at 24 dB from 4 phases, first read and learned frequency
+# acquisition at 24 dB from 4 phases, first read and learned frequency, 8 sectors a condition
 test-spath_r13_acquisition: det-top
-	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNR=24 PHASES=4 bash dv/targets/targets.sh acquisition
+	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNRS=24 PHASES=4 SEEDS=8 TOOLS=rtl bash dv/targets/targets.sh acquisition
 
 # noise-free acquisition from 16 phases: the error at preamble bit 80 within the timing chapter's bound
 test-spath_r14_noise_free: det-top
@@ -64,9 +79,10 @@ test-spath_r14_noise_free: det-top
 SPATH_R4_DELAY := 0.1
 SPATH_R4_PHASE := 0.1
 
+# 16 phases at -0.3 %, 0 and +0.3 %, first read and learned frequency, 20 sectors a condition,
+# at the ber 1e-3 point and at 24 dB, on the rtl and the double model, conditions in ACQ_JOBS jobs
 target-acquisition-all: det-top det-double
-	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_24 SNR=24 bash dv/targets/targets.sh acquisition; \
-	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq_182 SNR=18.2 bash dv/targets/targets.sh acquisition
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_acq SNRS="18.2 24" ACQ_JOBS=2 bash dv/targets/targets.sh acquisition
 
 target-slip-lms: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip SNR=18.2 bash dv/targets/targets.sh slip
@@ -85,3 +101,12 @@ target-r4-wb: det-top det-double
 # the slip run with every sector a first read (timing write-back off)
 target-slip-first-read: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_first SNR=18.2 ADAPT_SLIP="+adapt=3" bash dv/targets/targets.sh slip
+
+# slips at 17 dB, below the ber 1e-3 point, first reads and learned frequency at both offsets
+.PHONY: target-slip-17db
+target-slip-17db: det-top det-double
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_17_first SNR=17 ADAPT_SLIP="+adapt=3" bash dv/targets/targets.sh slip; \
+	first=$$?; \
+	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_17_learned SNR=17 bash dv/targets/targets.sh slip; \
+	learned=$$?; \
+	test $$first = 0 -a $$learned = 0
