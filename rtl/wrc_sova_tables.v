@@ -5,6 +5,7 @@ module wrc_sova_tables #(
     input  wire               rst_n,
     input  wire               start,
     output wire               busy,
+    output wire               ending,
     output wire               done,
     input  wire [       79:0] np_p1,
     input  wire [       79:0] np_p2,
@@ -47,8 +48,8 @@ module wrc_sova_tables #(
   reg     [      BRANCH_IDX_W-1:0] count_reg;
   reg     [            STAGES-1:0] stage_valid_reg;
   reg                              done_reg;
+  reg                              last_write_reg;
   wire                             accept;
-  wire                             last_write;
 
   // inputs held for the whole derivation
   reg     [PATTERNS*NP_COEF_W-1:0] p1_reg;
@@ -126,7 +127,6 @@ module wrc_sova_tables #(
   endfunction
 
   assign accept = start & ~busy_reg;
-  assign last_write = stage_valid_reg[STAGES-1] & (q4_reg == LAST_BRANCH);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,9 +135,14 @@ module wrc_sova_tables #(
       count_reg       <= {BRANCH_IDX_W{1'b0}};
       stage_valid_reg <= {STAGES{1'b0}};
       done_reg        <= 1'b0;
+      last_write_reg  <= 1'b0;
     end else begin
       stage_valid_reg <= {stage_valid_reg[STAGES-2:0], issue_reg};
-      done_reg        <= last_write;
+      done_reg        <= last_write_reg;
+
+      // last branch seen one stage early, so that ending leaves a flop
+      last_write_reg  <= stage_valid_reg[STAGES-2] & (q3_reg == LAST_BRANCH);
+
       if (accept) begin
         busy_reg  <= 1'b1;
         issue_reg <= 1'b1;
@@ -149,7 +154,7 @@ module wrc_sova_tables #(
             issue_reg <= 1'b0;
           end
         end
-        if (last_write) begin
+        if (last_write_reg) begin
           busy_reg <= 1'b0;
         end
       end
@@ -280,6 +285,7 @@ module wrc_sova_tables #(
   end
 
   assign busy      = busy_reg;
+  assign ending    = last_write_reg;
   assign done      = done_reg;
   assign table_set = table_reg;
 

@@ -58,10 +58,13 @@ module wrc_table_pool #(
   reg     [SETS*REF_W-1:0] refs_reg;
   reg     [     SET_W-1:0] deriving_set_reg;
   reg                      write_high_reg;
+  reg                      took_reg;
+  reg     [     SET_W-1:0] took_set_reg;
 
   wire                     derive_done;
   wire    [   TABLE_W-1:0] derived;
   wire                     derive_busy;
+  wire                     derive_ending;
 
   // lowest free set
   integer                  candidate;
@@ -77,8 +80,8 @@ module wrc_table_pool #(
     end
   end
 
-  // the derivation of the previous sector must have finished
-  assign alloc_ok = free_found & !derive_busy & !take_valid;
+  // a take follows alloc_ok by one cycle, so the derivation may still be in its last cycle
+  assign alloc_ok = free_found & (!derive_busy | derive_ending) & !take_valid;
 
   // window references per set
   integer set;
@@ -115,8 +118,10 @@ module wrc_table_pool #(
       refs_reg <= {(SETS * REF_W) {1'b0}};
       deriving_set_reg <= {SET_W{1'b0}};
       write_high_reg <= 1'b0;
+      took_reg <= 1'b0;
     end else begin
       write_high_reg <= derive_done;
+      took_reg <= take_valid;
       refs_reg <= refs_next;
       for (slot = 0; slot < SETS; slot = slot + 1) begin
         if (close_valid & (close_set == slot[SET_W-1:0])) begin
@@ -140,12 +145,20 @@ module wrc_table_pool #(
         end
       end
 
-      if (take_valid) begin
-        deriving_set_reg <= take_set;
+      // the deriving set follows the take one cycle late, so that a take in the done cycle
+      // cannot move the high-half write of the previous set
+      if (took_reg) begin
+        deriving_set_reg <= took_set_reg;
       end
       if (derive_done) begin
         ready_reg[deriving_set_reg] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_valid) begin
+      took_set_reg <= take_set;
     end
   end
 
@@ -174,6 +187,7 @@ module wrc_table_pool #(
       .rst_n    (rst_n),
       .start    (take_valid),
       .busy     (derive_busy),
+      .ending   (derive_ending),
       .done     (derive_done),
       .np_p1    (np_p1),
       .np_p2    (np_p2),
