@@ -355,10 +355,43 @@ Table pool
 Every sector gets its own table set when its SOS word reaches the bank. The
 zone is taken from the SOS word's ZONE field, the noise-predictor fields of
 that zone are latched from ``zone_np_*`` and the target from ``fr_desc``. The
-one ``wrc_sova_tables`` derives a set in 37 cycles, fewer than the 56 cycles
-between codeword starts, and the set is written into the pool's storage in the
-cycle of ``done`` and the cycle after. Windows carry the index of their set,
-and the set reaches the engine with the window's first pair.
+one ``wrc_sova_tables`` derives a set in 37 cycles, and the set is written
+into the pool's storage in the cycle of ``done`` and the cycle after. Windows
+carry the index of their set, and the set reaches the engine with the
+window's first pair.
+
+Cycles below are counted from the cycle ``s`` in which a kept sector's SOS
+word is on ``fr_*`` (``fr_valid`` high with SOS set).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - pool
+   * - ``s + 1``
+     - the window loader keeps the sector if ``alloc_ok`` is high
+   * - ``s + 2``
+     - the set is taken and its derivation starts (``take_valid``)
+   * - ``s + 38``
+     - last cycle of ``busy`` (``ending``), ``alloc_ok`` can be high again
+   * - ``s + 39``
+     - ``done``, low half written, the next sector's set can be taken
+   * - ``s + 40``
+     - high half written, the set is ready
+
+The next sector is therefore kept when its SOS word is on ``fr_*`` at least
+37 cycles after the SOS word of the previous kept sector and a set is free.
+A sector dropped by the pool starts no derivation, so the spacing is counted
+from the last sector that was kept. The sector format keeps codeword starts
+at least 56 cycles apart (see below). The boundary is checked at the top
+level by ``make test-top_pool_spacing_37`` (both sectors kept) and
+``make test-top_pool_spacing_36`` (the second dropped).
+
+At the shortest spacing the next set is taken in cycle ``s + 39``, while the
+previous set is still being written. The set index of a take reaches the
+write address one cycle after the take, so the high half in ``s + 40`` still
+goes to the previous set. The derived data is not changed before the new
+derivation writes its first branch, five cycles after the take.
 
 A set is freed once its sector's last word has arrived, the last line window
 that uses it has left the engine (``out_last``) and no slot pins it. The pool holds 16 sets,
@@ -437,11 +470,13 @@ previous window's last pair. A deeper RAM (three fakeregfile_128x64 need six or
 more words a set) would have to read the set before the grant, which takes a
 copy of the next set in every engine.
 
-If no set is free at a sector's SOS word, or the previous sector's set is
-still being derived, the sector is dropped. It opens no windows and gives no
-packet, and ``evt_pool_exhausted`` pulses with the sector's tag on
-``evt_pool_tag``. A stream that keeps the sector format cannot cause this. A
-checker assertion flags a pool with every set in use.
+A sector is dropped if no set is free when its SOS word reaches the loader,
+or if its SOS word is on ``fr_*`` 36 cycles or fewer after the SOS word of
+the previous kept sector. It opens no windows and gives no packet, and
+``evt_pool_exhausted`` pulses with the sector's tag on ``evt_pool_tag``
+(POOL_EXHAUSTED in IRQ_RAW, the tag in DROP_TAGS.POOL_TAG). A stream that
+keeps the sector format cannot cause this. A checker assertion flags a pool
+with every set in use.
 
 Reassembly
 ----------
