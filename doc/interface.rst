@@ -77,6 +77,26 @@ Ports
      - 1
      - level interrupt, high while any unmasked status bit is set
 
+Read gate and sector format
+---------------------------
+
+A sector is read while ``read_gate`` is high. In the reference format the
+gate rises, and the medium then carries a 96-bit 2T preamble, the 32-bit
+primary mark, the 32-bit alternate mark, the codeword and a 64-bit postamble,
+after which the gate falls. The gate must stay low for at least 64 bit times
+(16 cycles) before it rises for the next sector.
+
+A shorter gate-low gap is outside the format. With the gate low for 60 bits
+(15 cycles) after a 36,864-bit sector read at +0.3 % frequency offset, that
+sector and the next are both complete and bit-exact with the transaction
+model (``make test-top_gate_fast``). A sector whose gate falls early in its
+codeword, followed by a gap below 64 bits, can bring two codeword starts to
+the detector bank closer than its table pool takes them, which is 37 cycles
+between their SOS words on the framer's output (Detector bank, Table pool).
+The later sector is then dropped without a packet, POOL_EXHAUSTED is raised
+and its tag is kept in DROP_TAGS.POOL_TAG (``make test-top_pool_spacing_36``).
+The outcome of any other gap below 64 bits is not specified.
+
 AFE codes
 ---------
 
