@@ -371,7 +371,8 @@ word is on ``fr_*`` (``fr_valid`` high with SOS set).
    * - ``s + 1``
      - the window loader keeps the sector if ``alloc_ok`` is high
    * - ``s + 2``
-     - the set is taken and its derivation starts (``take_valid``)
+     - the set is taken and its derivation starts (``take_valid``), with the
+       ``zone_np_*`` fields of this cycle
    * - ``s + 38``
      - last cycle of ``busy`` (``ending``), ``alloc_ok`` can be high again
    * - ``s + 39``
