@@ -83,7 +83,8 @@ def main():
     # rows are drawn once and never redrawn; a later draw only appends
     existing = TABLE.read_text().splitlines()[1:]
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing if r}
-    next_id = len(existing) + 1
+    # ids follow the highest one, because rows whose lines are gone leave gaps
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing if r), default=0) + 1
 
     rows = []
     control = (args.count + 1) // 2
