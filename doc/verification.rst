@@ -1177,6 +1177,22 @@ comparison was shown to fail when the model lacked the record withholding
 that the design had, and the case guards (``+min_withheld``, ``+min_lost``,
 ``expect_reuse``) fail when a case asks for one event more than it produces.
 
+The timing change for first-read slips (timing chapter, Pull-in on a first
+read) was taken into the bit-exact model from the chapter alone. A first
+read's acquisition cycles are also tracking cycles from the load on, its
+lanes in those cycles carry ``tr_track``, its first 128 tracking cycles run
+in the pull-in gear, the count of tracking cycles stops at 4,095, each loop
+error is clamped to 26 bits before the sum, and a first read whose estimator
+window had an erased lane loads from the zone's word and reports no fit. On
+the merged design ``unit_timing`` and the top-level tests of
+``dv/mk/sample_path.mk`` and ``dv/mk/spath.mk`` (24 tests) were run, and
+every stream, loop record and register transfer matches the model in both
+modes, so no disagreement was found. ``top_slip_first_read`` passes (no slip,
+where the design before the change slipped 369 times), and
+``top_pool_spacing_37`` fails as before. The noise, replay and
+target-harness tests and the timing unit tests of ``dv/mk/timing.mk`` were
+not run on the merged design in the time available.
+
 Open points
 -----------
 
