@@ -92,15 +92,15 @@ Results
    * - acquisition, first read
      - rms timing error below 4% of T over preamble bits 80 to 95, any phase,
        up to 0.3% offset, every one of 48 conditions over 20 sectors
-     - worst condition 0.0532 T at 18.2 dB (zero offset, phase 7/16), 8 of
-       48 conditions at or above 0.04 T, model 0.0535 T and 8; worst
-       condition 0.0279 T at 24 dB
+     - worst condition 0.0533 T at 18.2 dB (zero offset, phase 0/16), 8 of
+       48 conditions at or above 0.04 T, model 0.0537 T and 8; worst
+       condition 0.0281 T at 24 dB
      - ``target-acquisition-all``
      - not met at 18.2 dB; met at 24 dB
    * - acquisition, learned frequency
      - as above
-     - worst condition 0.0303 T at 18.2 dB (-0.3%, phase 8/16), model
-       0.0310 T; 0.0163 T at 24 dB
+     - worst condition 0.0305 T at 18.2 dB (-0.3%, phase 8/16), model
+       0.0314 T; 0.0169 T at 24 dB
      - ``target-acquisition-all``
      - met at 18.2 dB and 24 dB
    * - cycle slips, learned frequency
@@ -111,10 +111,10 @@ Results
      - met
    * - cycle slips, every sector a first read
      - as above
-     - 403 slip events at -0.3%, all in one of 100 sectors, none at +0.3%
-       in 100 sectors (double model over 200 sectors: 789 events in 2
-       sectors at -0.3%, none at +0.3%)
-     - ``target-slip-first-read SECTORS=100``
+     - 8 slip events in one of 200 sectors at -0.3%, none at +0.3% (one
+       sector of 200 without sync) on the merged timing change; before it
+       403 events in one of 100 sectors at -0.3%
+     - ``target-slip-first-read SECTORS=200``
      - not met at -0.3%
    * - design-review R4, equalizer write-back on
      - 200 sectors with the LMS and write-back on, main tap and sampling
@@ -244,7 +244,7 @@ each starting at the condition's phase, with the LMS on taps and target
 condition is below 0.04 T. The worst single sector is the largest rms of one
 sector over its 16 instants, for information.
 
-.. list-table:: target-acquisition-all, 96 conditions a point, RTL (double-precision model)
+.. list-table:: target-acquisition-all on the merged timing change, 96 conditions a point, RTL (double-precision model)
    :header-rows: 1
 
    * - SNR
@@ -255,28 +255,34 @@ sector over its 16 instants, for information.
      - rms of all learned
      - worst single sector
    * - 18.2 dB
-     - 0.0532 (0.0535), zero offset, phase 7/16
-     - 0.0303 (0.0310), -0.3%, phase 8/16
+     - 0.0533 (0.0537), zero offset, phase 0/16
+     - 0.0305 (0.0314), -0.3%, phase 8/16
      - 8 (8), all first reads, seven of them at zero offset
      - 0.0331 (0.0331)
-     - 0.0217 (0.0215)
+     - 0.0216 (0.0215)
      - 0.126 (0.128), first read at +0.3%, phase 15/16
    * - 24 dB
-     - 0.0279 (0.0284), zero offset, phase 7/16
-     - 0.0163 (0.0165), -0.3%, phase 8/16
+     - 0.0281 (0.0284), zero offset, phase 7/16
+     - 0.0169 (0.0166), +0.3%, phase 10/16 (model -0.3%, phase 8/16)
      - 0 (0)
      - 0.0176 (0.0175)
      - 0.0121 (0.0118)
      - 0.061 (0.063), first read at +0.3%, phase 15/16
 
-These figures were measured on the design before the timing change for the
-first-read slip. The RTL and the model agree condition by condition to within
-a few thousandths of ``T``. The target is met from a learned frequency at
-both points, and on first reads only at 24 dB. At 18.2 dB the first reads
-miss it in 8 of the 48 first-read conditions (zero offset at phases 0, 6, 7,
-11, 12, 13 and 15 of 16, and +0.3% at phase 15), so the zero-offset fit is
-the weakest case. The 384 runs took 328 s with two jobs, and the whole make
-target 5 minutes 46 seconds including its builds.
+The RTL and the model agree condition by condition to within a few
+thousandths of ``T``. The target is met from a learned frequency at both
+points, and on first reads only at 24 dB. At 18.2 dB the first reads miss it
+in 8 of the 48 first-read conditions (zero offset at phases 0, 6, 7, 11, 12,
+13 and 15 of 16, and +0.3% at phase 15, from 0.0406 T to 0.0533 T), so the
+zero-offset fit is the weakest case. Before the timing change the same 8
+conditions missed, and every condition's figure was within 0.0025 T of the
+one above (worst 0.0532 T at 18.2 dB). The first-read conditions moved by at
+most 0.0007 T, as the timing chapter expects, because the first tracking correction of a first
+read lands after preamble bit 95. The learned-frequency conditions move a
+little, because the first sector of each run, a first read, now writes back
+a slightly different word.
+The 384 runs took 245 s with two jobs on a loaded machine, and the whole make
+target 262 s.
 
 Without noise (``make test-spath_r14_noise_free``, 16 phases at -0.3 %, 0
 and +0.3 %, three 512-bit sectors each, first read and learned frequency) the
@@ -288,58 +294,98 @@ Slips
 
 A cycle slip is counted when an instant after preamble bit 96 lands on any
 bit other than the one after the previous instant's bit. The slip runs read
-200 sectors of 36,864 bits at 18.2 dB with the LMS on taps and target. With
-the timing write-back on (``target-slip-lms``) every sector after the first
-starts from a learned frequency. With it off (``target-slip-first-read``)
-every sector is a first read and fits its frequency from the preamble.
+200 sectors of 36,864 bits with the LMS on taps and target, seed 31, both
+offsets at once. With the timing write-back on (``target-slip-lms``) every
+sector after the first starts from a learned frequency. With it off
+(``target-slip-first-read``) every sector is a first read and fits its
+frequency from the preamble. ``target-slip-17db`` repeats both at 17 dB.
 
-.. list-table:: slip runs at 18.2 dB, seed 31, final revision
+.. list-table:: slip runs on the merged timing change, seed 31
    :header-rows: 1
 
    * - run
+     - SNR
      - offset
      - sectors
-     - slip events
+     - slip events (sectors)
      - sectors found
      - raw BER
    * - ``target-slip-lms``
+     - 18.2 dB
      - +0.3%
      - 200
      - 0
      - 200
      - 3.03e-3
    * - ``target-slip-lms``
+     - 18.2 dB
      - -0.3%
      - 200
      - 0
      - 200
-     - 2.94e-3
-   * - ``target-slip-first-read SECTORS=100``
+     - 2.93e-3
+   * - ``target-slip-first-read SECTORS=200``
+     - 18.2 dB
      - +0.3%
-     - 100
+     - 200
      - 0
-     - 100
-     -
-   * - ``target-slip-first-read SECTORS=100``
+     - 199
+     - 3.03e-3
+   * - ``target-slip-first-read SECTORS=200``
+     - 18.2 dB
      - -0.3%
-     - 100
-     - 403, all in sector 40
-     - 100
-     -
+     - 200
+     - 8 (1)
+     - 200
+     - 2.95e-3
+   * - ``target-slip-17db``, first reads
+     - 17 dB
+     - +0.3%
+     - 200
+     - 0
+     - 199
+     - 8.19e-3
+   * - ``target-slip-17db``, first reads
+     - 17 dB
+     - -0.3%
+     - 200
+     - 454 (1)
+     - 198
+     - 1.06e-2
+   * - ``target-slip-17db``, learned frequency
+     - 17 dB
+     - +0.3%
+     - 200
+     - 0
+     - 199
+     - 8.15e-3
+   * - ``target-slip-17db``, learned frequency
+     - 17 dB
+     - -0.3%
+     - 200
+     - 0
+     - 198
+     - 8.09e-3
 
-The first-read run was cut to 100 sectors a point for time. In sector 40 at
--0.3% the loop slips from media bit 1,487,284, 20 bits into the codeword and
-long after the frequency fit was pulled in, and the double-precision model
-slips at exactly the same place, so the rule and not the RTL is at fault. Over
-200 first-read sectors the double model counts 789 slip events in 2 sectors at
--0.3% and none at +0.3%. In the double model the slip stays with the LMS off
-(391 events in one of 45 sectors), with a longer first tracking gear (745),
-with the first gear's integral kept (841) and with a wider clamp of the
-frequency fit (391), and its first-read acquisition error is larger at -0.3%
-(0.0471 T) than at +0.3% (0.0310 T). The requirement of no cycle slip in 200
-sectors is therefore met from a learned frequency and missed on first reads at
--0.3%.
+Before the timing change the first-read run at 18.2 dB was made over 100
+sectors a point and counted 403 slip events in sector 40 at -0.3 % and none
+at +0.3 %, and the double-precision model 789 events in 2 of 200 sectors at
+-0.3 %. On the merged change one sector still slips at -0.3 %, with 8 events
+instead of 403, so it falls back into step after a short slip. At +0.3 % no
+sector slips, but one sector of 200 did not find its sync mark, which the
+first-read run had not shown before over 100 sectors. The run was made with
+``+verbose=0``, so the slipping and the missed sector are not named in its
+log. The requirement of no cycle slip in 200 sectors is met from a learned
+frequency at both offsets and still missed on first reads at -0.3 %, as the
+timing chapter expects for this seed (Pull-in on a first read).
 
+At 17 dB, below the BER 1e-3 point, the first reads slip in one sector at
+-0.3 % (454 events) and in none at +0.3 %, with two and one sectors without
+sync. Before the timing change the same run counted 860 events in 3 sectors
+at -0.3 % and 9 events in one sector at +0.3 %, with two and one sectors
+without sync (raw BER 1.55e-2 and 1.06e-2).
+From a learned frequency no sector slips at 17 dB at either offset. The
+whole ``make target-slip-17db`` took 1,087 s with two jobs.
 At plus or minus 0.3 % the raw BER is about three times that at zero offset.
 The BER target is measured at zero offset only.
 
