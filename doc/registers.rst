@@ -94,7 +94,7 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x000``
      - ID
      - RO
-     - ``0x57524302``
+     - ``0x57524303``
      - ``31:8`` DEVICE, ``7:0`` VERSION
    * - ``0x004``
      - SCRATCH
@@ -184,10 +184,9 @@ parentheses is the ``cfg_`` port it drives.
    * - ``0x080``
      - NS_CTRL
      - RW
-     - ``0x04080400``
-     - ``0`` FREEZE (``ns_freeze``), ``10:8`` PRED_STEP (``ns_pred_step``),
-       ``19:16`` VAR_SHIFT (``ns_var_shift``), ``27:24`` SNR_MARGIN
-       (``ns_snr_margin``)
+     - ``0x04080000``
+     - ``0`` FREEZE (``ns_freeze``), ``19:16`` VAR_SHIFT (``ns_var_shift``),
+       ``27:24`` SNR_MARGIN (``ns_snr_margin``)
    * - ``0x084``
      - TA_CTRL
      - RW
@@ -195,7 +194,9 @@ parentheses is the ``cfg_`` port it drives.
      - ``0`` EN (``ta_en``), ``12:4`` THRESHOLD (``ta_threshold``),
        ``25:16`` HANGOVER (``ta_hangover``)
 
-ID holds the device code ``0x575243`` and the register map version, 2. CTRL
+ID holds the device code ``0x575243`` and the register map version, 3.
+The predictor steps of the noise statistics are zone fields (NS_GEAR) from
+version 3 on, so bits ``10:8`` of NS_CTRL hold no field. CTRL
 enables the write-back of each adapting unit: the front end (WB_FE), timing
 recovery (WB_TR), the equalizer (WB_EQ) and the noise statistics (WB_NS). A
 record of a unit whose bit is 0 is discarded. Writing 1 to bit ``z`` of
@@ -219,17 +220,17 @@ Status registers
      - IRQ_RAW
      - W1C
      - ``0x00000000``
-     - ``25:0`` one bit per source
+     - ``26:0`` one bit per source
    * - ``0x104``
      - IRQ_MASK
      - RW
      - ``0x00000000``
-     - ``25:0`` one bit per source
+     - ``26:0`` one bit per source
    * - ``0x108``
      - IRQ_STATUS
      - RO
      - ``0x00000000``
-     - ``25:0`` IRQ_RAW and IRQ_MASK
+     - ``26:0`` IRQ_RAW and IRQ_MASK
    * - ``0x10C``
      - LAST_RESULT
      - RO
@@ -245,7 +246,7 @@ Status registers
      - WO
      - ``0x00000000``
      - ``0`` SECTOR, ``1`` SYNC_MISS, ``2`` ABORT, ``3`` LLR_OVERFLOW,
-       ``4`` AL_OVERFLOW
+       ``4`` AL_OVERFLOW, ``5`` NS_WITHHELD
    * - ``0x120``
      - SECTOR_COUNT
      - RO
@@ -316,7 +317,8 @@ Status registers
      - NS_SNR
      - RO
      - ``0x00000000``
-     - ``15:0`` SNR, ``18:16`` SEQ, ``24`` VALID
+     - ``15:0`` SNR, ``18:16`` SEQ, ``21:20`` ZONE, ``24`` VALID, ``25``
+       WITHHELD
    * - ``0x164``
      - NS_BITS
      - RO
@@ -324,6 +326,31 @@ Status registers
      - ``16:0`` BITS
    * - ``0x168``
      - TA_COUNT
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x16C``
+     - NS_WITHHELD
+     - W1C
+     - ``0x00000000``
+     - ``3:0`` ZONE
+   * - ``0x170``
+     - NS_WITHHELD_COUNT0
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x174``
+     - NS_WITHHELD_COUNT1
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x178``
+     - NS_WITHHELD_COUNT2
+     - RO
+     - ``0x00000000``
+     - ``31:0`` COUNT
+   * - ``0x17C``
+     - NS_WITHHELD_COUNT3
      - RO
      - ``0x00000000``
      - ``31:0`` COUNT
@@ -372,6 +399,11 @@ Status registers
      - RO
      - ``0x00000000``
      - ``15:0`` FREQ, ``31`` VALID
+   * - ``0x1C4``
+     - NS_RECORDS
+     - RO
+     - ``0x00000000``
+     - ``7:0`` ZONE0, ``15:8`` ZONE1, ``23:16`` ZONE2, ``31:24`` ZONE3
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
 occurs, and the bit stays set until software writes 1 to it. An event in the
@@ -469,6 +501,9 @@ and it is low from the first clock edge of a reset until the release.
      - EQ_ADAPT_LIMIT
      - an equalizer LMS update was clamped at the range of a tap or target
        code
+   * - 26
+     - NS_WITHHELD
+     - the noise statistics withheld the record of a sector
 
 LAST_RESULT holds the SEQ and code of the latest sector result, and VALID is
 set by the first result after reset. TR_LAST_FIT holds the frequency word of
@@ -489,12 +524,23 @@ error and of the latest replay started.
 NS_SNR, NS_BITS and NS_MSE0 to NS_MSE7 hold the status of the latest sector
 reported by the noise statistics, all taken from one report and stored at the
 end of the cycle in which it is presented. SNR is the estimate in 1/16 dB as
-a 16-bit two's complement value, SEQ the sector's SEQ, and VALID is set by
+a 16-bit two's complement value, SEQ and ZONE the sector's SEQ and zone,
+WITHHELD is 1 when the sector's record was withheld, and VALID is set by
 the first report after reset. BITS counts the bits that entered the
 statistics, and MSE of NS_MSE\ ``c`` is the adapted mean square whitened error of
 pattern ``c`` in units of 2^-8 squared sample. The chapter Noise statistics defines
 each value exactly. TA_COUNT counts the thermal asperities detected by the
 front end and wraps. It is cleared only by reset.
+
+A withheld record sets the zone's bit of NS_WITHHELD, which stays set until
+software writes 1 to it (an event in the clearing cycle leaves it set),
+steps the zone's NS_WITHHELD_COUNT and sets IRQ_RAW.NS_WITHHELD, all at the
+end of the cycle in which the status is presented. ZONE\ ``z`` of NS_RECORDS
+is the number of noise-statistics records applied to zone ``z`` since its
+last restart, held at 255. A restart is made by reset and by a copy of a
+staging bank into which software has written an NP_PRED or NP_VAR register
+since the previous copy, and it also starts a new SNR estimate for the zone
+(chapter Register banks and write-back, Noise gear and epoch).
 
 The counters are 32 bits wide and wrap. SECTOR_COUNT counts sector starts,
 SYNC_MISS_COUNT results with code 1, ABORT_COUNT results with code 2 or 3,
@@ -502,7 +548,8 @@ LLR_OVERFLOW_COUNT codewords that lost beats or were dropped whole, and
 AL_OVERFLOW_COUNT aligner drops. RP_REPLAY_COUNT counts replay packets
 completed (REPLAY_DONE), RP_EXT_DROP_COUNT and RP_EXT_LENGTH_COUNT the EXT_DROP
 and EXT_LENGTH events, and RP_NOT_REPLAYABLE_COUNT the slots that became not replayable, two
-when two slots change in the same cycle.
+when two slots change in the same cycle. NS_WITHHELD_COUNT\ ``z`` counts the
+withheld records of zone ``z``, and COUNT_CLEAR.NS_WITHHELD clears all four.
 Writing 1 to a bit of COUNT_CLEAR or RP_COUNT_CLEAR sets that counter to zero, and an event in the same cycle as the clear is counted, so
 the counter reads 1.
 
@@ -515,8 +562,8 @@ offsets from the bank's base. A staging write never changes a live bank. The
 fields reach the units on the ``zone_<field>`` inputs named in parentheses,
 which hold the live fields of the four zones side by side, zone 0 in the low
 bits. Their meaning is in the unit chapters of the specification (Front end,
-Timing recovery, Equalizer and NP-SOVA engine, each under Configuration
-fields). The last column names the unit whose write-back record can change the
+Timing recovery, Equalizer, NP-SOVA engine and Noise statistics, each under
+Configuration fields). The last column names the unit whose write-back record can change the
 field in the live bank.
 
 .. list-table::
@@ -612,6 +659,12 @@ field in the live bank.
      - ``8 * i + 6 : 8 * i`` VAR (``np_var``, pattern ``4k + i``),
        ``i`` = 0 to 3
      - noise statistics
+   * - ``0xC8``
+     - NS_GEAR
+     - ``0x00050402``
+     - ``2:0`` FINE (``ns_fine_step``), ``10:8`` COARSE
+       (``ns_coarse_step``), ``23:16`` RECORDS (``ns_coarse_records``)
+     - no
 
 The register block sets FREQ_INIT.LEARNED to 1 in a live bank whenever it
 applies a timing-recovery record to that zone, in the same cycle as FREQ. A

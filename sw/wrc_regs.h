@@ -5,7 +5,7 @@
 
 /* global control and settings */
 #define WRC_ID                              0x000u
-#define WRC_ID_RESET                        0x57524302u
+#define WRC_ID_RESET                        0x57524303u
 #define WRC_ID_DEVICE_SHIFT                 8
 #define WRC_ID_DEVICE_MASK                  0xffffff00u
 #define WRC_ID_VERSION_SHIFT                0
@@ -116,11 +116,9 @@
 #define WRC_EQ_CTRL_FREEZE_MASK             0x00000004u
 
 #define WRC_NS_CTRL                         0x080u
-#define WRC_NS_CTRL_RESET                   0x04080400u
+#define WRC_NS_CTRL_RESET                   0x04080000u
 #define WRC_NS_CTRL_FREEZE_SHIFT            0
 #define WRC_NS_CTRL_FREEZE_MASK             0x00000001u
-#define WRC_NS_CTRL_PRED_STEP_SHIFT         8
-#define WRC_NS_CTRL_PRED_STEP_MASK          0x00000700u
 #define WRC_NS_CTRL_VAR_SHIFT_SHIFT         16
 #define WRC_NS_CTRL_VAR_SHIFT_MASK          0x000f0000u
 #define WRC_NS_CTRL_SNR_MARGIN_SHIFT        24
@@ -170,7 +168,8 @@
 #define WRC_IRQ_TR_FIT_CLAMP                0x00800000u
 #define WRC_IRQ_TR_WB_CLAMP                 0x01000000u
 #define WRC_IRQ_EQ_ADAPT_LIMIT              0x02000000u
-#define WRC_IRQ_ALL                         0x03ffffffu
+#define WRC_IRQ_NS_WITHHELD                 0x04000000u
+#define WRC_IRQ_ALL                         0x07ffffffu
 
 #define WRC_LAST_RESULT                     0x10cu
 #define WRC_LAST_RESULT_RESET               0x00000000u
@@ -195,7 +194,8 @@
 #define WRC_COUNT_CLEAR_ABORT               0x00000004u
 #define WRC_COUNT_CLEAR_LLR_OVERFLOW        0x00000008u
 #define WRC_COUNT_CLEAR_AL_OVERFLOW         0x00000010u
-#define WRC_COUNT_CLEAR_ALL                 0x0000001fu
+#define WRC_COUNT_CLEAR_NS_WITHHELD         0x00000020u
+#define WRC_COUNT_CLEAR_ALL                 0x0000003fu
 
 #define WRC_SECTOR_COUNT                    0x120u
 #define WRC_SECTOR_COUNT_RESET              0x00000000u
@@ -264,8 +264,12 @@
 #define WRC_NS_SNR_SNR_MASK                 0x0000ffffu
 #define WRC_NS_SNR_SEQ_SHIFT                16
 #define WRC_NS_SNR_SEQ_MASK                 0x00070000u
+#define WRC_NS_SNR_ZONE_SHIFT               20
+#define WRC_NS_SNR_ZONE_MASK                0x00300000u
 #define WRC_NS_SNR_VALID_SHIFT              24
 #define WRC_NS_SNR_VALID_MASK               0x01000000u
+#define WRC_NS_SNR_WITHHELD_SHIFT           25
+#define WRC_NS_SNR_WITHHELD_MASK            0x02000000u
 
 #define WRC_NS_BITS                         0x164u
 #define WRC_NS_BITS_RESET                   0x00000000u
@@ -274,6 +278,22 @@
 
 #define WRC_TA_COUNT                        0x168u
 #define WRC_TA_COUNT_RESET                  0x00000000u
+
+/* one sticky bit a zone, write 1 to clear */
+#define WRC_NS_WITHHELD                     0x16cu
+#define WRC_NS_WITHHELD_RESET               0x00000000u
+#define WRC_NS_WITHHELD_ZONE_SHIFT          0
+#define WRC_NS_WITHHELD_ZONE_MASK           0x0000000fu
+
+#define WRC_NS_WITHHELD_COUNT0              0x170u
+#define WRC_NS_WITHHELD_COUNT0_RESET        0x00000000u
+#define WRC_NS_WITHHELD_COUNT1              0x174u
+#define WRC_NS_WITHHELD_COUNT1_RESET        0x00000000u
+#define WRC_NS_WITHHELD_COUNT2              0x178u
+#define WRC_NS_WITHHELD_COUNT2_RESET        0x00000000u
+#define WRC_NS_WITHHELD_COUNT3              0x17cu
+#define WRC_NS_WITHHELD_COUNT3_RESET        0x00000000u
+#define WRC_NS_WITHHELD_COUNT(z)            (0x170u + 4u * (z))
 
 #define WRC_NS_MSE0                        0x180u
 #define WRC_NS_MSE0_RESET                  0x00000000u
@@ -322,6 +342,17 @@
 #define WRC_TR_LAST_FIT_FREQ_MASK           0x0000ffffu
 #define WRC_TR_LAST_FIT_VALID_SHIFT         31
 #define WRC_TR_LAST_FIT_VALID_MASK          0x80000000u
+
+#define WRC_NS_RECORDS                      0x1c4u
+#define WRC_NS_RECORDS_RESET                0x00000000u
+#define WRC_NS_RECORDS_ZONE0_SHIFT          0
+#define WRC_NS_RECORDS_ZONE0_MASK           0x000000ffu
+#define WRC_NS_RECORDS_ZONE1_SHIFT          8
+#define WRC_NS_RECORDS_ZONE1_MASK           0x0000ff00u
+#define WRC_NS_RECORDS_ZONE2_SHIFT          16
+#define WRC_NS_RECORDS_ZONE2_MASK           0x00ff0000u
+#define WRC_NS_RECORDS_ZONE3_SHIFT          24
+#define WRC_NS_RECORDS_ZONE3_MASK           0xff000000u
 
 /* zone banks: staging is read/write, live is read-only */
 #define WRC_ZONES                           4
@@ -436,5 +467,14 @@
 #define WRC_ZONE_NP_VAR_RESET               0x38383838u
 #define WRC_ZONE_NP_VAR_VAR_SHIFT(c)        (8 * ((c) % 4))
 #define WRC_ZONE_NP_VAR_VAR_MASK(c)         (0x7fu << (8 * ((c) % 4)))
+
+#define WRC_ZONE_NS_GEAR                    0xc8u
+#define WRC_ZONE_NS_GEAR_RESET              0x00050402u
+#define WRC_ZONE_NS_GEAR_FINE_SHIFT         0
+#define WRC_ZONE_NS_GEAR_FINE_MASK          0x00000007u
+#define WRC_ZONE_NS_GEAR_COARSE_SHIFT       8
+#define WRC_ZONE_NS_GEAR_COARSE_MASK        0x00000700u
+#define WRC_ZONE_NS_GEAR_RECORDS_SHIFT      16
+#define WRC_ZONE_NS_GEAR_RECORDS_MASK       0x00ff0000u
 
 #endif

@@ -73,10 +73,21 @@ Ports
      - in
      - 320, 320, 224
      - live noise-predictor fields of the four zones, as on the detector bank
-   * - ``cfg_ns_freeze``, ``cfg_ns_pred_step``, ``cfg_ns_var_shift``,
-       ``cfg_ns_snr_margin``
+   * - ``zone_ns_fine_step``, ``zone_ns_coarse_step``
      - in
-     - 1, 3, 4, 4
+     - 12, 12
+     - live step fields of the four zones, zone ``z`` in bits ``3z+2:3z``
+   * - ``zone_ns_coarse``
+     - in
+     - 4
+     - bit ``z`` high while zone ``z`` is in its coarse gear, see `Gear shifting`_
+   * - ``zone_ns_epoch``
+     - in
+     - 12
+     - noise epoch of each zone, zone ``z`` in bits ``3z+2:3z``
+   * - ``cfg_ns_freeze``, ``cfg_ns_var_shift``, ``cfg_ns_snr_margin``
+     - in
+     - 1, 4, 4
      - settings, see `Configuration fields`_
    * - ``wb_valid``, ``wb_seq``, ``wb_p1``, ``wb_p2``, ``wb_var``
      - out
@@ -84,15 +95,15 @@ Ports
      - write-back record, connected to ``wb_ns_*`` of ``wrc_regs``, pattern
        ``c`` in bits ``10c+9:10c`` of ``wb_p1`` and ``wb_p2`` and
        ``7c+6:7c`` of ``wb_var``
-   * - ``stat_valid``, ``stat_seq``, ``stat_snr``, ``stat_bits``,
-       ``stat_mse``
+   * - ``stat_valid``, ``stat_seq``, ``stat_zone``, ``stat_snr``,
+       ``stat_bits``, ``stat_mse``
      - out
-     - 1, 3, 16, 17, 192
+     - 1, 3, 2, 16, 17, 192
      - status of a reported sector, ``stat_mse`` holding ``MSE(c)`` in bits
        ``24c+23:24c``
-   * - ``evt_done``, ``evt_discard``
+   * - ``evt_done``, ``evt_discard``, ``evt_withheld``
      - out
-     - 1, 1
+     - 1, 1, 1
      - one-cycle events, see `Status and events`_
 
 Sectors
@@ -111,8 +122,9 @@ lane ``i`` when ``ns_keep[i]`` is set.
 In the cycle in which a sector's SOS word is on ``fr_*``, the unit commits:
 it latches ``np_p1``, ``np_p2`` and ``np_var`` of the zone named by the
 word's ZONE field from ``zone_np_*``, the SEQ, the target ``g1`` and ``g2``
-from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, the ZONE field and
-the four settings. These are the same coefficients that the detector bank
+from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, the ZONE field,
+the three settings, the zone's epoch from ``zone_ns_epoch`` and the
+predictor step that the zone's gear selects (see `Gear shifting`_). These are the same coefficients that the detector bank
 derives its table set from for the sector. The committed values of a taken
 sector are used when its decisions arrive, however many sectors are in flight.
 
@@ -184,8 +196,7 @@ The predictor codes of block ``b`` are
 ``code(Q) = sat((Q + 128) >>> 8, -512, 511)``.
 
 At the end of block ``b`` every pattern is updated at once, with the step
-``t = cfg_ns_pred_step`` and the shift ``s = max(7, cfg_ns_var_shift)``
-latched at the commit:
+``t`` and the shift ``s = max(7, cfg_ns_var_shift)`` latched at the commit:
 
 ``Q1_b(c) = sat(Q1_b-1(c) + S1(c) * 2^t, -131072, 131071)``
 
@@ -203,6 +214,34 @@ the lag cannot make it oscillate.
 
 A sector that committed with ``cfg_ns_freeze`` set makes no update: every
 ``Q`` and ``V`` keeps its committed value through the run.
+
+Gear shifting
+-------------
+
+Each zone adapts its predictors in two gears. The zone bank holds a coarse
+step ``ns_coarse_step``, a fine step ``ns_fine_step`` and the number of
+records ``ns_coarse_records`` that are made with the coarse step. The register
+block counts the noise-statistics records applied to each zone since the
+zone's last restart, and ``zone_ns_coarse[z]`` is high while that count is
+below ``ns_coarse_records`` of the live bank (register chapter, Noise gear
+and epoch). A restart is made by reset and by every copy of a staging bank
+into which software has written a noise-predictor or variance register
+since the previous copy. At its commit a sector latches
+
+``t = ns_coarse_step`` of its zone when ``zone_ns_coarse[z]`` is high, else
+``t = ns_fine_step`` of its zone,
+
+so the gear of a sector is decided by the records that have landed before its
+SOS word is on ``fr_*``. In back-to-back reading of one zone with every
+record applied, sector ``n`` after a restart commits with ``max(0, n - 1)``
+records counted, because the record of sector ``n`` is first used by sector
+``n + 2`` (see `Write-back and timing`_). With ``K = ns_coarse_records``,
+sectors 0 to ``K`` therefore run in the coarse gear and sector ``K + 1`` is
+the first in the fine gear. A frozen, withheld, aborted or discarded record
+is not counted, so the zone stays in the coarse gear until ``K`` records have
+landed. ``K = 0`` runs every sector in the fine gear. The variance weight has
+no gear, because the variance states settle within a few hundred bits in
+either case.
 
 Results
 -------
@@ -252,8 +291,9 @@ Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
   ``wb_valid`` high with ``wb_seq`` the committed SEQ and ``wb_p1``,
   ``wb_p2`` and ``wb_var`` the results above;
 * a sector that did not abort presents its status, ``stat_valid`` and
-  ``evt_done`` high with ``stat_seq``, ``stat_snr``, ``stat_bits`` and
-  ``stat_mse``, whether frozen or not;
+  ``evt_done`` high with ``stat_seq``, ``stat_zone`` (the ZONE field of its
+  SOS word), ``stat_snr``, ``stat_bits`` and ``stat_mse``, whether frozen or
+  not, and a withheld sector raises ``evt_withheld`` with it;
 * a sector that aborted or lost its slot (see `Sample read-back`_) presents
   nothing but ``evt_discard``.
 
@@ -278,21 +318,25 @@ on samples it was not tuned for. Such a sector still reports its status, but
 its record is withheld.
 
 The unit keeps for each zone ``z`` a running SNR estimate ``EST(z)`` (16-bit
-two's complement, 1/16 dB) and a flag ``KNOWN(z)``. Let ``m`` be the
-``cfg_ns_snr_margin`` committed with the sector and ``z`` the ZONE field of
-its SOS word. The record of a sector that would otherwise be presented is
-withheld when
+two's complement, 1/16 dB), the epoch ``EE(z)`` (3 bits) of the sectors that
+formed it, and a flag ``KNOWN(z)``. Let ``m`` be the ``cfg_ns_snr_margin``
+committed with the sector, ``z`` the ZONE field of its SOS word and ``e``
+the epoch it committed from ``zone_ns_epoch``. The estimate holds for the
+sector when ``KNOWN(z)`` is set and ``EE(z) = e``. The record of a sector that
+would otherwise be presented is withheld when
 
-``m != 0``, ``KNOWN(z)`` is set and ``SNR < EST(z) - 8 m``,
+``m != 0``, the estimate holds and ``SNR < EST(z) - 8 m``,
 
 so ``m`` is the margin in half decibels. A withheld sector presents its status
-and ``evt_done`` in cycle ``t + 12`` as usual and keeps ``wb_valid`` low.
+and ``evt_done`` in cycle ``t + 12`` as usual, raises ``evt_withheld`` in
+the same cycle and keeps ``wb_valid`` low.
 
 Every presented status with ``BITS > 0`` then updates the estimate of its
 zone at the end of cycle ``t + 12``:
 
-``EST(z) = SNR`` when ``KNOWN(z)`` was clear, otherwise
-``EST(z) = EST(z) + ((SNR - EST(z)) >>> 2)``, and ``KNOWN(z)`` is set.
+``EST(z) = EST(z) + ((SNR - EST(z)) >>> 2)`` when the estimate held,
+otherwise ``EST(z) = SNR``, and in both cases ``EE(z) = e`` and
+``KNOWN(z)`` is set.
 
 Withheld and frozen sectors update the estimate too, and aborted sectors do
 not. A later sector is judged against the estimate after every earlier
@@ -301,33 +345,140 @@ apart (``L`` is at least 512). A zone whose channel really does get worse
 therefore has its records withheld only until the estimate has followed,
 which takes two sectors for a drop of 3.5 dB with the reset margin of 2 dB.
 Sectors that improve on the estimate are never withheld, so a zone started
-from poor coefficients converges as before. Only reset clears the ``KNOWN``
-flags, and the estimates themselves have no reset value because they are not
-read while their flag is clear. Rewriting a zone leaves its estimate as it
-is, so software that loads coefficients much worse than the zone's last ones
-should set the margin to 0 for the next few sectors.
+from poor coefficients converges as before.
+
+The register block steps a zone's epoch at every restart (see `Gear
+shifting`_), so software that rewrites a zone's noise coefficients also
+discards its estimate. The first sector that commits with the new epoch is
+never withheld and starts a new estimate from its own SNR. Sectors of the old
+epoch that are still in flight are judged and update the estimate as before,
+and because statuses come in commit order they can do so only before the
+first sector of the new epoch. Their records are discarded by the register
+block in any case, because the copy came after their sector start. The epoch
+wraps after eight restarts, so a zone that is restarted eight times without
+a status with ``BITS > 0`` in between can compare against an estimate of an
+earlier epoch. Only reset clears the ``KNOWN`` flags. The estimates and their
+epochs have no reset value because they are not read while their flag is
+clear.
 
 Convergence
 -----------
 
-With the reset settings (step ``2^-12`` a bit, variance weight ``2^-8`` a
-bit) the variance states settle within a few hundred bits of each pattern,
-and the predictors move by at most ``2^-12`` for each bit of their pattern.
-What converges is the whitened error, and with it the variance codes. For a
-pattern whose errors ``E(k-1)`` and ``E(k-2)`` are nearly equal only
-``p1 + p2`` is determined, so the pair at which a pattern settles depends on
-where it started and can drift along that line without changing the noise.
+The variance states settle within a few hundred bits of each pattern with
+the reset weight of ``2^-8`` a bit, in either gear. What converges slowly
+are the predictors, and this section derives their convergence and their
+jitter from the update rule of `Blocks`_.
+
+Take one pattern and let ``d1`` and ``d2`` be the distances of its codes
+``P1`` and ``P2`` from those of the minimum mean square error predictor, in
+codes. Let ``kappa`` be the ratio of the rms of ``E(k-1)`` to the rms of the
+optimal whitened error ``W / 256``, and ``rho`` the correlation of ``E(k-1)``
+and ``E(k-2)``, both over the bits of the pattern (the two rms values are
+taken as equal). Then ``W`` differs from the optimal whitened error by
+``-d1 E(k-1) - d2 E(k-2)`` and has the correlation ``-kappa (d1 + rho d2) /
+256`` with ``E(k-1)``. For Gaussian noise ``E[sgn(a) sgn(b)] = (2 / pi)
+arcsin(r)`` for a correlation ``r``, so with ``mu = 2^(t-8)``, the step in
+codes a bit, the mean change of ``P1`` over one used bit of the pattern is
+
+``-(2 mu / pi) arctan(kappa (d1 + rho d2) / 256)``,
+
+and likewise for ``P2`` with ``d1`` and ``d2`` exchanged. Far from the
+optimum a code therefore moves by almost ``mu`` a bit, and by at least
+``mu / 2`` while ``kappa |d| > 256``. Near it the rule is linear, and the sum
+``d1 + d2`` and the difference ``d1 - d2`` decay independently with the time
+constants
+
+``tau = 128 pi / (mu kappa (1 + rho))`` and ``128 pi / (mu kappa (1 - rho))``
+bits of the pattern.
+
+Every used bit moves each code by exactly ``mu``, and the signs of the two
+moves agree with the probability that gives them the correlation ``s = (2 /
+pi) arcsin(rho)``. The codes therefore wander around the optimum as a
+first-order loop driven by steps of ``mu``, whose variance for one code is
+
+``sigma^2 = (32 pi mu / kappa) ((1 + s) / (1 + rho) + (1 - s) / (1 - rho))``,
+
+which is ``64 pi mu / kappa`` for ``rho = 0``. A record is the state of this
+loop at the end of a sector, about ``n = 4,608`` used bits of each pattern
+for a codeword of 36,864 bits. Because the record of sector ``n`` is first
+used by sector ``n + 2``, the records of one zone form two chains, each of
+which moves by one sector of adaptation every second sector and wanders
+independently of the other.
+
+On the reference channel at 18.2 dB the double-precision estimate gives
+``kappa`` from 0.80 (patterns 1 and 6) to 1.24 and ``rho`` from -0.23 to
+0.44, so the slowest direction has ``kappa (1 - |rho|) = 0.55``. The two
+gears then behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step ``t``
+     - ``mu`` (codes a bit)
+     - jitter, ``kappa = 1``
+     - jitter, ``kappa = 0.8``
+     - slowest time constant
+     - largest move a sector
+   * - 2 (fine, reset)
+     - 1/64
+     - 1.8 codes rms
+     - 2.0 codes rms
+     - 46,800 bits (10.2 sectors)
+     - 72 codes
+   * - 3
+     - 1/32
+     - 2.5 codes rms
+     - 2.8 codes rms
+     - 23,400 bits (5.1 sectors)
+     - 144 codes
+   * - 4 (coarse, reset)
+     - 1/16
+     - 3.5 codes rms
+     - 4.0 codes rms
+     - 11,700 bits (2.5 sectors)
+     - 288 codes
+   * - 5
+     - 1/8
+     - 5.0 codes rms
+     - 5.6 codes rms
+     - 5,850 bits (1.3 sectors)
+     - 576 codes
+
+With one step of ``t = 4`` for the whole run, two records of different
+chains differ by about ``sqrt(2)`` times 4.0 codes rms for patterns 1 and 6,
+and the 8-code tolerance below is two standard deviations. It is then missed
+in most runs, which is why the unit has two gears.
 
 The settled values of a run are the mean of its records over later sectors.
-From ``p1 = p2 = 0`` and any variance code, complete sectors of 36,864 bits
-in one zone with write-back on bring every ``v`` within 2 codes and every
-``p1`` and ``p2`` within 8 codes of the settled values in at most 20
-sectors, ten in each chain, on the reference channel at the BER 1e-3 point.
-From predictor codes 128 or more away from them the same holds after at most
-40 sectors, relative to the values at which that run settles, which need not
-be those of a run from zero. These figures were measured on the bit-exact
-model by ``make test-top_ns_converge``. Shorter codewords take
-proportionally more sectors, or a larger ``cfg_ns_pred_step``.
+With the reset gears (``K = 5`` coarse records at ``t = 4``, then ``t =
+2``) the convergence test starts zone 1 from ``p1 = p2 = 0``, which is up to about 100 codes from the
+optimum of a pattern. Sectors 0 to 5 are coarse, so each
+chain makes three coarse sectors and the slowest distance falls by at least
+``exp(-3 n / 11,700) = 0.31`` before the fine gear takes over. In the fine
+gear the jitter of a record is at most 2.0 codes rms, and consecutive records
+of one chain are strongly correlated because the fine time constant spans
+several sectors. Evaluating the linear model above for each of the 16 codes,
+with the second moments of the eight patterns and the two chains, the
+difference between the record of any sector from the 19th on and the mean of
+the records after it has a mean of at most 1.8 codes and a random part of at
+most 1.9 codes rms. From predictor codes 128 to 384 away from the optimum,
+where the coarse gear first moves each code by about ``mu / 2`` to ``mu``
+a bit, the same difference from the 39th sector on has a mean of at most 1.9
+codes and a random part of at most 1.7 codes rms. The union bound over the
+112 codes judged in each run gives a probability below 0.2 % that any of
+them leaves the tolerance, against more than one expected violation a run
+with the single step of ``t = 4``.
+
+The bound that follows, and that the convergence test checks, is: from
+``p1 = p2 = 0`` and any variance code, complete sectors of 36,864 bits in one
+zone with write-back on and the reset gears bring every ``v`` within 2 codes
+and every ``p1`` and ``p2`` within 8 codes of the settled values in at most
+20 sectors, ten in each chain, on the reference channel at the BER 1e-3
+point. From predictor codes 128 or more away from them the same holds after
+at most 40 sectors. For a pattern whose ``E(k-1)`` and ``E(k-2)`` are nearly
+equal only ``p1 + p2`` is determined, so the pair at which it settles depends
+on where it started. Shorter codewords have fewer bits a sector, and take
+proportionally more sectors or larger steps.
 
 Sample read-back
 ----------------
@@ -398,8 +549,12 @@ Status and events
      - ``MSE(c)`` for ``c`` = 0 to 7, unsigned, 2^-8 squared sample
    * - ``evt_done``
      - the status of a sector was presented
+   * - ``stat_zone``
+     - zone of the reported sector
    * - ``evt_discard``
      - the statistics of an aborted sector were discarded
+   * - ``evt_withheld``
+     - the record of the reported sector was withheld
 
 Configuration fields
 --------------------
@@ -417,11 +572,21 @@ Configuration fields
      - global
      - 0
      - sectors committed while set make no update and send no record
-   * - ``ns_pred_step``
+   * - ``ns_fine_step``
      - 3
-     - global
+     - zone
+     - 2
+     - predictor step ``2^(t-16)`` a bit in the fine gear
+   * - ``ns_coarse_step``
+     - 3
+     - zone
      - 4
-     - predictor step ``2^(t-16)`` a bit
+     - predictor step ``2^(t-16)`` a bit in the coarse gear
+   * - ``ns_coarse_records``
+     - 8
+     - zone
+     - 5
+     - records of the zone made with the coarse step after a restart
    * - ``ns_var_shift``
      - 4
      - global
@@ -434,8 +599,9 @@ Configuration fields
      - margin below the zone's SNR estimate at which a record is withheld,
        in 1/2 dB; 0 sends every record
 
-The settings are latched at the commit, so a change takes effect with the
-next sector whose SOS word is on ``fr_*``. The zone fields ``np_p1``,
+The settings and the step are latched at the commit, so a change takes effect
+with the next sector whose SOS word is on ``fr_*``. The zone fields are copied
+from the staging bank like every other zone field. The zone fields ``np_p1``,
 ``np_p2`` and ``np_var`` are listed in the NP-SOVA engine chapter.
 
 Reset
@@ -443,7 +609,8 @@ Reset
 
 ``rst_n`` clears the queue of taken sectors, the read-back request, the
 staging buffer, the slot counts, the pipeline, the ``KNOWN`` flags of the
-zone SNR estimates and every output. A sector whose SOS word or decisions
+zone SNR estimates and every output. The register block's reset restarts the
+gear of every zone and sets every epoch to 0. A sector whose SOS word or decisions
 are in flight at the reset is not reported. The first ``fr_*`` word after the release is taken as
 a sector start only if it carries SOS, and the first ``ns_*`` beat is
 expected to carry ``ns_first``. Both ports have no backpressure, and nothing
@@ -482,8 +649,9 @@ a staged word, that no sector is taken while 32 are queued, that every
 ``ns_*`` run opens with ``ns_first`` on a taken sector and closes with
 ``ns_last``, that the last ``fr_*`` word of a sector arrives before its
 ``ns_last`` beat, that ``wb_valid``, ``stat_valid``, ``evt_done`` and
-``evt_discard`` come exactly 12 cycles after an ``ns_last`` beat, and that a
-record is never sent for an aborted or frozen sector.
+``evt_discard`` come exactly 12 cycles after an ``ns_last`` beat, that a
+record is never sent for an aborted or frozen sector, and that
+``evt_withheld`` comes only with ``stat_valid`` and never with ``wb_valid``.
 
 Verification
 ------------
@@ -497,8 +665,11 @@ the port. The 66 sectors mix codeword lengths from 512 to 4,000 bits, aborts
 at any bit (down to a single beat), sectors dropped by the pool event, erased
 samples (up to a quarter of them), full-scale samples, extreme targets,
 random predictor and variance codes that change after every commit, frozen
-sectors, every step and shift setting and random SNR margins, so that records
-are withheld. Each beat comes at least 24 cycles after the word that
+sectors, every step and shift setting, random gear states and epochs at
+the commit, and random SNR margins, so that records are withheld, each with
+``evt_withheld`` and its zone compared. A group of sectors in one zone
+changes the epoch between them, so that an estimate of an old epoch must not
+withhold a record. Each beat comes at least 24 cycles after the word that
 completes its slot word, with random further delays, so runs of one sector
 overlap the words of the next. In one group of sectors the decisions of one
 sector wait 1,500 cycles, so that later sectors take its slot and the next

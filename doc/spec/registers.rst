@@ -8,10 +8,12 @@ sector start and by the write-back records of the adapting units. The
 register map and the APB rules are in the interface specification, section
 Registers. The RAM wrappers that every unit uses are described at the end.
 
-The block is split into ``wrc_regs`` (APB slave, global registers, status,
-interrupts and counters) and ``wrc_regs_zones`` (banks, update bits, sector
-table and records). The field tables of both are constants in
-``wrc_regs_global_fields.vh`` and ``wrc_regs_zone_fields.vh``.
+The block is split into ``wrc_regs`` (global registers and the connections),
+``wrc_regs_apb`` (APB phases, address decode and read data),
+``wrc_regs_status`` (interrupts, status registers and counters) and
+``wrc_regs_zones`` (banks, update bits, sector table, records, noise gear and
+epoch). The field tables are constants in ``wrc_regs_global_fields.vh`` and
+``wrc_regs_zone_fields.vh``.
 
 Ports
 -----
@@ -73,12 +75,16 @@ Ports
      - 1, 3, 80, 80, 56
      - noise-statistics record, pattern ``c`` in bits ``10c+9:10c`` of
        ``wb_ns_p1`` and ``wb_ns_p2`` and ``7c+6:7c`` of ``wb_ns_var``
-   * - ``ns_stat_valid``, ``ns_stat_seq``, ``ns_stat_snr``,
-       ``ns_stat_bits``, ``ns_stat_mse``
+   * - ``ns_stat_valid``, ``ns_stat_seq``, ``ns_stat_zone``,
+       ``ns_stat_snr``, ``ns_stat_bits``, ``ns_stat_mse``
      - in
-     - 1, 3, 16, 17, 192
+     - 1, 3, 2, 16, 17, 192
      - noise-statistics report (``stat_*`` of the unit), stored in NS_SNR,
        NS_BITS and NS_MSE at the end of the cycle
+   * - ``zone_ns_coarse``, ``zone_ns_epoch``
+     - out
+     - 4, 12
+     - noise gear and epoch of the four zones, see Noise gear and epoch
    * - ``evt_<name>``
      - in
      - 1
@@ -164,6 +170,42 @@ sector of the same zone with a copy pending can give the detector bank the new
 set while the earlier units used the old one. Each unit still takes a
 complete set.
 
+Noise gear and epoch
+--------------------
+
+For each zone ``z`` the block keeps a flag ``NS_WRITTEN(z)``, a record count
+``RECORDS(z)`` (8 bits, read in NS_RECORDS) and an epoch ``EPOCH(z)`` (3
+bits). All three are 0 after reset.
+
+* ``NS_WRITTEN(z)`` is set at the end of the access phase of every accepted
+  write to NP_PRED0 to NP_PRED7 or NP_VAR0 to NP_VAR1 of staging bank ``z``,
+  whatever its strobes. It is cleared at the end of a copy cycle of zone
+  ``z``, unless a write that sets it has its access phase in that cycle.
+* A copy of zone ``z`` in cycle ``t`` with ``NS_WRITTEN(z)`` set in cycle
+  ``t`` is a restart: at the end of cycle ``t`` ``RECORDS(z)`` becomes 0
+  and ``EPOCH(z)`` steps by one, modulo 8. A copy without the flag changes
+  neither. A write whose access phase is the copy cycle is not part of the
+  copy, as for every staging write, so it leads to a restart at the next copy.
+* ``RECORDS(z)`` steps by one at the end of every deciding cycle in which a
+  noise-statistics record is applied to zone ``z``, and stays at 255. No
+  record is applied in a copy cycle of its zone, so a restart and a step never
+  meet.
+
+``zone_ns_coarse[z]`` is high while ``RECORDS(z)`` is below NS_GEAR.RECORDS
+of live bank ``z``, and ``zone_ns_epoch[3z+2:3z]`` is ``EPOCH(z)``. Both are
+combinational from registers that change at the end of a copy or deciding
+cycle, so like the ``zone_<field>`` outputs they carry the new values from
+cycle ``t + 1`` after a copy in cycle ``t`` and from ``d + 1`` after a record
+decided in ``d``. The noise statistics take both with their other fields at a
+sector's commit (Noise statistics, Gear shifting).
+
+A software write to a noise register of staging bank ``z`` that meets a
+noise-statistics record of zone ``z`` touches different state: the write
+changes the staging bank and sets ``NS_WRITTEN(z)``, and the record changes
+the live bank and steps ``RECORDS(z)``, both at the end of the same cycle.
+The live values and the count that the record produced hold until the next
+copy of zone ``z``, which restarts the zone with the written values.
+
 Collisions
 ----------
 
@@ -201,6 +243,15 @@ Collisions
      - The bit stays set.
    * - COUNT_CLEAR in the cycle of a counted event
      - The counter reads 1.
+   * - NS_WITHHELD clear in the cycle of a withheld record of the same zone
+     - The bit stays set.
+   * - noise-register write to staging bank ``z`` in the deciding cycle of
+       a noise record of zone ``z``
+     - Both take effect, see Noise gear and epoch.
+   * - noise-register write to staging bank ``z`` in the copy cycle of
+       zone ``z``
+     - The copy is a restart only if ``NS_WRITTEN(z)`` was already set. The
+       write sets the flag again for the next copy.
 
 Status events
 -------------
@@ -260,6 +311,10 @@ Status events
    * - ``evt_ns_done``, ``evt_ns_discard``
      - noise statistics ``evt_done``, ``evt_discard``
      - NS_DONE, NS_DISCARD
+   * - ``evt_ns_withheld`` with ``ns_stat_zone``
+     - noise statistics ``evt_withheld``
+     - NS_WITHHELD, the zone's bit of NS_WITHHELD and its
+       NS_WITHHELD_COUNT
 
 The framer's ``evt_sync_miss``, ``evt_abort`` and ``evt_abort_early`` are the
 same events as its results and are not connected.
@@ -268,7 +323,8 @@ Reset
 -----
 
 Reset returns every register, both banks of every zone, the update bits, the
-generations, the sector table and the record holders to their reset values. A
+generations, the sector table, the record holders, the noise flags, record
+counts and epochs to their reset values. A
 record or result that was waiting is lost. The first sector after the release
 starts with the reset banks unless software has requested a copy.
 
@@ -338,7 +394,9 @@ of a reset on. For the banks it asserts that only a ``sos_pulse`` copies a
 bank, at most one a cycle, that a live bank changes only by a copy or an
 applied record and a staging bank only by a write, that no record is applied
 in the cycle of a copy of its zone, that a generation steps by one with each
-copy, and that an update request is never lost. The checker of the RAM
+copy, that an update request is never lost, and that a noise record count
+and epoch change only by a restart or an applied noise record. The checker of
+the RAM
 wrappers asserts one access a cycle on ``wrc_ram_sp``, known enables, and
 known addresses below ``DEPTH`` on every access.
 
@@ -351,7 +409,9 @@ access types from this specification, and checks every register's reset value
 and access type, every undefined and unaligned address, partial strobes, the
 copy at a sector start and not before, every collision of the table above,
 the cycle in which an applied record becomes visible, records discarded after
-a copy, after a failed sector and with write-back off, eight sectors in flight
+a copy, after a failed sector and with write-back off, the noise record count,
+gear and epoch through restarts with writes in and around the copy cycle and
+in the deciding cycle of a noise record, eight sectors in flight
 over alternating zones, both overruns, every interrupt source with mask and
 clear, the counters, and a reset in the middle of an access followed by an
 access in the first cycle after it. ``make test-regs_ram`` runs both wrappers
