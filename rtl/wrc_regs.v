@@ -47,7 +47,6 @@ module wrc_regs (
     output wire [ 2:0] cfg_acq_comp,
     output wire [11:0] cfg_trk_gear,
     output wire        cfg_ns_freeze,
-    output wire [ 2:0] cfg_ns_pred_step,
     output wire [ 3:0] cfg_ns_var_shift,
     output wire [ 3:0] cfg_ns_snr_margin,
     output wire        cfg_ta_en,
@@ -86,6 +85,10 @@ module wrc_regs (
     output wire [ 35:0] zone_trk_ki2,
     output wire [ 19:0] zone_eq_tap_shift,
     output wire [ 19:0] zone_eq_target_shift,
+    output wire [ 11:0] zone_ns_fine_step,
+    output wire [ 11:0] zone_ns_coarse_step,
+    output wire [  3:0] zone_ns_coarse,
+    output wire [ 11:0] zone_ns_epoch,
 
     // write-back records
     input wire         wb_fe_valid,
@@ -110,6 +113,7 @@ module wrc_regs (
     // noise statistics report
     input wire         ns_stat_valid,
     input wire [  2:0] ns_stat_seq,
+    input wire [  1:0] ns_stat_zone,
     input wire [ 15:0] ns_stat_snr,
     input wire [ 16:0] ns_stat_bits,
     input wire [191:0] ns_stat_mse,
@@ -131,6 +135,7 @@ module wrc_regs (
     input wire       evt_ta,
     input wire       evt_ns_done,
     input wire       evt_ns_discard,
+    input wire       evt_ns_withheld,
 
     // replay status
     input wire [ 7:0] evt_ext_drop_tag,
@@ -157,90 +162,12 @@ module wrc_regs (
   `include "wrc_regs_global_fields.vh"
 
   localparam ZONES = 4;
-  localparam [31:0] ID_VALUE = 32'h5752_4302;
-
-  // regions, paddr[11:8]
-  localparam [3:0] REGION_GLOBAL = 4'h0;
-  localparam [3:0] REGION_STATUS = 4'h1;
+  localparam [31:0] ID_VALUE = 32'h5752_4303;
 
   // special global words
   localparam [5:0] WORD_ID = 6'd0;
   localparam [5:0] WORD_ZONE_UPDATE = 6'd3;
   localparam [5:0] WORD_ZONE_GEN = 6'd4;
-
-  // status words
-  localparam [5:0] WORD_IRQ_RAW = 6'd0;
-  localparam [5:0] WORD_IRQ_MASK = 6'd1;
-  localparam [5:0] WORD_IRQ_STATUS = 6'd2;
-  localparam [5:0] WORD_LAST_RESULT = 6'd3;
-  localparam [5:0] WORD_DROP_TAGS = 6'd4;
-  localparam [5:0] WORD_COUNT_CLEAR = 6'd5;
-  localparam [5:0] WORD_COUNT_FIRST = 6'd8;
-  localparam [5:0] WORD_COUNT_LAST = 6'd12;
-  localparam [5:0] WORD_NS_SNR = 6'd24;
-  localparam [5:0] WORD_NS_BITS = 6'd25;
-  localparam [5:0] WORD_TA_COUNT = 6'd26;
-  localparam [5:0] WORD_NS_MSE_FIRST = 6'd32;
-  localparam [5:0] WORD_NS_MSE_LAST = 6'd39;
-  localparam PATTERNS = 8;
-  localparam MSE_W = 24;
-  localparam [31:0] MSE_STRIDE = MSE_W;
-  localparam [5:0] WORD_RP_SLOTS = 6'd16;
-  localparam [5:0] WORD_RP_SLOT_TAGS = 6'd17;
-  localparam [5:0] WORD_RP_EXT_TAGS = 6'd18;
-  localparam [5:0] WORD_RP_COUNT_CLEAR = 6'd19;
-  localparam [5:0] WORD_RP_COUNT_FIRST = 6'd20;
-  localparam [5:0] WORD_RP_COUNT_LAST = 6'd23;
-  localparam [5:0] WORD_TR_LAST_FIT = 6'd48;
-
-  // interrupt sources
-  localparam IRQ_SECTOR = 0;
-  localparam IRQ_SYNC_MISS = 1;
-  localparam IRQ_ABORT = 2;
-  localparam IRQ_ABORT_EARLY = 3;
-  localparam IRQ_ALTERNATE = 4;
-  localparam IRQ_AL_OVERFLOW = 5;
-  localparam IRQ_LLR_OVERFLOW = 6;
-  localparam IRQ_LLR_DROP = 7;
-  localparam IRQ_POOL_EXHAUSTED = 8;
-  localparam IRQ_ADC_GAP = 9;
-  localparam IRQ_EQ_SATURATION = 10;
-  localparam IRQ_EXT_DROP = 11;
-  localparam IRQ_EXT_LENGTH = 12;
-  localparam IRQ_WB_OVERRUN = 13;
-  localparam IRQ_SEQ_OVERRUN = 14;
-  localparam IRQ_FREQ_SAT = 15;
-  localparam IRQ_PHASE_SAT = 16;
-  localparam IRQ_REPLAY_DONE = 17;
-  localparam IRQ_SLOT_LOST = 18;
-  localparam IRQ_NOT_REPLAYABLE = 19;
-  localparam IRQ_TA = 20;
-  localparam IRQ_NS_DONE = 21;
-  localparam IRQ_NS_DISCARD = 22;
-  localparam IRQ_TR_FIT_CLAMP = 23;
-  localparam IRQ_TR_WB_CLAMP = 24;
-  localparam IRQ_EQ_ADAPT_LIMIT = 25;
-  localparam IRQ_BITS = 26;
-  localparam [IRQ_BITS-1:0] IRQ_DEFINED = 26'h3ff_ffff;
-
-  // counters
-  localparam COUNT_SECTOR = 0;
-  localparam COUNT_SYNC_MISS = 1;
-  localparam COUNT_ABORT = 2;
-  localparam COUNT_LLR_OVERFLOW = 3;
-  localparam COUNT_AL_OVERFLOW = 4;
-  localparam COUNTERS = 5;
-
-  // replay counters
-  localparam RP_COUNT_REPLAY = 0;
-  localparam RP_COUNT_EXT_DROP = 1;
-  localparam RP_COUNT_EXT_LENGTH = 2;
-  localparam RP_COUNT_NOT_REPLAYABLE = 3;
-  localparam RP_COUNTERS = 4;
-
-  localparam [1:0] RES_SYNC_MISS = 2'd1;
-  localparam [1:0] RES_ABORT = 2'd2;
-  localparam [1:0] RES_ABORT_EARLY = 2'd3;
 
   function [GLOBAL_BITS-1:0] global_reset_vector;
     input integer fields;
@@ -272,57 +199,62 @@ module wrc_regs (
 
   genvar f;
 
-  // apb phases
-  reg captured_reg;
-  reg error_reg;
-  reg ready_reg;
-  reg slverr_reg;
-  reg [REG_W-1:0] rdata_reg;
-
-  wire capture = s_apb_psel && !captured_reg;
-  wire access_done = s_apb_psel && s_apb_penable && captured_reg;
-  wire write_now = rst_n && access_done && s_apb_pwrite && !error_reg;
-
-  assign s_apb_pready  = ready_reg;
-  assign s_apb_pslverr = slverr_reg;
-  assign s_apb_prdata  = rdata_reg;
-
-  // address decode
-  wire [3:0] region = s_apb_paddr[11:8];
-  wire [5:0] word = s_apb_paddr[7:2];
-  wire aligned = (s_apb_paddr[1:0] == 2'b00);
-  wire in_global = aligned && (region == REGION_GLOBAL);
-  wire in_status = aligned && (region == REGION_STATUS);
-  wire in_staging = aligned && (s_apb_paddr[11:10] == 2'b01);
-  wire in_live = aligned && (s_apb_paddr[11:10] == 2'b10);
-  wire [1:0] bank_zone = s_apb_paddr[9:8];
-
-  wire [REG_W-1:0] strobe_mask = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
+  // apb slave and address decode
+  wire [5:0] word;
+  wire [1:0] bank_zone;
+  wire in_global;
+  wire in_status;
+  wire in_staging;
+  wire in_live;
+  wire write_now;
+  wire [REG_W-1:0] strobe_mask;
   // only the low bits of the write-one registers exist
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] set_bits = s_apb_pwdata & strobe_mask;
+  wire [REG_W-1:0] set_bits;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire global_defined;
+  wire global_ro;
+  reg [REG_W-1:0] global_rdata;
+  wire status_defined;
+  wire status_ro;
+  wire [REG_W-1:0] status_rdata;
+  wire bank_defined;
+  wire [REG_W-1:0] bank_rdata;
+
+  wrc_regs_apb u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_apb_paddr   (s_apb_paddr),
+      .s_apb_psel    (s_apb_psel),
+      .s_apb_penable (s_apb_penable),
+      .s_apb_pwrite  (s_apb_pwrite),
+      .s_apb_pwdata  (s_apb_pwdata),
+      .s_apb_pstrb   (s_apb_pstrb),
+      .s_apb_pready  (s_apb_pready),
+      .s_apb_prdata  (s_apb_prdata),
+      .s_apb_pslverr (s_apb_pslverr),
+      .word          (word),
+      .bank_zone     (bank_zone),
+      .in_global     (in_global),
+      .in_status     (in_status),
+      .in_staging    (in_staging),
+      .in_live       (in_live),
+      .write_now     (write_now),
+      .strobe_mask   (strobe_mask),
+      .set_bits      (set_bits),
+      .global_defined(global_defined),
+      .global_ro     (global_ro),
+      .global_rdata  (global_rdata),
+      .status_defined(status_defined),
+      .status_ro     (status_ro),
+      .status_rdata  (status_rdata),
+      .bank_defined  (bank_defined),
+      .bank_rdata    (bank_rdata)
+  );
 
   wire global_field_hit = GLOBAL_WORDS[word];
-  wire global_ro = (word == WORD_ID) || (word == WORD_ZONE_GEN);
-  wire global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
-  wire status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||
-      (word == WORD_DROP_TAGS) || (word == WORD_TR_LAST_FIT) ||
-      ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) ||
-      (word == WORD_NS_SNR) || (word == WORD_NS_BITS) || (word == WORD_TA_COUNT) ||
-      ((word >= WORD_NS_MSE_FIRST) && (word <= WORD_NS_MSE_LAST)) ||
-      (word == WORD_RP_SLOTS) || (word == WORD_RP_SLOT_TAGS) || (word == WORD_RP_EXT_TAGS) ||
-      ((word >= WORD_RP_COUNT_FIRST) && (word <= WORD_RP_COUNT_LAST));
-  wire status_defined = status_ro || (word == WORD_IRQ_RAW) || (word == WORD_IRQ_MASK) ||
-      (word == WORD_COUNT_CLEAR) || (word == WORD_RP_COUNT_CLEAR);
-  wire bank_defined;
-
-  wire defined = (in_global && global_defined) || (in_status && status_defined) ||
-      ((in_staging || in_live) && bank_defined);
-  wire read_only = (in_global && global_ro) || (in_status && status_ro) || in_live;
-  wire access_error = !defined || (s_apb_pwrite && read_only);
+  assign global_ro = (word == WORD_ID) || (word == WORD_ZONE_GEN);
+  assign global_defined = global_field_hit || global_ro || (word == WORD_ZONE_UPDATE);
 
   // global fields
   reg [GLOBAL_BITS-1:0] global_reg;
@@ -381,7 +313,6 @@ module wrc_regs (
   assign cfg_acq_comp = global_reg[global_field_lsb(GF_ACQ_COMP)+:3];
   assign cfg_trk_gear = global_reg[global_field_lsb(GF_TRK_GEAR)+:12];
   assign cfg_ns_freeze = global_reg[global_field_lsb(GF_NS_FREEZE)];
-  assign cfg_ns_pred_step = global_reg[global_field_lsb(GF_NS_PRED_STEP)+:3];
   assign cfg_ns_var_shift = global_reg[global_field_lsb(GF_NS_VAR_SHIFT)+:4];
   assign cfg_ns_snr_margin = global_reg[global_field_lsb(GF_NS_SNR_MARGIN)+:4];
   assign cfg_ta_en = global_reg[global_field_lsb(GF_TA_EN)];
@@ -398,9 +329,9 @@ module wrc_regs (
   // zone banks
   wire [ZONES-1:0] update_pending;
   wire [REG_W-1:0] zone_gen;
-  wire [REG_W-1:0] bank_rdata;
   wire evt_wb_overrun;
   wire evt_seq_overrun;
+  wire [REG_W-1:0] ns_records;
 
   wrc_regs_zones u_zones (
       .clk               (clk),
@@ -471,202 +402,78 @@ module wrc_regs (
       .zone_trk_ki2      (zone_trk_ki2),
       .zone_eq_tap_shift (zone_eq_tap_shift),
       .zone_eq_target_shift(zone_eq_target_shift),
+      .zone_ns_fine_step (zone_ns_fine_step),
+      .zone_ns_coarse_step(zone_ns_coarse_step),
+      .zone_ns_coarse    (zone_ns_coarse),
+      .zone_ns_epoch     (zone_ns_epoch),
+      .ns_records        (ns_records),
       .evt_wb_overrun    (evt_wb_overrun),
       .evt_seq_overrun   (evt_seq_overrun)
   );
 
-  // interrupt status
-  reg irq_reg;
-  reg [IRQ_BITS-1:0] irq_raw_reg;
-  reg [IRQ_BITS-1:0] irq_mask_reg;
-  reg [IRQ_BITS-1:0] events;
-  reg [8:0] last_result_reg;
-  reg [7:0] drop_tag_reg;
-  reg [7:0] pool_tag_reg;
-  reg [7:0] ext_drop_tag_reg;
-  reg [7:0] ext_length_tag_reg;
-  reg [7:0] replay_tag_reg;
-  reg [16:0] last_fit_reg;
+  // status, interrupts and counters
+  wrc_regs_status u_status (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .word              (word),
+      .status_write      (write_now && in_status),
+      .strobe_mask       (strobe_mask),
+      .set_bits          (set_bits),
+      .wdata             (s_apb_pwdata),
+      .status_defined    (status_defined),
+      .status_ro         (status_ro),
+      .status_rdata      (status_rdata),
+      .irq               (irq),
+      .sos_pulse         (sos_pulse),
+      .res_valid         (res_valid),
+      .res_seq           (res_seq),
+      .res_code          (res_code),
+      .ns_stat_valid     (ns_stat_valid),
+      .ns_stat_seq       (ns_stat_seq),
+      .ns_stat_zone      (ns_stat_zone),
+      .ns_stat_snr       (ns_stat_snr),
+      .ns_stat_bits      (ns_stat_bits),
+      .ns_stat_mse       (ns_stat_mse),
+      .ns_records        (ns_records),
+      .evt_adc_gap       (evt_adc_gap),
+      .evt_freq_sat      (evt_freq_sat),
+      .evt_phase_sat     (evt_phase_sat),
+      .evt_al_overflow   (evt_al_overflow),
+      .evt_eq_saturation (evt_eq_saturation),
+      .evt_alternate     (evt_alternate),
+      .evt_llr_overflow  (evt_llr_overflow),
+      .evt_llr_drop      (evt_llr_drop),
+      .evt_llr_drop_tag  (evt_llr_drop_tag),
+      .evt_pool_exhausted(evt_pool_exhausted),
+      .evt_pool_tag      (evt_pool_tag),
+      .evt_ext_drop      (evt_ext_drop),
+      .evt_ext_length    (evt_ext_length),
+      .evt_ta            (evt_ta),
+      .evt_ns_done       (evt_ns_done),
+      .evt_ns_discard    (evt_ns_discard),
+      .evt_ns_withheld   (evt_ns_withheld),
+      .evt_wb_overrun    (evt_wb_overrun),
+      .evt_seq_overrun   (evt_seq_overrun),
+      .evt_ext_drop_tag  (evt_ext_drop_tag),
+      .evt_ext_length_tag(evt_ext_length_tag),
+      .evt_replay_start  (evt_replay_start),
+      .evt_replay_tag    (evt_replay_tag),
+      .evt_replay_done   (evt_replay_done),
+      .evt_slot_lost     (evt_slot_lost),
+      .evt_not_replayable(evt_not_replayable),
+      .rp_slot_state     (rp_slot_state),
+      .rp_slot_locked    (rp_slot_locked),
+      .rp_slot_reserved  (rp_slot_reserved),
+      .rp_slot_age       (rp_slot_age),
+      .rp_slot_tag       (rp_slot_tag),
+      .evt_fit_clamp     (evt_fit_clamp),
+      .evt_wb_clamp      (evt_wb_clamp),
+      .evt_eq_adapt_limit(evt_eq_adapt_limit),
+      .st_fit_valid      (st_fit_valid),
+      .st_fit_freq       (st_fit_freq)
+  );
 
-  always @(*) begin
-    events = {IRQ_BITS{1'b0}};
-    events[IRQ_SECTOR] = res_valid;
-    events[IRQ_SYNC_MISS] = res_valid && (res_code == RES_SYNC_MISS);
-    events[IRQ_ABORT] = res_valid && (res_code == RES_ABORT);
-    events[IRQ_ABORT_EARLY] = res_valid && (res_code == RES_ABORT_EARLY);
-    events[IRQ_ALTERNATE] = evt_alternate;
-    events[IRQ_AL_OVERFLOW] = evt_al_overflow;
-    events[IRQ_LLR_OVERFLOW] = evt_llr_overflow;
-    events[IRQ_LLR_DROP] = evt_llr_drop;
-    events[IRQ_POOL_EXHAUSTED] = evt_pool_exhausted;
-    events[IRQ_ADC_GAP] = evt_adc_gap;
-    events[IRQ_EQ_SATURATION] = evt_eq_saturation;
-    events[IRQ_EXT_DROP] = evt_ext_drop;
-    events[IRQ_EXT_LENGTH] = evt_ext_length;
-    events[IRQ_WB_OVERRUN] = evt_wb_overrun;
-    events[IRQ_SEQ_OVERRUN] = evt_seq_overrun;
-    events[IRQ_FREQ_SAT] = evt_freq_sat;
-    events[IRQ_PHASE_SAT] = evt_phase_sat;
-    events[IRQ_TA] = evt_ta;
-    events[IRQ_NS_DONE] = evt_ns_done;
-    events[IRQ_NS_DISCARD] = evt_ns_discard;
-    events[IRQ_REPLAY_DONE] = evt_replay_done;
-    events[IRQ_SLOT_LOST] = evt_slot_lost;
-    events[IRQ_NOT_REPLAYABLE] = |evt_not_replayable;
-    events[IRQ_TR_FIT_CLAMP] = evt_fit_clamp;
-    events[IRQ_TR_WB_CLAMP] = evt_wb_clamp;
-    events[IRQ_EQ_ADAPT_LIMIT] = evt_eq_adapt_limit;
-  end
-
-  wire status_write = write_now && in_status;
-  wire [IRQ_BITS-1:0] irq_clear =
-      (status_write && (word == WORD_IRQ_RAW)) ? set_bits[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}};
-  wire [IRQ_BITS-1:0] mask_strobe =
-      (status_write && (word == WORD_IRQ_MASK)) ? (strobe_mask[IRQ_BITS-1:0] & IRQ_DEFINED) :
-      {IRQ_BITS{1'b0}};
-
-  wire [IRQ_BITS-1:0] irq_raw_next = (irq_raw_reg & ~irq_clear) | events;
-  wire [IRQ_BITS-1:0] irq_mask_next =
-      (irq_mask_reg & ~mask_strobe) | (s_apb_pwdata[IRQ_BITS-1:0] & mask_strobe);
-
-  // an event wins over a clear in the same cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_reg <= 1'b0;
-      irq_raw_reg <= {IRQ_BITS{1'b0}};
-      irq_mask_reg <= {IRQ_BITS{1'b0}};
-      last_result_reg <= 9'd0;
-      drop_tag_reg <= 8'd0;
-      pool_tag_reg <= 8'd0;
-      ext_drop_tag_reg <= 8'd0;
-      ext_length_tag_reg <= 8'd0;
-      replay_tag_reg <= 8'd0;
-      last_fit_reg <= 17'd0;
-    end else begin
-      if (evt_ext_drop) begin
-        ext_drop_tag_reg <= evt_ext_drop_tag;
-      end
-      if (evt_ext_length) begin
-        ext_length_tag_reg <= evt_ext_length_tag;
-      end
-      if (evt_replay_start) begin
-        replay_tag_reg <= evt_replay_tag;
-      end
-      irq_reg <= |(irq_raw_next & irq_mask_next);
-      irq_raw_reg <= irq_raw_next;
-      irq_mask_reg <= irq_mask_next;
-      if (res_valid) begin
-        last_result_reg <= {1'b1, 2'b00, res_code, 1'b0, res_seq};
-      end
-      if (evt_llr_drop) begin
-        drop_tag_reg <= evt_llr_drop_tag;
-      end
-      if (evt_pool_exhausted) begin
-        pool_tag_reg <= evt_pool_tag;
-      end
-      if (st_fit_valid) begin
-        last_fit_reg <= {1'b1, st_fit_freq};
-      end
-    end
-  end
-
-  assign irq = irq_reg;
-
-  // noise statistics report and asperity count
-  reg [              24:0] ns_snr_reg;
-  reg [              16:0] ns_bits_reg;
-  reg [PATTERNS*MSE_W-1:0] ns_mse_reg;
-  reg [              31:0] ta_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ns_snr_reg   <= 25'd0;
-      ns_bits_reg  <= 17'd0;
-      ns_mse_reg   <= {(PATTERNS * MSE_W) {1'b0}};
-      ta_count_reg <= 32'd0;
-    end else begin
-      if (ns_stat_valid) begin
-        ns_snr_reg  <= {1'b1, 5'd0, ns_stat_seq, ns_stat_snr};
-        ns_bits_reg <= ns_stat_bits;
-        ns_mse_reg  <= ns_stat_mse;
-      end
-      ta_count_reg <= ta_count_reg + {31'd0, evt_ta};
-    end
-  end
-
-  // counters
-  reg [31:0] count_reg[0:COUNTERS-1];
-  reg count_step[0:COUNTERS-1];
-  wire [COUNTERS-1:0] count_clear =
-      (status_write && (word == WORD_COUNT_CLEAR)) ? set_bits[COUNTERS-1:0] : {COUNTERS{1'b0}};
-
-  always @(*) begin
-    count_step[COUNT_SECTOR] = sos_pulse;
-    count_step[COUNT_SYNC_MISS] = events[IRQ_SYNC_MISS];
-    count_step[COUNT_ABORT] = events[IRQ_ABORT] || events[IRQ_ABORT_EARLY];
-    count_step[COUNT_LLR_OVERFLOW] = evt_llr_overflow;
-    count_step[COUNT_AL_OVERFLOW] = evt_al_overflow;
-  end
-
-  // a cleared counter still counts the event of the clearing cycle
-  always @(posedge clk) begin : p_counters
-    integer index;
-    for (index = 0; index < COUNTERS; index = index + 1) begin
-      if (!rst_n) begin
-        count_reg[index] <= 32'd0;
-      end else begin
-        count_reg[index] <= (count_clear[index] ? 32'd0 : count_reg[index]) +
-            {31'd0, count_step[index]};
-      end
-    end
-  end
-
-  // replay counters
-  reg [31:0] rp_count_reg[0:RP_COUNTERS-1];
-  reg [1:0] rp_count_step[0:RP_COUNTERS-1];
-  wire [RP_COUNTERS-1:0] rp_count_clear =
-      (status_write && (word == WORD_RP_COUNT_CLEAR)) ? set_bits[RP_COUNTERS-1:0] :
-      {RP_COUNTERS{1'b0}};
-
-  always @(*) begin
-    rp_count_step[RP_COUNT_REPLAY] = {1'b0, evt_replay_done};
-    rp_count_step[RP_COUNT_EXT_DROP] = {1'b0, evt_ext_drop};
-    rp_count_step[RP_COUNT_EXT_LENGTH] = {1'b0, evt_ext_length};
-    rp_count_step[RP_COUNT_NOT_REPLAYABLE] = evt_not_replayable;
-  end
-
-  always @(posedge clk) begin : p_rp_counters
-    integer index;
-    for (index = 0; index < RP_COUNTERS; index = index + 1) begin
-      if (!rst_n) begin
-        rp_count_reg[index] <= 32'd0;
-      end else begin
-        rp_count_reg[index] <= (rp_count_clear[index] ? 32'd0 : rp_count_reg[index]) +
-            {30'd0, rp_count_step[index]};
-      end
-    end
-  end
-
-  // slot table view
-  wire [REG_W-1:0] rp_slots_word;
-  genvar slot_view;
-  generate
-    for (slot_view = 0; slot_view < 3; slot_view = slot_view + 1) begin : g_rp_slots
-      assign rp_slots_word[8*slot_view+:8] = {
-        2'b00,
-        rp_slot_age[2*slot_view+:2],
-        rp_slot_reserved[slot_view],
-        rp_slot_locked[slot_view],
-        rp_slot_state[2*slot_view+:2]
-      };
-    end
-  endgenerate
-  assign rp_slots_word[31:24] = 8'd0;
-
-  // read data
-  reg [REG_W-1:0] global_rdata;
-  reg [REG_W-1:0] status_rdata;
-
+  // global read data
   always @(*) begin : p_global_read
     integer field;
     global_rdata = {REG_W{1'b0}};
@@ -682,64 +489,6 @@ module wrc_regs (
         end
       end
     endcase
-  end
-
-  always @(*) begin
-    status_rdata = {REG_W{1'b0}};
-    case (word)
-      WORD_IRQ_RAW: status_rdata[IRQ_BITS-1:0] = irq_raw_reg;
-      WORD_IRQ_MASK: status_rdata[IRQ_BITS-1:0] = irq_mask_reg;
-      WORD_IRQ_STATUS: status_rdata[IRQ_BITS-1:0] = irq_raw_reg & irq_mask_reg;
-      WORD_LAST_RESULT: status_rdata[8:0] = last_result_reg;
-      WORD_DROP_TAGS: status_rdata[15:0] = {pool_tag_reg, drop_tag_reg};
-      WORD_NS_SNR: status_rdata[24:0] = ns_snr_reg;
-      WORD_NS_BITS: status_rdata[16:0] = ns_bits_reg;
-      WORD_TA_COUNT: status_rdata = ta_count_reg;
-      WORD_RP_SLOTS: status_rdata = rp_slots_word;
-      WORD_RP_SLOT_TAGS: status_rdata[23:0] = rp_slot_tag;
-      WORD_RP_EXT_TAGS: status_rdata[23:0] = {replay_tag_reg, ext_length_tag_reg, ext_drop_tag_reg};
-      WORD_TR_LAST_FIT: status_rdata = {last_fit_reg[16], 15'd0, last_fit_reg[15:0]};
-      default: begin
-        if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin
-          status_rdata = count_reg[word[2:0]];
-        end
-        if ((word >= WORD_NS_MSE_FIRST) && (word <= WORD_NS_MSE_LAST)) begin
-          status_rdata[MSE_W-1:0] = ns_mse_reg[{29'd0, word[2:0]}*MSE_STRIDE+:MSE_W];
-        end
-        if ((word >= WORD_RP_COUNT_FIRST) && (word <= WORD_RP_COUNT_LAST)) begin
-          status_rdata = rp_count_reg[word[1:0]];
-        end
-      end
-    endcase
-  end
-
-  wire [REG_W-1:0] read_value = (s_apb_pwrite || access_error) ? {REG_W{1'b0}} :
-      in_global ? global_rdata : in_status ? status_rdata : bank_rdata;
-
-  // read data and response are taken in the setup phase
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      captured_reg <= 1'b0;
-      error_reg <= 1'b0;
-      rdata_reg <= {REG_W{1'b0}};
-    end else if (capture) begin
-      captured_reg <= 1'b1;
-      error_reg <= access_error;
-      rdata_reg <= read_value;
-    end else if (access_done || !s_apb_psel) begin
-      captured_reg <= 1'b0;
-    end
-  end
-
-  // ready for the cycle after the setup phase, which the protocol makes the access phase
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ready_reg  <= 1'b0;
-      slverr_reg <= 1'b0;
-    end else begin
-      ready_reg  <= capture;
-      slverr_reg <= capture && access_error;
-    end
   end
 
 endmodule

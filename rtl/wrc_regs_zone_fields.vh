@@ -39,7 +39,10 @@ localparam ZF_TRK_KI2 = ZF_TRK_KI1 + 1;
 localparam ZF_FREQ_PROG = ZF_TRK_KI2 + 1;
 localparam ZF_EQ_TAP_SHIFT = ZF_FREQ_PROG + 1;
 localparam ZF_EQ_TARGET_SHIFT = ZF_EQ_TAP_SHIFT + 1;
-localparam ZONE_FIELDS = ZF_EQ_TARGET_SHIFT + 1;
+localparam ZF_NS_FINE_STEP = ZF_EQ_TARGET_SHIFT + 1;
+localparam ZF_NS_COARSE_STEP = ZF_NS_FINE_STEP + 1;
+localparam ZF_NS_COARSE_RECORDS = ZF_NS_COARSE_STEP + 1;
+localparam ZONE_FIELDS = ZF_NS_COARSE_RECORDS + 1;
 
 // first field and field count of each unit's write-back record
 function integer wb_first;
@@ -100,6 +103,9 @@ function [REG_WORD_W-1:0] zone_field_word;
         ZF_TRK_KI2: offset = 11;
         ZF_G1: offset = 32;
         ZF_G2: offset = 32;
+        ZF_NS_FINE_STEP: offset = 50;
+        ZF_NS_COARSE_STEP: offset = 50;
+        ZF_NS_COARSE_RECORDS: offset = 50;
         default: offset = 5;
       endcase
     zone_field_word = offset[REG_WORD_W-1:0];
@@ -125,6 +131,8 @@ function integer zone_field_pos;
         ZF_ACQ_KI2: zone_field_pos = 24;
         ZF_TRK_KP2: zone_field_pos = 16;
         ZF_TRK_KI2: zone_field_pos = 16;
+        ZF_NS_COARSE_STEP: zone_field_pos = 8;
+        ZF_NS_COARSE_RECORDS: zone_field_pos = 16;
         default: zone_field_pos = 0;
       endcase
   end
@@ -152,6 +160,9 @@ function integer zone_field_width;
         ZF_TRK_KP2: zone_field_width = 9;
         ZF_TRK_KI1: zone_field_width = 9;
         ZF_TRK_KI2: zone_field_width = 9;
+        ZF_NS_FINE_STEP: zone_field_width = 3;
+        ZF_NS_COARSE_STEP: zone_field_width = 3;
+        ZF_NS_COARSE_RECORDS: zone_field_width = 8;
         default: zone_field_width = 5;
       endcase
   end
@@ -179,6 +190,9 @@ function [REG_W-1:0] zone_field_reset;
         ZF_TRK_KI2: zone_field_reset = 10 * 32 + 20;
         ZF_EQ_TAP_SHIFT: zone_field_reset = 14;
         ZF_EQ_TARGET_SHIFT: zone_field_reset = 13;
+        ZF_NS_FINE_STEP: zone_field_reset = 2;
+        ZF_NS_COARSE_STEP: zone_field_reset = 4;
+        ZF_NS_COARSE_RECORDS: zone_field_reset = 5;
         default: zone_field_reset = 0;
       endcase
   end

@@ -84,6 +84,13 @@ module wrc_regs_zones (
     output wire [ 35:0] zone_trk_ki2,
     output wire [ 19:0] zone_eq_tap_shift,
     output wire [ 19:0] zone_eq_target_shift,
+    output wire [ 11:0] zone_ns_fine_step,
+    output wire [ 11:0] zone_ns_coarse_step,
+
+    // noise gear and epoch
+    output wire [ 3:0] zone_ns_coarse,
+    output wire [11:0] zone_ns_epoch,
+    output wire [31:0] ns_records,
 
     output reg evt_wb_overrun,
     output reg evt_seq_overrun
@@ -96,6 +103,12 @@ module wrc_regs_zones (
   localparam SEQ_W = 3;
   localparam ZONE_W = 2;
   localparam [1:0] RES_HIT = 2'd0;
+  localparam NS_RECORDS_W = 8;
+  localparam NS_EPOCH_W = 3;
+
+  // NP_PRED0 to NP_VAR1
+  localparam [REG_WORD_W-1:0] WORD_NP_FIRST = 6'd40;
+  localparam [REG_WORD_W-1:0] WORD_NP_LAST = 6'd49;
 
   wire [WB_UNITS-1:0] wb_valid = {wb_ns_valid, wb_eq_valid, wb_tr_valid, wb_fe_valid};
   wire [WB_UNITS*SEQ_W-1:0] wb_seq = {wb_ns_seq, wb_eq_seq, wb_tr_seq, wb_fe_seq};
@@ -205,6 +218,8 @@ module wrc_regs_zones (
       assign zone_freq_prog[16*z+:16] = live_reg[z][zone_field_lsb(ZF_FREQ_PROG)+:16];
       assign zone_eq_tap_shift[5*z+:5] = live_reg[z][zone_field_lsb(ZF_EQ_TAP_SHIFT)+:5];
       assign zone_eq_target_shift[5*z+:5] = live_reg[z][zone_field_lsb(ZF_EQ_TARGET_SHIFT)+:5];
+      assign zone_ns_fine_step[3*z+:3] = live_reg[z][zone_field_lsb(ZF_NS_FINE_STEP)+:3];
+      assign zone_ns_coarse_step[3*z+:3] = live_reg[z][zone_field_lsb(ZF_NS_COARSE_STEP)+:3];
     end
   endgenerate
 
@@ -353,6 +368,42 @@ module wrc_regs_zones (
       end
     end
   end
+
+  // noise gear and epoch; a copy of noise registers that software wrote restarts the zone
+  reg [NS_RECORDS_W-1:0] ns_records_reg[0:ZONES-1];
+  reg [NS_EPOCH_W-1:0] ns_epoch_reg[0:ZONES-1];
+  reg [ZONES-1:0] ns_written_reg;
+  wire [ZONES-1:0] ns_restart = copy & ns_written_reg;
+  wire np_write = stage_write && (stage_word >= WORD_NP_FIRST) && (stage_word <= WORD_NP_LAST);
+
+  generate
+    for (z = 0; z < ZONES; z = z + 1) begin : g_noise_gear
+      wire [NS_RECORDS_W-1:0] coarse_records =
+          live_reg[z][zone_field_lsb(ZF_NS_COARSE_RECORDS)+:NS_RECORDS_W];
+      wire counted = apply[WB_NS] && (apply_zone[WB_NS] == z) &&
+          (ns_records_reg[z] != {NS_RECORDS_W{1'b1}});
+
+      assign zone_ns_coarse[z] = ns_records_reg[z] < coarse_records;
+      assign zone_ns_epoch[NS_EPOCH_W*z+:NS_EPOCH_W] = ns_epoch_reg[z];
+      assign ns_records[NS_RECORDS_W*z+:NS_RECORDS_W] = ns_records_reg[z];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ns_written_reg[z] <= 1'b0;
+          ns_records_reg[z] <= {NS_RECORDS_W{1'b0}};
+          ns_epoch_reg[z]   <= {NS_EPOCH_W{1'b0}};
+        end else begin
+          ns_written_reg[z] <= (ns_written_reg[z] && !copy[z]) || (np_write && (stage_zone == z));
+          if (ns_restart[z]) begin
+            ns_records_reg[z] <= {NS_RECORDS_W{1'b0}};
+            ns_epoch_reg[z]   <= ns_epoch_reg[z] + 1'b1;
+          end else if (counted) begin
+            ns_records_reg[z] <= ns_records_reg[z] + 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // events
   always @(posedge clk) begin

@@ -43,6 +43,9 @@ module tb_regs;
   localparam int A_RP_EXT_LENGTH_COUNT = 'h158;
   localparam int A_RP_NOT_REPLAYABLE_COUNT = 'h15c;
   localparam int A_TR_LAST_FIT = 'h1c0;
+  localparam int A_NS_WITHHELD = 'h16c;
+  localparam int A_NS_WITHHELD_COUNT0 = 'h170;
+  localparam int A_NS_RECORDS = 'h1c4;
   localparam int O_VGA_INIT = 'h00;
   localparam int O_OFFSET_INIT = 'h04;
   localparam int O_DC_FINE = 'h08;
@@ -59,6 +62,7 @@ module tb_regs;
   localparam int O_EQ_STEP = 'h84;
   localparam int O_NP_PRED0 = 'ha0;
   localparam int O_NP_VAR0 = 'hc0;
+  localparam int O_NS_GEAR = 'hc8;
 
   function automatic int staging(int zone, int offset);
     return 'h400 + 'h100 * zone + offset;
@@ -117,7 +121,6 @@ module tb_regs;
   logic [2:0] cfg_acq_comp;
   logic [11:0] cfg_trk_gear;
   logic cfg_ns_freeze;
-  logic [2:0] cfg_ns_pred_step;
   logic [3:0] cfg_ns_var_shift;
   logic [3:0] cfg_ns_snr_margin;
   logic cfg_ta_en;
@@ -132,6 +135,10 @@ module tb_regs;
   logic [63:0] zone_freq_prog;
   logic [19:0] zone_eq_tap_shift;
   logic [19:0] zone_eq_target_shift;
+  logic [11:0] zone_ns_fine_step;
+  logic [11:0] zone_ns_coarse_step;
+  logic [3:0] zone_ns_coarse;
+  logic [11:0] zone_ns_epoch;
   logic [767:0] zone_taps;
   logic [31:0] zone_g1;
   logic [31:0] zone_g2;
@@ -172,9 +179,10 @@ module tb_regs;
   logic [79:0] wb_ns_p2 = '0;
   logic [55:0] wb_ns_var = '0;
 
-  logic [25:0] evt = '0;
+  logic [26:0] evt = '0;
   logic ns_stat_valid = 0;
   logic [2:0] ns_stat_seq = '0;
+  logic [1:0] ns_stat_zone = '0;
   logic [15:0] ns_stat_snr = '0;
   logic [16:0] ns_stat_bits = '0;
   logic [191:0] ns_stat_mse = '0;
@@ -210,8 +218,9 @@ module tb_regs;
   localparam int IRQ_TR_FIT_CLAMP = 23;
   localparam int IRQ_TR_WB_CLAMP = 24;
   localparam int IRQ_EQ_ADAPT_LIMIT = 25;
-  localparam int IRQ_SOURCES = 26;
-  localparam logic [31:0] IRQ_ALL = 32'h03ff_ffff;
+  localparam int IRQ_NS_WITHHELD = 26;
+  localparam int IRQ_SOURCES = 27;
+  localparam logic [31:0] IRQ_ALL = 32'h07ff_ffff;
 
   wrc_regs dut (
       .clk                    (clk),
@@ -252,7 +261,6 @@ module tb_regs;
       .cfg_acq_comp           (cfg_acq_comp),
       .cfg_trk_gear           (cfg_trk_gear),
       .cfg_ns_freeze          (cfg_ns_freeze),
-      .cfg_ns_pred_step       (cfg_ns_pred_step),
       .cfg_ns_var_shift       (cfg_ns_var_shift),
       .cfg_ns_snr_margin      (cfg_ns_snr_margin),
       .cfg_ta_en              (cfg_ta_en),
@@ -289,6 +297,10 @@ module tb_regs;
       .zone_trk_ki2           (zone_trk_ki2),
       .zone_eq_tap_shift      (zone_eq_tap_shift),
       .zone_eq_target_shift   (zone_eq_target_shift),
+      .zone_ns_fine_step      (zone_ns_fine_step),
+      .zone_ns_coarse_step    (zone_ns_coarse_step),
+      .zone_ns_coarse         (zone_ns_coarse),
+      .zone_ns_epoch          (zone_ns_epoch),
       .wb_fe_valid            (wb_fe_valid),
       .wb_fe_seq              (wb_fe_seq),
       .wb_fe_vga              (wb_fe_vga),
@@ -309,6 +321,7 @@ module tb_regs;
       .wb_ns_var              (wb_ns_var),
       .ns_stat_valid          (ns_stat_valid),
       .ns_stat_seq            (ns_stat_seq),
+      .ns_stat_zone           (ns_stat_zone),
       .ns_stat_snr            (ns_stat_snr),
       .ns_stat_bits           (ns_stat_bits),
       .ns_stat_mse            (ns_stat_mse),
@@ -328,6 +341,7 @@ module tb_regs;
       .evt_ta                 (evt[IRQ_TA]),
       .evt_ns_done            (evt[IRQ_NS_DONE]),
       .evt_ns_discard         (evt[IRQ_NS_DISCARD]),
+      .evt_ns_withheld        (evt[IRQ_NS_WITHHELD]),
       .evt_ext_drop_tag       (8'd0),
       .evt_ext_length_tag     (8'd0),
       .evt_replay_start       (1'b0),
@@ -440,8 +454,24 @@ module tb_regs;
     return -1;
   endfunction
 
+  // noise gear and epoch of each zone, beside the readable NS_RECORDS
+  bit ns_written[4];
+  int ns_epoch[4];
+
+  function automatic int ns_records_of(int zone);
+    return (model[A_NS_RECORDS] >> (8 * zone)) & 'hff;
+  endfunction
+
+  function automatic void ns_records_set(int zone, int value);
+    model[A_NS_RECORDS] = (model[A_NS_RECORDS] & ~('hff << (8 * zone))) | (value << (8 * zone));
+  endfunction
+
   function automatic void model_reset();
     foreach (reg_address[i]) model[reg_address[i]] = reg_reset[i];
+    for (int z = 0; z < 4; z++) begin
+      ns_written[z] = 0;
+      ns_epoch[z] = 0;
+    end
   endfunction
 
   task automatic check_all(string label);
@@ -518,6 +548,17 @@ module tb_regs;
                      )] >> (8 * (c % 4))) & 'h7f);
       end
     end
+    for (int z = 0; z < 4; z++) begin
+      logic [31:0] gear = model[live(z, O_NS_GEAR)];
+      expect_equal($sformatf("%s zone_ns_fine_step %0d", label, z), 32'(zone_ns_fine_step[3*z+:3]),
+                   gear & 'h7);
+      expect_equal($sformatf("%s zone_ns_coarse_step %0d", label, z),
+                   32'(zone_ns_coarse_step[3*z+:3]), (gear >> 8) & 'h7);
+      expect_equal($sformatf("%s zone_ns_coarse %0d", label, z), 32'(zone_ns_coarse[z]),
+                   32'(ns_records_of(z) < ((gear >> 16) & 'hff)));
+      expect_equal($sformatf("%s zone_ns_epoch %0d", label, z), 32'(zone_ns_epoch[3*z+:3]),
+                   ns_epoch[z] & 7);
+    end
     if (errors != errors_at_start)
       $display("check: %s zone outputs, %0d mismatches", label, errors - errors_at_start);
   endtask
@@ -545,8 +586,7 @@ module tb_regs;
                  13'd0, cfg_acq_comp, 3'd0, cfg_acq_gear, cfg_acq_bits}, model['h034]);
     expect_equal({label, " cfg_trk_gear"}, 32'(cfg_trk_gear), model['h038]);
     expect_equal({label, " noise statistics controls"}, {
-                 4'd0, cfg_ns_snr_margin, 4'd0, cfg_ns_var_shift, 5'd0, cfg_ns_pred_step, 7'd0,
-                 cfg_ns_freeze},
+                 4'd0, cfg_ns_snr_margin, 4'd0, cfg_ns_var_shift, 15'd0, cfg_ns_freeze},
                  model['h080]);
     expect_equal({label, " asperity controls"}, {
                  6'd0, cfg_ta_hangover, 3'd0, cfg_ta_threshold, 3'd0, cfg_ta_en}, model['h084]);
@@ -594,6 +634,7 @@ module tb_regs;
         model[live(zone, O_TARGET)] = {16'd0, r.g2, r.g1};
       end
       default: begin
+        if (ns_records_of(zone) < 255) ns_records_set(zone, ns_records_of(zone) + 1);
         for (int c = 0; c < 8; c++)
         model[live(zone, O_NP_PRED0+4*c)] = {6'd0, r.p2[10*c+:10], 6'd0, r.p1[10*c+:10]};
         for (int k = 0; k < 2; k++) begin

@@ -25,6 +25,11 @@ function automatic void model_irq(int bits);
 endfunction
 
 function automatic void model_copy(int zone);
+  if (ns_written[zone]) begin
+    ns_records_set(zone, 0);
+    ns_epoch[zone] = (ns_epoch[zone] + 1) % 8;
+  end
+  ns_written[zone] = 0;
   foreach (reg_address[i]) begin
     int a = reg_address[i];
     if (a >= staging(zone, 0) && a < staging(zone, 'h100)) model[a+'h400] = model[a];
@@ -249,6 +254,8 @@ function automatic void model_write(int address, logic [31:0] data, logic [3:0] 
   int i = table_index(address);
   logic [31:0] byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
   if (i < 0) return;
+  for (int z = 0; z < 4; z++)
+  if (address >= staging(z, O_NP_PRED0) && address <= staging(z, O_NP_VAR0 + 4)) ns_written[z] = 1;
   // records decided up to the access cycle still see the old enables
   if (address == A_CTRL) model_settle(cycle - 1, -1);
   case (reg_access[i])
@@ -697,6 +704,10 @@ task automatic test_interrupts();
           if (source == IRQ_EXT_LENGTH) model[A_RP_EXT_LENGTH_COUNT]++;
           if (source == IRQ_REPLAY_DONE) model[A_RP_REPLAY_COUNT]++;
           if (source == IRQ_NOT_REPLAYABLE) model[A_RP_NOT_REPLAYABLE_COUNT]++;
+          if (source == IRQ_NS_WITHHELD) begin
+            model[A_NS_WITHHELD] = model[A_NS_WITHHELD] | (1 << ns_stat_zone);
+            model[A_NS_WITHHELD_COUNT0+4*ns_stat_zone]++;
+          end
         end
       endcase
       end_cycle();
@@ -745,6 +756,12 @@ task automatic test_interrupts();
   $display("test interrupts: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
 endtask
 
+// bits and mean square errors of the report on the ports
+function automatic void model_report_values();
+  model[A_NS_BITS] = 32'(ns_stat_bits);
+  for (int c = 0; c < 8; c++) model[A_NS_MSE0+4*c] = 32'(ns_stat_mse[24*c+:24]);
+endfunction
+
 // noise statistics report and the asperity counter
 task automatic test_noise_status();
   int errors_at_start = errors;
@@ -752,12 +769,21 @@ task automatic test_noise_status();
     begin_cycle();
     ns_stat_valid = $urandom % 3 != 0;
     ns_stat_seq = $urandom;
+    ns_stat_zone = $urandom;
     ns_stat_snr = $urandom;
     ns_stat_bits = $urandom;
     for (int c = 0; c < 8; c++) ns_stat_mse[24*c+:24] = $urandom;
     evt[IRQ_TA] = $urandom;
+    evt[IRQ_NS_WITHHELD] = ns_stat_valid && ($urandom % 2);
+    if (evt[IRQ_NS_WITHHELD]) begin
+      model[A_NS_WITHHELD] = model[A_NS_WITHHELD] | (1 << ns_stat_zone);
+      model[A_NS_WITHHELD_COUNT0+4*ns_stat_zone]++;
+      model_irq(1 << IRQ_NS_WITHHELD);
+    end
     if (ns_stat_valid) begin
-      model[A_NS_SNR] = {7'd0, 1'b1, 5'd0, ns_stat_seq, ns_stat_snr};
+      model[A_NS_SNR] = {
+        6'd0, evt[IRQ_NS_WITHHELD], 1'b1, 2'd0, ns_stat_zone, 1'b0, ns_stat_seq, ns_stat_snr
+      };
       model[A_NS_BITS] = 32'(ns_stat_bits);
       for (int c = 0; c < 8; c++) model[A_NS_MSE0+4*c] = 32'(ns_stat_mse[24*c+:24]);
     end
@@ -773,12 +799,220 @@ task automatic test_noise_status();
     for (int c = 0; c < 8; c++)
       check_read(A_NS_MSE0 + 4 * c, model[A_NS_MSE0+4*c], $sformatf("NS_MSE%0d", c));
     check_read(A_TA_COUNT, model[A_TA_COUNT], "TA_COUNT");
+    check_read(A_NS_WITHHELD, model[A_NS_WITHHELD], "NS_WITHHELD after a report");
+    for (int z = 0; z < 4; z++)
+      check_read(A_NS_WITHHELD_COUNT0 + 4 * z, model[A_NS_WITHHELD_COUNT0+4*z],
+                 $sformatf("NS_WITHHELD_COUNT%0d", z));
   end
   settle_and_check("noise statistics status");
+
+  // a withheld record of a zone wins over the clear of its bit, the other bits clear
+  model[A_NS_WITHHELD] = 'hf;
+  for (int z = 0; z < 4; z++) begin
+    begin_cycle();
+    ns_stat_valid = 1;
+    ns_stat_zone = z[1:0];
+    evt[IRQ_NS_WITHHELD] = 1;
+    model[A_NS_SNR] = {6'd0, 1'b1, 1'b1, 2'd0, ns_stat_zone, 1'b0, ns_stat_seq, ns_stat_snr};
+    model_report_values();
+    model[A_NS_WITHHELD_COUNT0+4*z]++;
+    model_irq(1 << IRQ_NS_WITHHELD);
+    end_cycle();
+  end
+  check_read(A_NS_WITHHELD, 'hf, "NS_WITHHELD with every zone");
+  @(negedge clk);
+  psel = 1;
+  penable = 0;
+  pwrite = 1;
+  paddr = A_NS_WITHHELD;
+  pwdata = 'hf;
+  pstrb = 4'hf;
+  @(negedge clk);
+  penable = 1;
+  ns_stat_valid = 1;
+  ns_stat_zone = 2'd2;
+  evt[IRQ_NS_WITHHELD] = 1;
+  @(negedge clk);
+  psel = 0;
+  penable = 0;
+  ns_stat_valid = 0;
+  evt = '0;
+  release_time = $time;
+  model[A_NS_SNR] = {6'd0, 1'b1, 1'b1, 2'd0, 2'd2, 1'b0, ns_stat_seq, ns_stat_snr};
+  model_report_values();
+  model[A_NS_WITHHELD] = 1 << 2;
+  model[A_NS_WITHHELD_COUNT0+8]++;
+  model_irq(1 << IRQ_NS_WITHHELD);
+  check_read(A_NS_WITHHELD, 1 << 2, "withheld record racing the clear of its bit");
+
+  // the counter clear of the withheld counts, with a count in the clearing cycle
+  @(negedge clk);
+  psel = 1;
+  penable = 0;
+  pwrite = 1;
+  paddr = A_COUNT_CLEAR;
+  pwdata = 'h20;
+  pstrb = 4'hf;
+  @(negedge clk);
+  penable = 1;
+  ns_stat_valid = 1;
+  ns_stat_zone = 2'd1;
+  evt[IRQ_NS_WITHHELD] = 1;
+  @(negedge clk);
+  psel = 0;
+  penable = 0;
+  ns_stat_valid = 0;
+  evt = '0;
+  release_time = $time;
+  model[A_NS_SNR] = {6'd0, 1'b1, 1'b1, 2'd0, 2'd1, 1'b0, ns_stat_seq, ns_stat_snr};
+  model_report_values();
+  model[A_NS_WITHHELD] = model[A_NS_WITHHELD] | (1 << 1);
+  for (int z = 0; z < 4; z++) model[A_NS_WITHHELD_COUNT0+4*z] = (z == 1) ? 1 : 0;
+  model_irq(1 << IRQ_NS_WITHHELD);
+  settle_and_check("withheld counts cleared in the cycle of a withheld record");
   $display("test noise status: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
 endtask
 
 // counters and their clear
+// one noise record of a zone, applied
+task automatic noise_record(int zone, int seq);
+  start_sector(zone, seq);
+  result(seq, 0);
+  send_record(3, seq, random_record());
+  idle(2);
+endtask
+
+// a staging write of a noise register whose access phase is the cycle of a sector start
+task automatic noise_write_racing_start(int zone, int offset, int seq);
+  logic [31:0] value = $urandom;
+  @(negedge clk);
+  psel = 1;
+  penable = 0;
+  pwrite = 1;
+  paddr = 12'(staging(zone, offset));
+  pwdata = value;
+  pstrb = 4'hf;
+  @(negedge clk);
+  penable = 1;
+  drive_start(zone, seq);
+  @(negedge clk);
+  psel = 0;
+  penable = 0;
+  sos_pulse = 0;
+  release_time = $time;
+  model_write(staging(zone, offset), value, 4'hf);
+endtask
+
+// record count, gear and epoch of the noise statistics through restarts
+task automatic test_noise_gear();
+  int errors_at_start = errors;
+  int zone = 2;
+  int seq = 0;
+  model_and_write(A_CTRL, 'h8);
+
+  // a copy without a noise write keeps the count, one with it restarts
+  model_and_write(staging(zone, O_NS_GEAR), 'h00030705);
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector(zone, seq++);
+  settle_and_check("gear fields copied");
+  for (int i = 0; i < 4; i++) begin
+    noise_record(zone, seq % 8);
+    seq++;
+    settle_and_check($sformatf("after noise record %0d", i));
+  end
+  model_and_write(staging(zone, O_TAP0), 'h11);
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector(zone, (seq++) % 8);
+  settle_and_check("copy without a noise write");
+  model_and_write(staging(zone, O_NP_VAR0 + 4), 'h01020304, 4'h0);
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector((zone + 1) % 4, (seq++) % 8);
+  settle_and_check("noise write pending over another zone's start");
+  start_sector(zone, (seq++) % 8);
+  settle_and_check("restart by a copy after a noise write without strobes");
+
+  // records of other units and of other zones do not count
+  start_sector(zone, seq % 8);
+  result(seq % 8, 0);
+  send_record(2, seq % 8, random_record());
+  seq++;
+  noise_record(1, seq % 8);
+  seq++;
+  settle_and_check("records of another unit and zone");
+
+  // a failed sector's record is not counted
+  start_sector(zone, seq % 8);
+  result(seq % 8, 2);
+  send_record(3, seq % 8, random_record());
+  seq++;
+  settle_and_check("noise record of an aborted sector");
+
+  // a noise write in the copy cycle is not part of the copy and restarts at the next one
+  noise_record(zone, seq % 8);
+  seq++;
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  noise_write_racing_start(zone, O_NP_PRED0 + 12, seq % 8);
+  seq++;
+  settle_and_check("noise write racing a copy without a pending flag");
+  noise_record(zone, seq % 8);
+  seq++;
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector(zone, (seq++) % 8);
+  settle_and_check("restart by the write that raced the earlier copy");
+
+  // a noise write racing a copy with the flag already set restarts and stays set
+  model_and_write(staging(zone, O_NP_PRED0), 'h5);
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  noise_write_racing_start(zone, O_NP_VAR0, seq % 8);
+  seq++;
+  settle_and_check("noise write racing a restart");
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector(zone, (seq++) % 8);
+  settle_and_check("second restart from the racing write");
+
+  // a noise write in the deciding cycle of a noise record of the same zone
+  start_sector(zone, seq % 8);
+  send_record(3, seq % 8, random_record());
+  @(negedge clk);
+  psel = 1;
+  penable = 0;
+  pwrite = 1;
+  paddr = 12'(staging(zone, O_NP_PRED0 + 4));
+  pwdata = 'h00300030;
+  pstrb = 4'hf;
+  drive_result(seq % 8, 0);
+  @(negedge clk);
+  penable = 1;
+  res_valid = 0;
+  #4;
+  checks++;
+  if (!dut.u_zones.apply[3]) fail("noise record not decided in the access phase of the write");
+  @(negedge clk);
+  psel = 0;
+  penable = 0;
+  release_time = $time;
+  model_write(staging(zone, O_NP_PRED0 + 4), 'h00300030, 4'hf);
+  seq++;
+  settle_and_check("noise write in the deciding cycle of a noise record");
+  model_and_write(A_ZONE_UPDATE, 1 << zone);
+  start_sector(zone, (seq++) % 8);
+  settle_and_check("restart after the write that met a record");
+
+  // the epoch wraps after eight restarts, and the count holds at 255
+  for (int i = 0; i < 8; i++) begin
+    model_and_write(staging(zone, O_NP_PRED0 + 4 * (i % 8)), $urandom);
+    model_and_write(A_ZONE_UPDATE, 1 << zone);
+    start_sector(zone, (seq++) % 8);
+  end
+  settle_and_check("eight restarts");
+  for (int i = 0; i < 257; i++) begin
+    noise_record(zone, seq % 8);
+    seq++;
+  end
+  settle_and_check("record count held at 255");
+  $display("test noise gear: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
+endtask
+
 // latest first-read frequency fit of the timing unit
 task automatic test_last_fit();
   int errors_at_start = errors;
@@ -1005,6 +1239,7 @@ initial begin
   test_interrupts();
   test_counters();
   test_noise_status();
+  test_noise_gear();
   test_last_fit();
   test_random();
   test_reset_mid_access();

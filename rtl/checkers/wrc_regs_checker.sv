@@ -11,8 +11,8 @@ module wrc_regs_checker (
     input logic        s_apb_pslverr,
     input logic        irq,
     input logic        sos_pulse,
-    input logic [25:0] irq_raw_reg,
-    input logic [25:0] irq_mask_reg,
+    input logic [26:0] irq_raw_reg,
+    input logic [26:0] irq_mask_reg,
     input logic [ 3:0] copy,
     input logic [ 3:0] apply,
     input logic [ 3:0] decide,
@@ -36,7 +36,18 @@ module wrc_regs_checker (
     input logic        staging_changed0,
     input logic        staging_changed1,
     input logic        staging_changed2,
-    input logic        staging_changed3
+    input logic        staging_changed3,
+    input logic [ 3:0] ns_restart,
+    input logic        ns_apply,
+    input logic [ 1:0] ns_apply_zone,
+    input logic [ 7:0] ns_records0,
+    input logic [ 7:0] ns_records1,
+    input logic [ 7:0] ns_records2,
+    input logic [ 7:0] ns_records3,
+    input logic [ 2:0] ns_epoch0,
+    input logic [ 2:0] ns_epoch1,
+    input logic [ 2:0] ns_epoch2,
+    input logic [ 2:0] ns_epoch3
 );
 
   // slave responses, registered, so low from the first edge of a reset
@@ -97,6 +108,12 @@ module wrc_regs_checker (
   assign live_changed = {live_changed3, live_changed2, live_changed1, live_changed0};
   assign staging_changed = {staging_changed3, staging_changed2, staging_changed1, staging_changed0};
 
+  logic [3:0][7:0] ns_records;
+  logic [3:0][2:0] ns_epoch;
+
+  assign ns_records = {ns_records3, ns_records2, ns_records1, ns_records0};
+  assign ns_epoch = {ns_epoch3, ns_epoch2, ns_epoch1, ns_epoch0};
+
   always_comb begin
     applied_to = '0;
     for (int u = 0; u < 4; u++) if (apply[u]) applied_to[apply_zone[u]] = 1'b1;
@@ -147,6 +164,32 @@ module wrc_regs_checker (
     a_request_sets_pending :
     assert property (@(posedge clk) disable iff (!rst_n) update_request[z] |=> pending_reg[z])
     else $error("wrc_regs: update request %0d lost", z);
+
+    a_noise_records_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        ns_records[z]
+    ) |-> ($past(
+        ns_restart[z]
+    ) ? (ns_records[z] == 8'd0) : ($past(
+        ns_apply && (ns_apply_zone == z)
+    ) && (ns_records[z] == $past(
+        ns_records[z]
+    ) + 8'd1))))
+    else $error("wrc_regs: noise record count %0d changed without a restart or record", z);
+
+    a_noise_epoch_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        ns_epoch[z]
+    ) |-> ($past(
+        ns_restart[z]
+    ) && (ns_epoch[z] == $past(
+        ns_epoch[z]
+    ) + 3'd1)))
+    else $error("wrc_regs: noise epoch %0d changed without a restart", z);
+
+    a_noise_restart_only_on_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) ns_restart[z] |-> copy[z])
+    else $error("wrc_regs: noise restart of zone %0d without a copy", z);
   end
 
 endmodule
@@ -164,8 +207,8 @@ bind wrc_regs wrc_regs_checker u_regs_checker (
     .s_apb_pslverr   (s_apb_pslverr),
     .irq             (irq),
     .sos_pulse       (sos_pulse),
-    .irq_raw_reg     (irq_raw_reg),
-    .irq_mask_reg    (irq_mask_reg),
+    .irq_raw_reg     (u_status.irq_raw_reg),
+    .irq_mask_reg    (u_status.irq_mask_reg),
     .copy            (u_zones.copy),
     .apply           (u_zones.apply),
     .decide          (u_zones.decide),
@@ -189,5 +232,16 @@ bind wrc_regs wrc_regs_checker u_regs_checker (
     .staging_changed0(u_zones.staging_next[0] != u_zones.staging_reg[0]),
     .staging_changed1(u_zones.staging_next[1] != u_zones.staging_reg[1]),
     .staging_changed2(u_zones.staging_next[2] != u_zones.staging_reg[2]),
-    .staging_changed3(u_zones.staging_next[3] != u_zones.staging_reg[3])
+    .staging_changed3(u_zones.staging_next[3] != u_zones.staging_reg[3]),
+    .ns_restart      (u_zones.ns_restart),
+    .ns_apply        (u_zones.apply[3]),
+    .ns_apply_zone   (u_zones.apply_zone[3]),
+    .ns_records0     (u_zones.ns_records_reg[0]),
+    .ns_records1     (u_zones.ns_records_reg[1]),
+    .ns_records2     (u_zones.ns_records_reg[2]),
+    .ns_records3     (u_zones.ns_records_reg[3]),
+    .ns_epoch0       (u_zones.ns_epoch_reg[0]),
+    .ns_epoch1       (u_zones.ns_epoch_reg[1]),
+    .ns_epoch2       (u_zones.ns_epoch_reg[2]),
+    .ns_epoch3       (u_zones.ns_epoch_reg[3])
 );
