@@ -31,8 +31,11 @@ module wrc_noise_stats (
     input wire [319:0] zone_np_p1,
     input wire [319:0] zone_np_p2,
     input wire [223:0] zone_np_var,
+    input wire [ 11:0] zone_ns_fine_step,
+    input wire [ 11:0] zone_ns_coarse_step,
+    input wire [  3:0] zone_ns_coarse,
+    input wire [ 11:0] zone_ns_epoch,
     input wire         cfg_ns_freeze,
-    input wire [  2:0] cfg_ns_pred_step,
     input wire [  3:0] cfg_ns_var_shift,
     input wire [  3:0] cfg_ns_snr_margin,
 
@@ -55,11 +58,13 @@ module wrc_noise_stats (
     // status
     output wire         stat_valid,
     output wire [  2:0] stat_seq,
+    output wire [  1:0] stat_zone,
     output wire [ 15:0] stat_snr,
     output wire [ 16:0] stat_bits,
     output wire [191:0] stat_mse,
     output wire         evt_done,
-    output wire         evt_discard
+    output wire         evt_discard,
+    output wire         evt_withheld
 );
 
   // only some of the shared definitions are used here
@@ -83,13 +88,15 @@ module wrc_noise_stats (
   localparam VAR_W = 56;
   localparam DESC_W = 252;
   localparam HISTORY_W = 16;
-  localparam ZONES = 4;
-  localparam SNR_W = 16;
   localparam MARGIN_W = 4;
+  localparam STEP_W = 3;
+  localparam EPOCH_W = 3;
   localparam BOUND_W = 27;
 
   localparam [31:0] COEF_STRIDE = COEF_W;
   localparam [31:0] VAR_STRIDE = VAR_W;
+  localparam [31:0] STEP_STRIDE = STEP_W;
+  localparam [31:0] EPOCH_STRIDE = EPOCH_W;
 
   // sector capture from the framer stream
   wire                    word_sos = fr_valid && fr_sb[WRC_SB_SOS];
@@ -116,6 +123,7 @@ module wrc_noise_stats (
   reg  [             3:0] stage_shift_reg;
   reg  [  WRC_ZONE_W-1:0] stage_zone_reg;
   reg  [    MARGIN_W-1:0] stage_margin_reg;
+  reg  [     EPOCH_W-1:0] stage_epoch_reg;
 
   // queue of taken sectors
   reg  [       ENTRY_W:0] write_entry_reg;
@@ -136,6 +144,7 @@ module wrc_noise_stats (
   reg                     entry_abort_reg                                      [0:ENTRIES-1];
   reg  [  WRC_ZONE_W-1:0] entry_zone_reg                                       [0:ENTRIES-1];
   reg  [    MARGIN_W-1:0] entry_margin_reg                                     [0:ENTRIES-1];
+  reg  [     EPOCH_W-1:0] entry_epoch_reg                                      [0:ENTRIES-1];
 
   wire                    take = word_cws && !drop_reg;
   wire [     ENTRY_W-1:0] take_entry = write_entry_reg[ENTRY_W-1:0];
@@ -215,17 +224,19 @@ module wrc_noise_stats (
   // sector start commits the zone fields
   always @(posedge clk) begin
     if (word_sos) begin
-      stage_p1_reg     <= zone_np_p1[zone_index*COEF_STRIDE+:COEF_W];
-      stage_p2_reg     <= zone_np_p2[zone_index*COEF_STRIDE+:COEF_W];
-      stage_var_reg    <= zone_np_var[zone_index*VAR_STRIDE+:VAR_W];
-      stage_g1_reg     <= fr_desc[WRC_DESC_G1_LSB+:WRC_TARGET_W];
-      stage_g2_reg     <= fr_desc[WRC_DESC_G2_LSB+:WRC_TARGET_W];
-      stage_state_reg  <= fr_desc[WRC_DESC_STATE_LSB+:WRC_STATE_W];
-      stage_seq_reg    <= fr_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
+      stage_p1_reg <= zone_np_p1[zone_index*COEF_STRIDE+:COEF_W];
+      stage_p2_reg <= zone_np_p2[zone_index*COEF_STRIDE+:COEF_W];
+      stage_var_reg <= zone_np_var[zone_index*VAR_STRIDE+:VAR_W];
+      stage_g1_reg <= fr_desc[WRC_DESC_G1_LSB+:WRC_TARGET_W];
+      stage_g2_reg <= fr_desc[WRC_DESC_G2_LSB+:WRC_TARGET_W];
+      stage_state_reg <= fr_desc[WRC_DESC_STATE_LSB+:WRC_STATE_W];
+      stage_seq_reg <= fr_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
       stage_freeze_reg <= cfg_ns_freeze;
-      stage_step_reg   <= cfg_ns_pred_step;
-      stage_shift_reg  <= cfg_ns_var_shift;
-      stage_zone_reg   <= word_zone;
+      stage_step_reg   <= zone_ns_coarse[word_zone] ? zone_ns_coarse_step[zone_index*STEP_STRIDE+:STEP_W] :
+          zone_ns_fine_step[zone_index*STEP_STRIDE+:STEP_W];
+      stage_epoch_reg <= zone_ns_epoch[zone_index*EPOCH_STRIDE+:EPOCH_W];
+      stage_shift_reg <= cfg_ns_var_shift;
+      stage_zone_reg <= word_zone;
       stage_margin_reg <= cfg_ns_snr_margin;
     end
     if (word_head && !word_cws) begin
@@ -244,6 +255,7 @@ module wrc_noise_stats (
       entry_abort_reg[take_entry]  <= word_eos && word_abort;
       entry_zone_reg[take_entry]   <= stage_zone_reg;
       entry_margin_reg[take_entry] <= stage_margin_reg;
+      entry_epoch_reg[take_entry]  <= stage_epoch_reg;
     end else if (word_eos && taken_reg) begin
       entry_abort_reg[last_entry] <= word_abort;
     end
@@ -497,8 +509,8 @@ module wrc_noise_stats (
   wire               report_now;
   wire [ENTRY_W-1:0] report_entry;
   wire [ENTRY_W-1:0] bound_entry;
-  reg                report_check_reg;
-  reg  [BOUND_W-1:0] report_bound_reg;
+  wire               report_check;
+  wire [BOUND_W-1:0] report_bound;
 
   wrc_noise_stats_update #(
       .ENTRY_W(ENTRY_W),
@@ -532,8 +544,8 @@ module wrc_noise_stats (
       .report_freeze(entry_freeze_reg[report_entry]),
       .report_seq   (entry_seq_reg[report_entry]),
       .bound_entry  (bound_entry),
-      .report_check (report_check_reg),
-      .report_bound (report_bound_reg),
+      .report_check (report_check),
+      .report_bound (report_bound),
       .wb_valid     (wb_valid),
       .wb_seq       (wb_seq),
       .wb_p1        (wb_p1),
@@ -545,7 +557,8 @@ module wrc_noise_stats (
       .stat_bits    (stat_bits),
       .stat_mse     (stat_mse),
       .evt_done     (evt_done),
-      .evt_discard  (evt_discard)
+      .evt_discard  (evt_discard),
+      .evt_withheld (evt_withheld)
   );
 
   always @(posedge clk) begin
@@ -557,44 +570,23 @@ module wrc_noise_stats (
   end
 
   // running snr estimate of each zone
-  reg  [     SNR_W-1:0] estimate_reg                                 [0:ZONES-1];
-  reg  [     ZONES-1:0] known_reg;
-  reg  [WRC_ZONE_W-1:0] report_zone_reg;
-
-  wire [WRC_ZONE_W-1:0] bound_zone = entry_zone_reg[bound_entry];
-  wire [  MARGIN_W-1:0] bound_margin = entry_margin_reg[bound_entry];
-  wire [     SNR_W-1:0] bound_estimate = estimate_reg[bound_zone];
-
-  // records below the estimate by more than the margin are withheld
-  always @(posedge clk) begin
-    report_check_reg <= known_reg[bound_zone] && (bound_margin != {MARGIN_W{1'b0}});
-    report_bound_reg <= {bound_estimate[SNR_W-1], bound_estimate, 10'd0} -
-        {{(BOUND_W - MARGIN_W - 13) {1'b0}}, bound_margin, 13'd0} - 27'd512;
-    if (report_now) begin
-      report_zone_reg <= entry_zone_reg[report_entry];
-    end
-  end
-
-  wire [SNR_W-1:0] report_estimate = estimate_reg[report_zone_reg];
-  wire [       SNR_W:0] estimate_error = {stat_snr[SNR_W-1], stat_snr} -
-      {report_estimate[SNR_W-1], report_estimate};
-  wire [SNR_W-1:0] estimate_step = {estimate_error[SNR_W], estimate_error[SNR_W:2]};
-  wire [SNR_W-1:0] estimate_next = report_estimate + estimate_step;
-  wire estimate_load = stat_valid && (stat_bits != 17'd0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      known_reg <= {ZONES{1'b0}};
-    end else if (estimate_load) begin
-      known_reg[report_zone_reg] <= 1'b1;
-    end
-  end
-
-  // an estimate is read only once its zone is known, so it needs no reset
-  always @(posedge clk) begin
-    if (estimate_load) begin
-      estimate_reg[report_zone_reg] <= known_reg[report_zone_reg] ? estimate_next : stat_snr;
-    end
-  end
+  wrc_noise_stats_estimate #(
+      .BOUND_W(BOUND_W)
+  ) u_estimate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bound_zone  (entry_zone_reg[bound_entry]),
+      .bound_margin(entry_margin_reg[bound_entry]),
+      .bound_epoch (entry_epoch_reg[bound_entry]),
+      .report_now  (report_now),
+      .report_zone (entry_zone_reg[report_entry]),
+      .report_epoch(entry_epoch_reg[report_entry]),
+      .stat_valid  (stat_valid),
+      .stat_snr    (stat_snr),
+      .stat_bits   (stat_bits),
+      .report_check(report_check),
+      .report_bound(report_bound),
+      .stat_zone   (stat_zone)
+  );
 
 endmodule

@@ -54,7 +54,8 @@ module wrc_noise_stats_update #(
     output reg [ 16:0] stat_bits,
     output reg [191:0] stat_mse,
     output reg         evt_done,
-    output reg         evt_discard
+    output reg         evt_discard,
+    output reg         evt_withheld
 );
 
   localparam PATTERNS = 8;
@@ -314,11 +315,13 @@ module wrc_noise_stats_update #(
       stat_valid  <= 1'b0;
       evt_done    <= 1'b0;
       evt_discard <= 1'b0;
+      evt_withheld <= 1'b0;
     end else begin
       wb_valid    <= last_2_reg && !report_abort && !report_freeze && !withheld;
       stat_valid  <= last_2_reg && !report_abort;
       evt_done    <= last_2_reg && !report_abort;
       evt_discard <= last_2_reg && report_abort;
+      evt_withheld <= last_2_reg && !report_abort && !report_freeze && withheld;
     end
   end
 

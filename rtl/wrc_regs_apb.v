@@ -53,9 +53,9 @@ module wrc_regs_apb (
 
   assign write_now = rst_n && access_done && s_apb_pwrite && !error_reg;
 
-  assign s_apb_pready  = ready_reg;
+  assign s_apb_pready = ready_reg;
   assign s_apb_pslverr = slverr_reg;
-  assign s_apb_prdata  = rdata_reg;
+  assign s_apb_prdata = rdata_reg;
 
   // address decode
   wire [3:0] region = s_apb_paddr[11:8];

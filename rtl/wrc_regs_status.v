@@ -3,14 +3,17 @@ module wrc_regs_status (
     input wire rst_n,
 
     // decoded access
-    input wire [ 5:0] word,
-    input wire        status_write,
-    input wire [31:0] strobe_mask,
-    input wire [31:0] set_bits,
-    input wire [31:0] wdata,
-    output wire       status_defined,
-    output wire       status_ro,
-    output reg [31:0] status_rdata,
+    input  wire [ 5:0] word,
+    input  wire        status_write,
+    // only the interrupt bits of the mask and the data are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [31:0] strobe_mask,
+    input  wire [31:0] set_bits,
+    input  wire [31:0] wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire        status_defined,
+    output wire        status_ro,
+    output reg  [31:0] status_rdata,
 
     output wire irq,
 
@@ -290,6 +293,7 @@ module wrc_regs_status (
   reg [31:0] ns_withheld_count_reg[0:ZONES-1];
   wire [ZONES-1:0] withheld_clear =
       (status_write && (word == WORD_NS_WITHHELD)) ? set_bits[ZONES-1:0] : {ZONES{1'b0}};
+  wire [ZONES-1:0] withheld_event = {ZONES{evt_ns_withheld}} & (4'b0001 << ns_stat_zone);
   wire withheld_count_clear =
       status_write && (word == WORD_COUNT_CLEAR) && set_bits[COUNT_NS_WITHHELD];
 
@@ -301,9 +305,9 @@ module wrc_regs_status (
         ns_withheld_count_reg[zone] <= 32'd0;
       end else begin
         ns_withheld_reg[zone] <= (ns_withheld_reg[zone] && !withheld_clear[zone]) ||
-            (evt_ns_withheld && (ns_stat_zone == zone));
+            withheld_event[zone];
         ns_withheld_count_reg[zone] <= (withheld_count_clear ? 32'd0 : ns_withheld_count_reg[zone]) +
-            {31'd0, evt_ns_withheld && (ns_stat_zone == zone)};
+            {31'd0, withheld_event[zone]};
       end
     end
   end

@@ -378,8 +378,9 @@ module wrc_regs_zones (
 
   generate
     for (z = 0; z < ZONES; z = z + 1) begin : g_noise_gear
-      wire [NS_RECORDS_W-1:0] coarse_records =
-          live_reg[z][zone_field_lsb(ZF_NS_COARSE_RECORDS)+:NS_RECORDS_W];
+      wire [NS_RECORDS_W-1:0] coarse_records = live_reg[z][zone_field_lsb(
+          ZF_NS_COARSE_RECORDS
+      )+:NS_RECORDS_W];
       wire counted = apply[WB_NS] && (apply_zone[WB_NS] == z) &&
           (ns_records_reg[z] != {NS_RECORDS_W{1'b1}});
 

@@ -211,7 +211,10 @@ module wrc_top (
 
     // noise statistics and thermal-asperity detection
     wire cfg_ns_freeze;
-    wire [2:0] cfg_ns_pred_step;
+    wire [11:0] zone_ns_fine_step;
+    wire [11:0] zone_ns_coarse_step;
+    wire [3:0] zone_ns_coarse;
+    wire [11:0] zone_ns_epoch;
     wire [3:0] cfg_ns_var_shift;
     wire [3:0] cfg_ns_snr_margin;
     wire cfg_ta_en;
@@ -220,8 +223,10 @@ module wrc_top (
     wire evt_ta;
     wire evt_ns_done;
     wire evt_ns_discard;
+    wire evt_ns_withheld;
     wire ns_stat_valid;
     wire [2:0] ns_stat_seq;
+    wire [1:0] ns_stat_zone;
     wire [15:0] ns_stat_snr;
     wire [16:0] ns_stat_bits;
     wire [191:0] ns_stat_mse;
@@ -648,7 +653,6 @@ module wrc_top (
         .cfg_acq_comp(cfg_acq_comp),
         .cfg_trk_gear(cfg_trk_gear),
         .cfg_ns_freeze(cfg_ns_freeze),
-        .cfg_ns_pred_step(cfg_ns_pred_step),
         .cfg_ns_var_shift(cfg_ns_var_shift),
         .cfg_ns_snr_margin(cfg_ns_snr_margin),
         .cfg_ta_en(cfg_ta_en),
@@ -685,6 +689,10 @@ module wrc_top (
         .zone_trk_ki2(zone_trk_ki2),
         .zone_eq_tap_shift(zone_eq_tap_shift),
         .zone_eq_target_shift(zone_eq_target_shift),
+        .zone_ns_fine_step(zone_ns_fine_step),
+        .zone_ns_coarse_step(zone_ns_coarse_step),
+        .zone_ns_coarse(zone_ns_coarse),
+        .zone_ns_epoch(zone_ns_epoch),
         .wb_fe_valid(wb_fe_valid),
         .wb_fe_seq(wb_fe_seq),
         .wb_fe_vga(wb_fe_vga),
@@ -705,6 +713,7 @@ module wrc_top (
         .wb_ns_var(wb_ns_var),
         .ns_stat_valid(ns_stat_valid),
         .ns_stat_seq(ns_stat_seq),
+        .ns_stat_zone(ns_stat_zone),
         .ns_stat_snr(ns_stat_snr),
         .ns_stat_bits(ns_stat_bits),
         .ns_stat_mse(ns_stat_mse),
@@ -724,6 +733,7 @@ module wrc_top (
         .evt_ta(evt_ta),
         .evt_ns_done(evt_ns_done),
         .evt_ns_discard(evt_ns_discard),
+        .evt_ns_withheld(evt_ns_withheld),
         .evt_ext_drop_tag(evt_ext_drop_tag),
         .evt_ext_length_tag(evt_ext_length_tag),
         .evt_replay_start(evt_replay_start),
@@ -760,8 +770,11 @@ module wrc_top (
         .zone_np_p1(zone_np_p1),
         .zone_np_p2(zone_np_p2),
         .zone_np_var(zone_np_var),
+        .zone_ns_fine_step(zone_ns_fine_step),
+        .zone_ns_coarse_step(zone_ns_coarse_step),
+        .zone_ns_coarse(zone_ns_coarse),
+        .zone_ns_epoch(zone_ns_epoch),
         .cfg_ns_freeze(cfg_ns_freeze),
-        .cfg_ns_pred_step(cfg_ns_pred_step),
         .cfg_ns_var_shift(cfg_ns_var_shift),
         .cfg_ns_snr_margin(cfg_ns_snr_margin),
         .rb_valid(rb_valid),
@@ -778,11 +791,13 @@ module wrc_top (
         .wb_var(wb_ns_var),
         .stat_valid(ns_stat_valid),
         .stat_seq(ns_stat_seq),
+        .stat_zone(ns_stat_zone),
         .stat_snr(ns_stat_snr),
         .stat_bits(ns_stat_bits),
         .stat_mse(ns_stat_mse),
         .evt_done(evt_ns_done),
-        .evt_discard(evt_ns_discard)
+        .evt_discard(evt_ns_discard),
+        .evt_withheld(evt_ns_withheld)
     );
 
     // outputs kept for later units and for the testbench probes

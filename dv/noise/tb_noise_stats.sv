@@ -42,7 +42,10 @@ module tb_noise_stats;
   logic [319:0] zone_np_p2 = '0;
   logic [223:0] zone_np_var = '0;
   logic         cfg_ns_freeze = 0;
-  logic [  2:0] cfg_ns_pred_step = 3'd4;
+  logic [ 11:0] zone_ns_fine_step = {4{3'd2}};
+  logic [ 11:0] zone_ns_coarse_step = {4{3'd4}};
+  logic [  3:0] zone_ns_coarse = '0;
+  logic [ 11:0] zone_ns_epoch = '0;
   logic [  3:0] cfg_ns_var_shift = 4'd8;
   logic [  3:0] cfg_ns_snr_margin = 4'd4;
 
@@ -53,11 +56,13 @@ module tb_noise_stats;
   wire  [ 55:0] wb_var;
   wire          stat_valid;
   wire  [  2:0] stat_seq;
+  wire  [  1:0] stat_zone;
   wire  [ 15:0] stat_snr;
   wire  [ 16:0] stat_bits;
   wire  [191:0] stat_mse;
   wire          evt_done;
   wire          evt_discard;
+  wire          evt_withheld;
 
   // sample buffer, with replay reads competing for its port
   wire          rb_valid;
@@ -139,7 +144,10 @@ module tb_noise_stats;
       .zone_np_p2        (zone_np_p2),
       .zone_np_var       (zone_np_var),
       .cfg_ns_freeze     (cfg_ns_freeze),
-      .cfg_ns_pred_step  (cfg_ns_pred_step),
+      .zone_ns_fine_step (zone_ns_fine_step),
+      .zone_ns_coarse_step(zone_ns_coarse_step),
+      .zone_ns_coarse    (zone_ns_coarse),
+      .zone_ns_epoch     (zone_ns_epoch),
       .cfg_ns_var_shift  (cfg_ns_var_shift),
       .cfg_ns_snr_margin (cfg_ns_snr_margin),
       .rb_valid          (rb_valid),
@@ -156,10 +164,12 @@ module tb_noise_stats;
       .wb_var            (wb_var),
       .stat_valid        (stat_valid),
       .stat_seq          (stat_seq),
+      .stat_zone         (stat_zone),
       .stat_snr          (stat_snr),
       .stat_bits         (stat_bits),
       .stat_mse          (stat_mse),
       .evt_done          (evt_done),
+      .evt_withheld      (evt_withheld),
       .evt_discard       (evt_discard)
   );
 
@@ -186,6 +196,7 @@ module tb_noise_stats;
     int          step;
     int          shift;
     int          margin;
+    int          epoch;
   } sector_t;
 
   typedef struct {
@@ -195,6 +206,7 @@ module tb_noise_stats;
     int          seq;
     int          zone;
     int          margin;
+    int          epoch;
     int          p1[PATTERNS];
     int          p2[PATTERNS];
     int          var_code[PATTERNS];
@@ -332,6 +344,7 @@ module tb_noise_stats;
     r.seq = s.seq;
     r.zone = s.zone;
     r.margin = s.margin;
+    r.epoch = s.epoch;
     r.discard = s.abort;
     r.status = !s.abort;
     r.record = !s.abort && !s.freeze;
@@ -374,8 +387,10 @@ module tb_noise_stats;
 
   // running snr estimate of each zone, from the reports
   int estimate[4];
+  int estimate_epoch[4];
   bit estimate_known[4];
   int withheld_seen = 0;
+  int epoch_changes_seen = 0;
 
   function automatic int clip_sample(int value);
     return value > 127 ? 127 : (value < -127 ? -127 : value);
@@ -414,6 +429,15 @@ module tb_noise_stats;
     return s;
   endfunction
 
+  // steps and gear of every zone, and now and then a new epoch for one of them
+  task automatic set_gear_fields();
+    int zone = $urandom_range(0, 3);
+    zone_ns_fine_step = 12'($urandom);
+    zone_ns_coarse_step = 12'($urandom);
+    zone_ns_coarse = 4'($urandom);
+    if ($urandom_range(0, 4) == 0) zone_ns_epoch[3*zone+:3] = zone_ns_epoch[3*zone+:3] + 3'd1;
+  endtask
+
   task automatic set_zone_fields();
     for (int i = 0; i < 32; i++) begin
       zone_np_p1[10*i+:10] = 10'($urandom_range(0, 1023));
@@ -447,7 +471,7 @@ module tb_noise_stats;
         rotation_count++;
         if ($urandom_range(0, 1)) set_zone_fields();
         cfg_ns_freeze = $urandom_range(0, 5) == 0;
-        cfg_ns_pred_step = 3'($urandom_range(0, 7));
+        set_gear_fields();
         cfg_ns_var_shift = 4'($urandom_range(0, 15));
         cfg_ns_snr_margin = $urandom_range(0, 3) == 0 ? 4'($urandom_range(0, 15)) : 4'd4;
         for (int c = 0; c < PATTERNS; c++) begin
@@ -456,9 +480,11 @@ module tb_noise_stats;
           s.var_code[c] = zone_np_var[7*(8*s.zone+c)+:7];
         end
         s.freeze = cfg_ns_freeze;
-        s.step = cfg_ns_pred_step;
+        s.step = zone_ns_coarse[s.zone] ? zone_ns_coarse_step[3*s.zone+:3] :
+            zone_ns_fine_step[3*s.zone+:3];
         s.shift = cfg_ns_var_shift;
         s.margin = cfg_ns_snr_margin;
+        s.epoch = zone_ns_epoch[3*s.zone+:3];
         sectors[index] = s;
       end
       sb[SB_SOS] = (k == 0);
@@ -491,6 +517,10 @@ module tb_noise_stats;
         evt_pool_exhausted = 0;
       end
       if ($urandom_range(0, 3) == 0) zone_np_var = ~zone_np_var;
+      if ($urandom_range(0, 3) == 0) begin
+        zone_ns_coarse = ~zone_ns_coarse;
+        zone_ns_epoch = ~zone_ns_epoch;
+      end
       words_sent[index] = k + 1;
     end
     eos_sent[index] = 1;
@@ -567,24 +597,33 @@ module tb_noise_stats;
   always @(negedge clk) begin
     if (running && rst_n) begin
       bit due;
+      bit estimate_holds;
+      bit withheld;
       report_t r;
       due = expected_due.size() > 0 && expected_due[0] == cycle;
       if (!due) begin
-        if (wb_valid || stat_valid || evt_done || evt_discard)
+        if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld)
           fail($sformatf("report with none expected in this cycle (next due %0d)", expected_due.size() ? expected_due[0] : -1));
       end else begin
         r = expected.pop_front();
         void'(expected_due.pop_front());
-        if (r.record && r.margin != 0 && estimate_known[r.zone] &&
-            r.snr < estimate[r.zone] - 8 * r.margin) begin
+        estimate_holds = estimate_known[r.zone] && estimate_epoch[r.zone] == r.epoch;
+        withheld = r.record && r.margin != 0 && estimate_holds &&
+            r.snr < estimate[r.zone] - 8 * r.margin;
+        if (withheld) begin
           r.record = 0;
           withheld_seen++;
         end
         if (r.status && r.bits != 0) begin
-          estimate[r.zone] = estimate_known[r.zone] ?
+          if (estimate_known[r.zone] && !estimate_holds) epoch_changes_seen++;
+          estimate[r.zone] = estimate_holds ?
               estimate[r.zone] + int'(floor_shift(r.snr - estimate[r.zone], 2)) : r.snr;
+          estimate_epoch[r.zone] = r.epoch;
           estimate_known[r.zone] = 1;
         end
+        checks++;
+        if (evt_withheld !== withheld)
+          fail($sformatf("seq %0d: withheld event %0d, expected %0d", r.seq, evt_withheld, withheld));
         checks++;
         if (wb_valid !== r.record || stat_valid !== r.status || evt_done !== r.status ||
             evt_discard !== r.discard)
@@ -610,6 +649,8 @@ module tb_noise_stats;
           reports_seen++;
           checks += 3;
           if (stat_seq !== 3'(r.seq)) fail($sformatf("status seq %0d, expected %0d", stat_seq, r.seq));
+          if (stat_zone !== 2'(r.zone))
+            fail($sformatf("seq %0d status zone %0d, expected %0d", r.seq, stat_zone, r.zone));
           if ($signed(stat_snr) !== r.snr)
             fail($sformatf("seq %0d snr %0d, expected %0d", r.seq, $signed(stat_snr), r.snr));
           if (int'(stat_bits) !== r.bits)
@@ -699,19 +740,20 @@ module tb_noise_stats;
     seq_count = 0;
     repeat (3) @(negedge clk);
     checks++;
-    if (wb_valid || stat_valid || evt_done || evt_discard) fail("report during reset");
+    if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld) fail("report during reset");
     rst_n = 1;
     running = 1;
     run_sectors(12, 64, 900, 3);
 
     if (errors == 0 && reports_seen > 30 && records_seen > 20 && withheld_seen > 2 &&
-        lost_seen > 0)
-      $display("PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld, %0d lost",
-               checks, reports_seen, records_seen, withheld_seen, lost_seen);
+        lost_seen > 0 && epoch_changes_seen > 0)
+      $display(
+          "PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs",
+          checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen);
     else
       $display(
-          "FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld, %0d lost",
-          errors, checks, reports_seen, records_seen, withheld_seen, lost_seen);
+          "FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs",
+          errors, checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen);
     $finish;
   end
 

@@ -22,7 +22,8 @@ module wrc_noise_stats_checker (
     input logic        wb_valid,
     input logic        stat_valid,
     input logic        evt_done,
-    input logic        evt_discard
+    input logic        evt_discard,
+    input logic        evt_withheld
 );
 
   // only some of the shared definitions are used here
@@ -132,6 +133,10 @@ module wrc_noise_stats_checker (
   ))))
   else $error("wrc_noise_stats: record for an aborted or frozen sector");
 
+  a_withheld_with_status :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_withheld |-> (stat_valid && !wb_valid))
+  else $error("wrc_noise_stats: withheld event without a status or with a record");
+
   a_report_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       report_now |-> ((beat_entry - free_entry) != 6'd0))
@@ -139,7 +144,7 @@ module wrc_noise_stats_checker (
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {wb_valid, stat_valid, evt_done, evt_discard}
+      {wb_valid, stat_valid, evt_done, evt_discard, evt_withheld}
   ))
   else $error("wrc_noise_stats: unknown control output");
 
@@ -169,5 +174,6 @@ bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
     .wb_valid     (wb_valid),
     .stat_valid   (stat_valid),
     .evt_done     (evt_done),
-    .evt_discard  (evt_discard)
+    .evt_discard  (evt_discard),
+    .evt_withheld (evt_withheld)
 );
