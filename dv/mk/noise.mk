@@ -85,7 +85,7 @@ DET_DOUBLE_C += dv/model/noise_double.c
 DET_TOP_C += dv/model/noise_double.c
 
 # measurements outside make test
-.PHONY: target-ns-ber target-ta-ber target-ns-converge-far
+.PHONY: target-ns-ber target-ta-ber target-ns-converge-far target-ta-threshold
 
 # convergence from predictors far from where they settle, 46 sectors of 36,864 bits
 target-ns-converge-far: $$(SP_TOP_BIN)
@@ -97,3 +97,16 @@ target-ns-ber: det-top det-double
 
 target-ta-ber: det-top det-double
 	BUILD=$(BUILD) bash dv/targets/noise_targets.sh asperity
+
+# detection of asperities of each amplitude at the reset threshold, and the largest baseline of data,
+# on the bit-exact sample-path model over the reference channel
+TA_AMPLITUDES ?= $(shell awk 'BEGIN { for (a = 100; a <= 260; a += 5) printf " %.2f %.2f", a / 100, -a / 100 }')
+TA_SWEEP_C := dv/targets/ta_sweep.c dv/model/channel.c dv/model/afe.c dv/model/sample_path_fe.c \
+	dv/model/sample_path_al.c dv/model/sample_path_eq.c dv/model/sample_path_fr.c dv/model/sample_path_tr.c \
+	dv/model/sample_path_regs.c dv/model/sample_path.c dv/model/sample_path_ta.c dv/model/double_chain.c \
+	dv/model/double_design.c dv/model/double_sova.c dv/model/metrics.c dv/model/noise_double.c
+
+target-ta-threshold:
+	@mkdir -p $(BUILD)/noise
+	$(CC) -O2 -Wall -Wextra -std=gnu11 -Idv/model -o $(BUILD)/noise/ta_sweep $(TA_SWEEP_C) -lm
+	$(BUILD)/noise/ta_sweep $(TA_AMPLITUDES) | tee $(BUILD)/noise/ta_threshold.log; exit $${PIPESTATUS[0]}
