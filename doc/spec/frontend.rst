@@ -198,13 +198,73 @@ from S1, and the four words of lead plus that latency fit the eight-word delay
 line. An asperity whose baseline takes longer than four words to cross the
 threshold loses its first words to the lead.
 
-The baseline also carries the low-frequency content of the data. A run of 13
-or more equal bits drives 16 samples close to the AFE's limit of about 26
-codes, so its baseline approaches 416 on the reference channel. The threshold
-must lie above the largest baseline of data, which is why its reset value is
-448, and an asperity is detected only once it lifts the average of 16 samples
-above the threshold. A smaller asperity goes undetected, and a lower threshold
-erases long data runs and holds the loops without cause.
+The baseline also carries the low-frequency content of the data, so the
+threshold must lie above the largest baseline that data alone produces, and
+an asperity is detected only once it lifts the average of 16 ADC samples above
+the threshold. The 6-bit ADC ends at 31 and -32 codes, so a baseline cannot
+exceed 496 or fall below -512, and the reset threshold of 448 leaves an
+asperity little room between the threshold and the ADC's limit.
+
+The figures below were measured on the bit-exact model of the sample path over
+the reference channel at 18.2 dB (the BER 1e-3 point), with the reference
+equalizer, the AGC closed and 24 ADC LSB per saturation level at VGA code 64.
+The AGC settles near VGA code 59, where a long run of equal bits reads about
+21.5 codes. The largest baseline of data in 50 sectors of 36,864 bits
+(seeds 11 and 12, 464,960 baselines) is 380. It comes from 16 bit cells of
+which 15 are equal (a run of six and a run of nine around one opposite bit),
+read while the AGC had raised the VGA code to 70. Baselines over a run of 13
+or more equal bits reach at most 354 at the settled gain. Runs of equal bits
+therefore set the threshold, and 448 lies 68 above the largest baseline of
+data.
+
+The asperities of the sweep have the shape of the channel model with a rise
+of 3 bits and a decay of 150 bits, one every 2,048 codeword bits at a
+position drawn from the seed, 504 of each amplitude and sign over 28 sectors.
+An asperity counts as detected when the hangover counter rises between 16
+cycles before the cycle of its onset and 37 cycles after it. The amplitude is
+in saturation levels of the read-back (the level of a long run).
+
+.. list-table:: detection at the reset threshold of 448 (make target-ta-threshold)
+   :header-rows: 1
+
+   * - amplitude (saturation levels)
+     - positive asperities detected
+     - negative asperities detected
+   * - 1.0
+     - 10 of 504
+     - 17 of 504
+   * - 1.4
+     - 106 of 504
+     - 148 of 504
+   * - 1.6
+     - 245 of 504
+     - 308 of 504
+   * - 1.8
+     - 391 of 504
+     - 434 of 504
+   * - 2.0
+     - 479 of 504
+     - 494 of 504
+   * - 2.1
+     - 499 of 504
+     - 503 of 504
+   * - 2.15
+     - 501 of 504
+     - 504 of 504
+   * - 2.2 to 2.6
+     - 504 of 504
+     - 504 of 504
+
+The smallest asperity that is detected every time at the reset threshold is
+therefore 2.2 saturation levels (2.15 for a negative one), about 47 ADC codes
+at the settled gain, and half of the asperities are detected from 1.65 (1.55)
+on. Between 1.6 and 2.0 levels, one or two positive asperities a run that were
+missed at the onset were detected later in their decay, when a run of data
+added to what was left of them. No detection came without an asperity. A
+smaller asperity goes undetected, and a threshold low enough to find it would
+sit within the baselines of data, erase long data runs and hold the loops
+without cause. ``make target-ta-threshold`` (``dv/targets/ta_sweep.c``)
+repeats the measurement.
 
 A bound checker asserts that the counter stays below 1,029, that
 ``evt_ta`` comes exactly when the flag rises, and that neither loop steps

@@ -45,6 +45,7 @@ typedef struct {
 
 typedef struct {
   long false_detections;
+  long late_detections;
   long trials;
   long found;
   double peak_sum;
@@ -218,7 +219,7 @@ static int run(double amplitude, int seed, const wrc_dchain_cfg_t *design, resul
     }
 
     /* an asperity is found when the hangover counter rises from 16 cycles before its onset to one
-       decay time after it */
+       decay time after it; a rise up to six decay times after it counts as late */
     for (int i = 0; i < trials; i++) {
       trial_t *t = &trial[i];
       if (t->onset_cycle < 0 && in.time[3] >= (double)t->bit) {
@@ -226,6 +227,7 @@ static int run(double amplitude, int seed, const wrc_dchain_cfg_t *design, resul
       }
     }
     int explained = 0;
+    int late = 0;
     for (int i = 0; i < trials; i++) {
       trial_t *t = &trial[i];
       int64_t from = t->onset_cycle >= 0 ? t->onset_cycle - 16 : (int64_t)(t->bit / 4) - 16;
@@ -238,10 +240,13 @@ static int run(double amplitude, int seed, const wrc_dchain_cfg_t *design, resul
         if (t->onset_cycle >= 0 && magnitude > t->peak) {
           t->peak = magnitude;
         }
+      } else if (t->onset_cycle >= 0 && cycle > to && cycle <= t->onset_cycle + (int64_t)(6.0 * opt.decay / 4.0)) {
+        late = 1;
       }
     }
     if (step.fe.evt_ta) {
-      out->false_detections += !explained;
+      out->late_detections += !explained && late;
+      out->false_detections += !explained && !late;
     }
     if (end < 0 && in.sector < 0 && wrc_channel_sector(ch, sectors - 1)->gate_fall_cycle >= 0) {
       end = cycle + 64;
@@ -366,9 +371,10 @@ int main(int argc, char **argv) {
     }
     found[i] = r.found;
     trials[i] = r.trials;
-    printf("ta sweep: amplitude %+.3f, %ld of %ld asperities detected, %ld detections without one, peak |b| mean "
-           "%.1f lowest %d, mean vga code %.1f\n",
-           amplitudes[i], r.found, r.trials, r.false_detections, r.peak_sum / (double)r.trials, r.peak_low,
+    printf("ta sweep: amplitude %+.3f, %ld of %ld asperities detected, %ld detections later in an asperity's decay, "
+           "%ld without one, peak |b| mean %.1f lowest %d, mean vga code %.1f\n",
+           amplitudes[i], r.found, r.trials, r.late_detections, r.false_detections, r.peak_sum / (double)r.trials,
+           r.peak_low,
            r.vga_count ? r.vga_sum / (double)r.vga_count : 0.0);
   }
 
