@@ -14,10 +14,17 @@ typedef struct {
 
 typedef struct {
   int freeze;
-  int pred_step;
   int var_shift;
   int snr_margin;
 } wrc_ns_cfg_t;
+
+/* a zone's predictor steps, its gear and its epoch, as the register block drives them */
+typedef struct {
+  int fine_step;
+  int coarse_step;
+  int coarse;
+  int epoch;
+} wrc_ns_gear_t;
 
 /* write-back record and status report of one sector */
 typedef struct {
@@ -29,6 +36,7 @@ typedef struct {
 typedef struct {
   int valid;
   int seq;
+  int zone;
   int snr;
   int bits;
   uint32_t mse[WRC_NS_PATTERNS];

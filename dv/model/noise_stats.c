@@ -22,6 +22,9 @@ typedef struct {
   int state;
   wrc_ns_coef_t coef;
   wrc_ns_cfg_t cfg;
+  int step;                 /* predictor step of the zone's gear at the commit */
+  int coarse;
+  int epoch;
   int history[2];           /* y[-2], y[-1] */
   int *y;
   int samples;
@@ -60,6 +63,7 @@ typedef struct {
   int64_t cycle;
   int zone;
   int margin;
+  int epoch;
   wrc_ns_out_t out;
 } ns_pending_t;
 
@@ -76,6 +80,7 @@ struct wrc_ns_model {
   ns_pending_t pending[NS_PENDING];
   int pending_count;
   int estimate[WRC_ZONES];  /* running snr estimate of each zone, 1/16 dB */
+  int estimate_epoch[WRC_ZONES];
   int known[WRC_ZONES];
 
   /* the sector whose words the sample buffer is writing */
@@ -201,7 +206,7 @@ static void store_sample(ns_sector_t *s, int value) {
 }
 
 static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t zone[WRC_ZONES],
-                    const wrc_ns_cfg_t *cfg, int pool_event) {
+                    const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg, int pool_event) {
   uint32_t sb = w->valid ? w->sb : 0;
   if (wrc_sb_flag(sb, WRC_SB_SOS)) {
     if (m->open) {
@@ -215,6 +220,10 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     s->state = wrc_desc_state(w->desc);
     s->coef = zone[wrc_sb_zone(sb)];
     s->cfg = *cfg;
+    const wrc_ns_gear_t *g = &gear[wrc_sb_zone(sb)];
+    s->coarse = g->coarse != 0;
+    s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
+    s->epoch = g->epoch & 7;
     s->slot = m->next_slot;
     s->id = ++m->sectors;
     m->writing_slot = m->next_slot;
@@ -299,7 +308,7 @@ static void start_run(wrc_ns_model_t *m, const ns_sector_t *s) {
 
 /* index 0 holds the state after the latest block, 1 the one before, 2 the one before that */
 static void end_block(ns_run_t *r, const ns_sector_t *s) {
-  int step = s->cfg.pred_step & 7;
+  int step = s->step;
   int shift = (s->cfg.var_shift & 15) < 7 ? 7 : (s->cfg.var_shift & 15);
   for (int c = 0; c < WRC_NS_PATTERNS; c++) {
     int64_t q1 = r->state_q1[c][0];
@@ -370,6 +379,7 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     p->cycle = m->cycle + NS_DELAY;
     p->zone = s->zone;
     p->margin = s->cfg.snr_margin & 15;
+    p->epoch = s->epoch;
   }
   if (!s->closed) {
     fail(m, "a run ended before the last fr_ word of its sector");
@@ -385,7 +395,9 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     }
     o->stat.valid = 1;
     o->stat.seq = s->seq;
+    o->stat.zone = s->zone;
     o->evt_done = 1;
+    o->coarse = s->coarse;
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
       o->wb.coef.p1[c] = wrc_ns_code(r->state_q1[c][0]);
       o->wb.coef.p2[c] = wrc_ns_code(r->state_q2[c][0]);
@@ -441,7 +453,11 @@ static void ns_beat(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
   }
 }
 
-/* a record well below its zone's running snr estimate is withheld, and every status moves the estimate */
+/*
+ * A record well below its zone's running snr estimate is withheld, and every
+ * status moves the estimate. An estimate of another epoch does not hold, so
+ * the first sector after a restart starts the estimate again.
+ */
 static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out) {
   *out = p->out;
   if (!out->stat.valid) {
@@ -449,13 +465,18 @@ static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out)
   }
   int z = p->zone & 3;
   int snr = wrc_signed((uint32_t)out->stat.snr, 16);
-  if (out->wb.valid && p->margin != 0 && m->known[z] && snr < m->estimate[z] - 8 * p->margin) {
+  int holds = m->known[z] && m->estimate_epoch[z] == p->epoch;
+  int below = p->margin != 0 && snr < m->estimate[z] - 8 * p->margin;
+  if (out->wb.valid && holds && below) {
     memset(&out->wb, 0, sizeof(out->wb));
     out->withheld = 1;
+    out->evt_withheld = 1;
   }
+  out->fresh = out->wb.valid && m->known[z] && !holds && below;
   if (out->stat.bits > 0) {
     int moved = m->estimate[z] + (int)floor_shift(snr - m->estimate[z], 2);
-    m->estimate[z] = m->known[z] ? wrc_signed((uint32_t)moved, 16) : snr;
+    m->estimate[z] = holds ? wrc_signed((uint32_t)moved, 16) : snr;
+    m->estimate_epoch[z] = p->epoch;
     m->known[z] = 1;
   }
 }
@@ -473,7 +494,8 @@ static void lose_line(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
 }
 
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
-                 const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out) {
+                 const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg,
+                 int reset, wrc_ns_out_t *out) {
   memset(out, 0, sizeof(*out));
   if (reset) {
     wrc_ns_reset(m);
@@ -489,7 +511,7 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
     }
   }
   lose_line(m, beat);
-  fr_word(m, fr, zone, cfg, pool_event);
+  fr_word(m, fr, zone, gear, cfg, pool_event);
   ns_beat(m, beat);
   m->cycle++;
 }

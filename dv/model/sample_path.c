@@ -13,11 +13,13 @@ void wrc_settings_reset(wrc_settings_t *settings) {
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
       settings->np_zone[z].var[c] = 56;
     }
+    settings->ns_gear[z].fine_step = 2;
+    settings->ns_gear[z].coarse_step = 4;
+    settings->ns_gear[z].coarse = 1;
   }
   wrc_fe_cfg_reset_values(&settings->fe);
   wrc_tr_cfg_reset_values(&settings->tr);
   settings->al_skip = 64;
-  settings->ns.pred_step = 4;
   settings->ns.var_shift = 8;
   settings->ns.snr_margin = 4;
   wrc_fr_cfg_reset_values(&settings->fr);

@@ -17,7 +17,7 @@ typedef struct {
 
 /* global and status registers as the interface specification lists them */
 static const reg_entry_t global_table[] = {
-    {0x000, WRC_ACCESS_RO, 0x57524302u, 0xffffffffu},  /* ID */
+    {0x000, WRC_ACCESS_RO, 0x57524303u, 0xffffffffu},  /* ID */
     {0x004, WRC_ACCESS_RW, 0x00000000u, 0xffffffffu},  /* SCRATCH */
     {0x008, WRC_ACCESS_RW, 0x00000000u, 0x0000000fu},  /* CTRL */
     {0x00c, WRC_ACCESS_W1S, 0x00000000u, 0x0000000fu}, /* ZONE_UPDATE */
@@ -34,14 +34,14 @@ static const reg_entry_t global_table[] = {
     {0x050, WRC_ACCESS_RW, 0x00009000u, 0x0000ffffu},  /* FR_CODEWORD_LENGTH */
     {0x060, WRC_ACCESS_RW, 0x00000c4au, 0x0000ffffu},  /* TR_FREQ_CLAMP */
     {0x070, WRC_ACCESS_RW, 0x00000000u, 0x00000007u},  /* EQ_CTRL */
-    {0x080, WRC_ACCESS_RW, 0x04080400u, 0x0f0f0701u},  /* NS_CTRL */
+    {0x080, WRC_ACCESS_RW, 0x04080000u, 0x0f0f0001u},  /* NS_CTRL */
     {0x084, WRC_ACCESS_RW, 0x00401c00u, 0x03ff1ff1u},  /* TA_CTRL */
     {0x100, WRC_ACCESS_W1C, 0x00000000u, WRC_IRQ_BITS}, /* IRQ_RAW */
     {0x104, WRC_ACCESS_RW, 0x00000000u, WRC_IRQ_BITS},  /* IRQ_MASK */
     {0x108, WRC_ACCESS_RO, 0x00000000u, WRC_IRQ_BITS},  /* IRQ_STATUS */
     {0x10c, WRC_ACCESS_RO, 0x00000000u, 0x00000137u},  /* LAST_RESULT */
     {0x110, WRC_ACCESS_RO, 0x00000000u, 0x0000ffffu},  /* DROP_TAGS */
-    {0x114, WRC_ACCESS_WO, 0x00000000u, 0x0000001fu},  /* COUNT_CLEAR */
+    {0x114, WRC_ACCESS_WO, 0x00000000u, 0x0000003fu},  /* COUNT_CLEAR */
     {0x120, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* SECTOR_COUNT */
     {0x124, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* SYNC_MISS_COUNT */
     {0x128, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* ABORT_COUNT */
@@ -55,9 +55,14 @@ static const reg_entry_t global_table[] = {
     {0x154, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_DROP_COUNT */
     {0x158, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_EXT_LENGTH_COUNT */
     {0x15c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* RP_NOT_REPLAYABLE_COUNT */
-    {0x160, WRC_ACCESS_RO, 0x00000000u, 0x0107ffffu},  /* NS_SNR */
+    {0x160, WRC_ACCESS_RO, 0x00000000u, 0x0337ffffu},  /* NS_SNR */
     {0x164, WRC_ACCESS_RO, 0x00000000u, 0x0001ffffu},  /* NS_BITS */
     {0x168, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* TA_COUNT */
+    {0x16c, WRC_ACCESS_W1C, 0x00000000u, 0x0000000fu}, /* NS_WITHHELD */
+    {0x170, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* NS_WITHHELD_COUNT0 to 3 follow */
+    {0x174, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},
+    {0x178, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},
+    {0x17c, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},
     {0x180, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},  /* NS_MSE0 to NS_MSE7 follow */
     {0x184, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
     {0x188, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
@@ -67,6 +72,7 @@ static const reg_entry_t global_table[] = {
     {0x198, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
     {0x19c, WRC_ACCESS_RO, 0x00000000u, 0x00ffffffu},
     {0x1c0, WRC_ACCESS_RO, 0x00000000u, 0x8000ffffu},  /* TR_LAST_FIT */
+    {0x1c4, WRC_ACCESS_RO, 0x00000000u, 0xffffffffu},  /* NS_RECORDS */
 };
 
 /* zone bank layout, offsets from a bank base */
@@ -110,6 +116,7 @@ static const reg_entry_t bank_table[] = {
     {0xbc, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},
     {0xc0, WRC_ACCESS_RW, 0x38383838u, 0x7f7f7f7fu}, /* NP_VAR0, NP_VAR1 */
     {0xc4, WRC_ACCESS_RW, 0x38383838u, 0x7f7f7f7fu},
+    {0xc8, WRC_ACCESS_RW, 0x00050402u, 0x00ff0707u}, /* NS_GEAR */
 };
 
 #define GLOBAL_COUNT ((int)(sizeof(global_table) / sizeof(global_table[0])))
@@ -152,6 +159,11 @@ struct wrc_regs_model {
   uint32_t ns_bits;
   uint32_t ns_mse[WRC_NS_PATTERNS];
   uint32_t ta_count;
+  uint32_t ns_withheld;
+  uint32_t ns_withheld_count[WRC_ZONES];
+  int ns_written[WRC_ZONES];
+  int ns_records[WRC_ZONES];
+  int ns_epoch[WRC_ZONES];
 };
 
 static const reg_entry_t *find_entry(int addr, int *bank_zone, int *live) {
@@ -272,6 +284,11 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
       return 0;
     case 0x160:
       return m->ns_snr;
+    case 0x16c:
+      return m->ns_withheld;
+    case 0x1c4:
+      return (uint32_t)m->ns_records[0] | (uint32_t)m->ns_records[1] << 8 | (uint32_t)m->ns_records[2] << 16 |
+             (uint32_t)m->ns_records[3] << 24;
     case 0x164:
       return m->ns_bits;
     case 0x168:
@@ -289,6 +306,9 @@ static uint32_t read_value(const wrc_regs_model_t *m, int addr, uint32_t *unknow
       *unknown = e->mask;
       return 0;
     default:
+      if (addr >= 0x170 && addr < 0x180) {
+        return m->ns_withheld_count[(addr - 0x170) >> 2];
+      }
       if (addr >= 0x180 && addr < 0x1a0) {
         return m->ns_mse[(addr - 0x180) >> 2];
       }
@@ -324,7 +344,6 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
   s->fe.ta_hangover = (int)((ta_ctrl >> 16) & 0x3ff);
   uint32_t ns_ctrl = g[0x080 >> 2];
   s->ns.freeze = (int)(ns_ctrl & 1);
-  s->ns.pred_step = (int)((ns_ctrl >> 8) & 7);
   s->ns.var_shift = (int)((ns_ctrl >> 16) & 15);
   s->ns.snr_margin = (int)((ns_ctrl >> 24) & 15);
   s->al_skip = (int)(g[0x024 >> 2] & 0xff);
@@ -388,6 +407,11 @@ void wrc_regs_settings(const wrc_regs_model_t *m, wrc_settings_t *s) {
     }
     eq->tap_shift = (int)(b[0x84 >> 2] & 0x1f);
     eq->target_shift = (int)((b[0x84 >> 2] >> 8) & 0x1f);
+    wrc_ns_gear_t *gear = &s->ns_gear[z];
+    gear->fine_step = (int)(b[0xc8 >> 2] & 7);
+    gear->coarse_step = (int)((b[0xc8 >> 2] >> 8) & 7);
+    gear->coarse = m->ns_records[z] < (int)((b[0xc8 >> 2] >> 16) & 0xff);
+    gear->epoch = m->ns_epoch[z];
   }
 }
 
@@ -466,6 +490,9 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     if (enabled && sec->code == WRC_RES_HIT && m->generation[sec->zone] == sec->generation &&
         copy_zone != sec->zone) {
       apply_record(m, unit, &h->record, sec->zone);
+      if (unit == UNIT_NS && m->ns_records[sec->zone] < 255) {
+        m->ns_records[sec->zone]++;
+      }
     }
     h->waiting = 0;
   }
@@ -474,6 +501,13 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     memcpy(m->live[copy_zone], m->staging[copy_zone], sizeof(m->live[copy_zone]));
     m->generation[copy_zone] = (m->generation[copy_zone] + 1) & 0xff;
     m->pending &= ~(1 << copy_zone);
+
+    /* a copy after a write to the zone's noise registers restarts its gear and epoch */
+    if (m->ns_written[copy_zone]) {
+      m->ns_records[copy_zone] = 0;
+      m->ns_epoch[copy_zone] = (m->ns_epoch[copy_zone] + 1) & 7;
+    }
+    m->ns_written[copy_zone] = 0;
   }
   if (in->sos_pulse) {
     sector_entry_t *sec = &m->sectors[in->sos_seq & 7];
@@ -503,8 +537,13 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     if (zone >= 0) {
       uint32_t *word = &m->staging[zone][(access->addr & 0xff) >> 2];
       *word = ((*word & ~bytes) | data) & e->mask;
+      if ((access->addr & 0xff) >= 0xa0 && (access->addr & 0xff) <= 0xc4) {
+        m->ns_written[zone] = 1;
+      }
     } else if (e->access == WRC_ACCESS_W1S) {
       m->pending |= (int)data;
+    } else if (access->addr == 0x16c) {
+      m->ns_withheld &= ~data;
     } else if (e->access == WRC_ACCESS_W1C) {
       m->irq_raw &= ~data;
     } else if (e->access == WRC_ACCESS_WO) {
@@ -520,6 +559,9 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     if ((count_clear >> i) & 1) {
       m->counter[i] = 0;
     }
+  }
+  if ((count_clear >> 5) & 1) {
+    memset(m->ns_withheld_count, 0, sizeof(m->ns_withheld_count));
   }
 
   /* records and results of this cycle are stored for the next */
@@ -561,8 +603,14 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   m->counter[0] += in->sos_pulse != 0;
   m->counter[4] += (events >> WRC_IRQ_AL_OVERFLOW) & 1;
   m->ta_count += (events >> WRC_IRQ_TA) & 1;
+  if ((events >> WRC_IRQ_NS_WITHHELD) & 1) {
+    m->ns_withheld |= 1u << (in->ns_stat.zone & 3);
+    m->ns_withheld_count[in->ns_stat.zone & 3]++;
+  }
   if (in->ns_stat.valid) {
-    m->ns_snr = ((uint32_t)in->ns_stat.snr & 0xffff) | (uint32_t)(in->ns_stat.seq & 7) << 16 | 1u << 24;
+    m->ns_snr = ((uint32_t)in->ns_stat.snr & 0xffff) | (uint32_t)(in->ns_stat.seq & 7) << 16 |
+                (uint32_t)(in->ns_stat.zone & 3) << 20 | 1u << 24 |
+                (uint32_t)((events >> WRC_IRQ_NS_WITHHELD) & 1) << 25;
     m->ns_bits = (uint32_t)in->ns_stat.bits & 0x1ffff;
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
       m->ns_mse[c] = in->ns_stat.mse[c] & 0xffffff;

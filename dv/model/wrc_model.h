@@ -415,6 +415,7 @@ typedef struct {
   wrc_eq_cfg_t eq;
   wrc_fr_cfg_t fr;
   wrc_ns_coef_t np_zone[WRC_ZONES];
+  wrc_ns_gear_t ns_gear[WRC_ZONES];
   wrc_ns_cfg_t ns;
 } wrc_settings_t;
 
@@ -477,13 +478,14 @@ enum {
   WRC_IRQ_TR_FIT_CLAMP = 23,
   WRC_IRQ_TR_WB_CLAMP,
   WRC_IRQ_EQ_ADAPT_LIMIT,
+  WRC_IRQ_NS_WITHHELD,
   WRC_IRQ_SOURCES
 };
 
 #define WRC_IRQ_TA 20
 #define WRC_IRQ_NS_DONE 21
 #define WRC_IRQ_NS_DISCARD 22
-#define WRC_IRQ_BITS 0x03ffffffu
+#define WRC_IRQ_BITS 0x07ffffffu
 
 /* the sample-path events and records of one cycle */
 typedef struct {
@@ -546,7 +548,10 @@ typedef struct {
   wrc_ns_stat_t stat;
   int evt_done;
   int evt_discard;
+  int evt_withheld;
   int withheld;             /* a record was due and held back; not a port */
+  int fresh;                /* the zone's estimate of an earlier epoch would have withheld it; not a port */
+  int coarse;               /* the sector committed in its zone's coarse gear; not a port */
   int lost;                 /* discarded because a later sector overwrote its slot; not a port */
 } wrc_ns_out_t;
 
@@ -557,7 +562,8 @@ void wrc_ns_free(wrc_ns_model_t *m);
 void wrc_ns_reset(wrc_ns_model_t *m);
 /* one clock: the fr_ word, ns_ beat and pool event of this cycle in, the outputs of this cycle out */
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
-                 const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_cfg_t *cfg, int reset, wrc_ns_out_t *out);
+                 const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg,
+                 int reset, wrc_ns_out_t *out);
 const char *wrc_ns_error(const wrc_ns_model_t *m);
 /* the sample-buffer slot of the sector whose sos word is on fr_ in the next step, or -1 */
 void wrc_ns_slot(wrc_ns_model_t *m, int slot);

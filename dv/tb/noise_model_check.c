@@ -29,6 +29,7 @@ static const double true_sigma[8] = {4.0, 5.0, 6.0, 4.5, 5.5, 7.0, 3.5, 6.5};
 
 static double noise_scale = 1.0;
 static int sector_zone = 1;
+static wrc_ns_gear_t sector_gear = {4, 4, 0, 0};
 
 typedef struct {
   int length;
@@ -109,8 +110,10 @@ static wrc_word_t sector_word(const sector_data_t *d, int seq, int w, int abort)
 static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_coef_t *coef,
                       const wrc_ns_cfg_t *cfg, int abort, wrc_ns_out_t *result) {
   wrc_ns_coef_t zone[WRC_ZONES];
+  wrc_ns_gear_t gear[WRC_ZONES];
   for (int z = 0; z < WRC_ZONES; z++) {
     zone[z] = *coef;
+    gear[z] = sector_gear;
   }
   int cw_words = (d->length + 3) / 4;
   int words = 8 + cw_words + 16;
@@ -121,7 +124,7 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
   int got = 0;
   for (int w = 0; w < words; w++) {
     wrc_word_t word = sector_word(d, seq, w, abort);
-    wrc_ns_step(m, &word, &idle, 0, zone, cfg, 0, &out);
+    wrc_ns_step(m, &word, &idle, 0, zone, gear, cfg, 0, &out);
   }
   int beats = (d->length + 3) / 4;
   for (int n = 0; n < beats + 20; n++) {
@@ -138,7 +141,7 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
         }
       }
     }
-    wrc_ns_step(m, &none, &beat, 0, zone, cfg, 0, &out);
+    wrc_ns_step(m, &none, &beat, 0, zone, gear, cfg, 0, &out);
     if (out.evt_done || out.evt_discard) {
       *result = out;
       got = n - (beats - 1);
@@ -193,7 +196,7 @@ int main(void) {
 
   /* the bit-exact statistics converge from wrong values, fed back as by write-back */
   wrc_ns_model_t *m = wrc_ns_new();
-  wrc_ns_cfg_t cfg = {0, 4, 8, 0};
+  wrc_ns_cfg_t cfg = {0, 8, 0};
   wrc_ns_coef_t coef;
   wrc_ns_coef_t zones[WRC_ZONES];
   for (int c = 0; c < 8; c++) {
@@ -247,6 +250,24 @@ int main(void) {
   check(wrc_ns_error(m) == NULL, "the model accepted every input");
   wrc_ns_free(m);
 
+  /* the gear at the commit picks the step: coarse and fine steps swapped with the gear give one record */
+  static const wrc_ns_gear_t gears[3] = {{2, 5, 1, 0}, {5, 2, 0, 0}, {2, 5, 0, 0}};
+  wrc_ns_coef_t geared[3];
+  make_sector(&d, 4096, 56, 16);
+  for (int g = 0; g < 3; g++) {
+    m = wrc_ns_new();
+    sector_gear = gears[g];
+    run_sector(m, &d, 1, &coef, &cfg, 0, &out);
+    geared[g] = out.wb.coef;
+    check(out.wb.valid && out.coarse == gears[g].coarse, gears[g].coarse ? "a coarse-gear sector sends its record"
+                                                                          : "a fine-gear sector sends its record");
+    wrc_ns_free(m);
+  }
+  check(!memcmp(&geared[0], &geared[1], sizeof(geared[0])) && memcmp(&geared[0], &geared[2], sizeof(geared[0])),
+        "a sector adapts with the coarse step in the coarse gear and with the fine step otherwise");
+  free_sector(&d);
+  sector_gear = (wrc_ns_gear_t){4, 4, 0, 0};
+
   /*
    * Record withholding on a fresh model: the estimate of each zone is tracked
    * here from the reported SNRs by the chapter's rule, and every sector's
@@ -259,41 +280,54 @@ int main(void) {
     int margin;
     int freeze;
     int abort;
+    int epoch;
   } plan[] = {
-      {0, 1.0, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 1.5, 4, 0, 0}, {2, 1.5, 4, 0, 0}, {0, 1.5, 4, 0, 0},
-      {0, 1.5, 4, 0, 0}, {0, 1.0, 4, 0, 0}, {0, 2.0, 0, 0, 0}, {0, 2.0, 4, 1, 0}, {0, 1.0, 4, 0, 1},
-      {0, 2.0, 15, 0, 0}, {0, 2.0, 2, 0, 0}, {0, 1.0, 4, 0, 0}, {2, 1.0, 1, 0, 0}, {0, 1.0, 4, 0, 0},
+      {0, 1.0, 4, 0, 0, 0}, {0, 1.0, 4, 0, 0, 0}, {0, 1.5, 4, 0, 0, 0}, {2, 1.5, 4, 0, 0, 0},
+      {0, 1.5, 4, 0, 0, 0}, {0, 1.5, 4, 0, 0, 0}, {0, 1.0, 4, 0, 0, 0}, {0, 2.0, 0, 0, 0, 0},
+      {0, 2.0, 4, 1, 0, 0}, {0, 1.0, 4, 0, 1, 0}, {0, 2.0, 15, 0, 0, 0}, {0, 2.0, 2, 0, 0, 0},
+      {0, 1.0, 4, 0, 0, 0}, {2, 1.0, 1, 0, 0, 0}, {0, 1.0, 4, 0, 0, 0}, {0, 2.0, 4, 0, 0, 1},
+      {0, 2.0, 4, 0, 0, 1}, {0, 1.0, 4, 0, 0, 1}, {2, 2.0, 4, 0, 0, 3}, {0, 2.0, 4, 0, 0, 1},
+      {0, 1.0, 4, 0, 1, 2}, {0, 2.0, 4, 0, 0, 2},
   };
   int estimate[WRC_ZONES] = {0, 0, 0, 0};
+  int estimate_epoch[WRC_ZONES] = {0, 0, 0, 0};
   int known[WRC_ZONES] = {0, 0, 0, 0};
   int wrong = 0;
   int withheld = 0;
   int sent = 0;
+  int fresh = 0;
   for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
-    wrc_ns_cfg_t rule = {plan[i].freeze, 4, 8, plan[i].margin};
+    wrc_ns_cfg_t rule = {plan[i].freeze, 8, plan[i].margin};
     int z = plan[i].zone;
     noise_scale = plan[i].scale;
     sector_zone = z;
+    sector_gear.epoch = plan[i].epoch;
     make_sector(&d, 2048, 56, 16);
     int delay = run_sector(m, &d, (int)i & 7, &coef, &rule, plan[i].abort, &out);
     int snr = out.stat.snr;
-    int held = !plan[i].abort && !plan[i].freeze && rule.snr_margin != 0 && known[z] &&
-               snr < estimate[z] - 8 * rule.snr_margin;
+    int holds = known[z] && estimate_epoch[z] == plan[i].epoch;
+    int below = rule.snr_margin != 0 && snr < estimate[z] - 8 * rule.snr_margin;
+    int held = !plan[i].abort && !plan[i].freeze && holds && below;
     int record = !plan[i].abort && !plan[i].freeze && !held;
-    int ok = delay == 12 && out.wb.valid == record && out.stat.valid == !plan[i].abort;
-    printf("     sector %u zone %d: snr %d/16 dB, estimate %s%d/16 dB, margin %d, record %s%s\n", i, z, snr,
-           known[z] ? "" : "unknown ", estimate[z], rule.snr_margin,
+    int ok = delay == 12 && out.wb.valid == record && out.stat.valid == !plan[i].abort &&
+             out.evt_withheld == held && (plan[i].abort || out.stat.zone == z);
+    printf("     sector %u zone %d epoch %d: snr %d/16 dB, estimate %s%d/16 dB of epoch %d, margin %d, record %s%s\n",
+           i, z, plan[i].epoch, snr, known[z] ? "" : "unknown ", estimate[z], estimate_epoch[z], rule.snr_margin,
            plan[i].abort ? "none (aborted)" : plan[i].freeze ? "none (frozen)" : held ? "withheld" : "sent",
            ok ? "" : ", model differs");
     wrong += !ok;
     withheld += held;
     sent += record;
+    fresh += record && known[z] && !holds && below;
     if (!plan[i].abort && out.stat.bits > 0) {
-      estimate[z] = known[z] ? estimate[z] + (int)floor((snr - estimate[z]) / 4.0) : snr;
+      estimate[z] = holds ? estimate[z] + (int)floor((snr - estimate[z]) / 4.0) : snr;
+      estimate_epoch[z] = plan[i].epoch;
       known[z] = 1;
     }
     free_sector(&d);
   }
+  sector_gear.epoch = 0;
+  check(fresh >= 1, "a record that an estimate of an earlier epoch would withhold is sent");
   check(wrong == 0 && withheld >= 3 && sent >= 6,
         "records are withheld below the zone's estimate by the margin, and the estimate follows every status");
   check(wrc_ns_error(m) == NULL, "the model accepted every input");
@@ -320,7 +354,8 @@ int main(void) {
   noise_scale = 1.0;
   sector_zone = 0;
   for (int z = 0; z < WRC_ZONES; z++) zones[z] = coef;
-  wrc_ns_cfg_t plain = {0, 4, 8, 0};
+  wrc_ns_cfg_t plain = {0, 8, 0};
+  wrc_ns_gear_t plain_gear[WRC_ZONES] = {{4, 4, 0, 0}, {4, 4, 0, 0}, {4, 4, 0, 0}, {4, 4, 0, 0}};
   for (unsigned i = 0; i < sizeof(overwrite_plan) / sizeof(overwrite_plan[0]); i++) {
     m = wrc_ns_new();
     sector_data_t first;
@@ -335,20 +370,20 @@ int main(void) {
     for (int w = 0; w < total; w++) {
       wrc_word_t word = sector_word(&first, 1, w, 0);
       wrc_ns_slot(m, own);
-      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+      wrc_ns_step(m, &word, &idle, 0, zones, plain_gear, &plain, 0, &out);
     }
     int later_words = overwrite_plan[i].words < 0 ? total : overwrite_plan[i].words;
     for (int w = 0; w < later_words; w++) {
       wrc_word_t word = sector_word(&later, 2, w, 0);
       wrc_ns_slot(m, overwrite_plan[i].slot);
-      wrc_ns_step(m, &word, &idle, 0, zones, &plain, 0, &out);
+      wrc_ns_step(m, &word, &idle, 0, zones, plain_gear, &plain, 0, &out);
     }
     int presented = 0;
     int discarded = 0;
     for (int n = 0; n < 128 + 20; n++) {
       wrc_ns_beat_t beat = {n < 128, 0, n < 128 ? 15 : 0, n == 0, n == 127};
       for (int b = 0; b < 4 && n < 128; b++) beat.dec |= first.bits[4 * n + b + 4] << b;
-      wrc_ns_step(m, &none, &beat, 0, zones, &plain, 0, &out);
+      wrc_ns_step(m, &none, &beat, 0, zones, plain_gear, &plain, 0, &out);
       presented += out.stat.valid;
       discarded += out.evt_discard && !out.stat.valid && !out.wb.valid;
     }
