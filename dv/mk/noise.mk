@@ -71,6 +71,19 @@ $(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,
 $(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
 $(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))
 
+# gear shifting after a rewrite of a zone's noise registers and after reset, withheld records in
+# status, count and interrupt, and the zone's snr estimate restarted by a rewrite
+TESTS += top_ns_gear top_ns_gear_reset top_ns_withheld_status top_ns_epoch
+
+$(eval $(call noise_top_test,top_ns_gear,noise_gear.case,68,+asperities=0 +min_coarse=4 +min_fine=4 +min_regear=1))
+$(eval $(call noise_top_test,top_ns_withheld_status,noise_withheld_status.case,70,+asperities=0 +min_withheld=2))
+$(eval $(call noise_top_test,top_ns_epoch,noise_epoch.case,71,+asperities=0 +min_fresh=1))
+
+.PHONY: test-top_ns_gear_reset
+test-top_ns_gear_reset: $$(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+69 +name=top_ns_gear_reset +case=dv/tests/cases/noise_gear_reset.case \
+		+test=reset +reset_at=2600 +reset_cycles=5 +llr_model=1 +asperities=0 +min_coarse=2 +min_fine=2 +min_regear=1
+
 # a reset in the middle of the read-back and of a replay, with the reset test's own checks
 TESTS += top_ns_replay_reset
 

@@ -95,6 +95,11 @@ static struct {
   long long ns_compared;
   long long ns_mismatches;
   long long ta_events;
+  long long fresh;
+  long long coarse_records;
+  long long fine_records;
+  long long regears;
+  int zone_gear[WRC_ZONES]; /* gear of the zone's last commit: 0 none, 1 fine, 2 coarse */
   wrc_ns_out_t last_report;
 
   /* slots of the sample buffer as the sectors take them, with the replays' flags */
@@ -147,6 +152,10 @@ static struct {
   int expect_none;          /* tag of a sector that must leave nothing, or -1 */
   int min_withheld;         /* records the case must see withheld, or -1 */
   int min_lost;             /* sectors the case must see lose their slot, or -1 */
+  int min_coarse;           /* records made in a coarse gear, or -1 */
+  int min_fine;             /* records made in a fine gear, or -1 */
+  int min_regear;           /* commits in a coarse gear after one in the fine gear of the same zone, or -1 */
+  int min_fresh;            /* records sent because the estimate was of an earlier epoch, or -1 */
 } want;
 
 int wrc_noise_expect_none(int tag) { return want.expect_none >= 0 && tag == want.expect_none; }
@@ -161,11 +170,22 @@ void sp_noise_configure(int llr_model, int converge_zone, int converge_after, in
   want.unfreeze_within = unfreeze_within;
   want.min_withheld = -1;
   want.min_lost = -1;
+  want.min_coarse = -1;
+  want.min_fine = -1;
+  want.min_regear = -1;
+  want.min_fresh = -1;
 }
 
 void sp_noise_expect(int min_withheld, int min_lost) {
   want.min_withheld = min_withheld;
   want.min_lost = min_lost;
+}
+
+void sp_noise_expect_gear(int min_coarse, int min_fine, int min_regear, int min_fresh) {
+  want.min_coarse = min_coarse;
+  want.min_fine = min_fine;
+  want.min_regear = min_regear;
+  want.min_fresh = min_fresh;
 }
 
 void wrc_noise_top_begin(void) {
@@ -458,8 +478,8 @@ static int bus_field(const uint32_t *bus, int lsb, int width, int is_signed) {
 
 /* the rtl's noise-statistics record, report and events of this cycle */
 void sp_noise_results(int wb_valid, int wb_seq, const uint32_t *wb_p1, const uint32_t *wb_p2, const uint32_t *wb_var,
-                      int stat_valid, int stat_seq, int stat_snr, int stat_bits, const uint32_t *stat_mse,
-                      int evt_done, int evt_discard, int evt_ta) {
+                      int stat_valid, int stat_seq, int stat_zone, int stat_snr, int stat_bits,
+                      const uint32_t *stat_mse, int evt_done, int evt_discard, int evt_withheld, int evt_ta) {
   wrc_ns_out_t *o = &nt.rtl;
   memset(o, 0, sizeof(*o));
   o->wb.valid = wb_valid;
@@ -472,10 +492,12 @@ void sp_noise_results(int wb_valid, int wb_seq, const uint32_t *wb_p1, const uin
   }
   o->stat.valid = stat_valid;
   o->stat.seq = stat_seq;
+  o->stat.zone = stat_zone;
   o->stat.snr = wrc_signed((uint32_t)stat_snr, 16);
   o->stat.bits = stat_bits;
   o->evt_done = evt_done;
   o->evt_discard = evt_discard;
+  o->evt_withheld = evt_withheld;
   nt.rtl_evt_ta = evt_ta;
   nt.results_probed = 1;
 }
@@ -507,6 +529,7 @@ static void compare_results(const wrc_ns_out_t *model, const wrc_ns_out_t *rtl, 
   ns_check("stat_valid", -1, model->stat.valid, rtl->stat.valid);
   if (model->stat.valid && rtl->stat.valid) {
     ns_check("stat_seq", -1, model->stat.seq, rtl->stat.seq);
+    ns_check("stat_zone", -1, model->stat.zone, rtl->stat.zone);
     ns_check("stat_snr", -1, model->stat.snr, rtl->stat.snr);
     ns_check("stat_bits", -1, model->stat.bits, rtl->stat.bits);
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
@@ -515,6 +538,7 @@ static void compare_results(const wrc_ns_out_t *model, const wrc_ns_out_t *rtl, 
   }
   ns_check("evt_done", -1, model->evt_done, rtl->evt_done);
   ns_check("evt_discard", -1, model->evt_discard, rtl->evt_discard);
+  ns_check("evt_withheld", -1, model->evt_withheld, rtl->evt_withheld);
   ns_check("evt_ta", -1, model_ta, nt.rtl_evt_ta);
 }
 
@@ -600,9 +624,20 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   wrc_ns_beat_t beat = {nt.ns_valid, nt.ns_dec, nt.ns_keep, nt.ns_first, nt.ns_last};
   wrc_ns_out_t ns_out;
   take_slot(reset, &loop->fr.word);
-  wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, &settings->ns, reset, &ns_out);
+  wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, settings->ns_gear, &settings->ns,
+              reset, &ns_out);
   if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
-    nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = wrc_sb_zone(loop->fr.word.sb);
+    int z = wrc_sb_zone(loop->fr.word.sb);
+    int gear = settings->ns_gear[z].coarse ? 2 : 1;
+    nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = z;
+    nt.regears += nt.zone_gear[z] == 1 && gear == 2;
+    if (nt.zone_gear[z] != gear) {
+      printf("noise gear: cycle %lld, zone %d commits in the %s gear (step %d, epoch %d)\n", (long long)nt.cycle, z,
+             gear == 2 ? "coarse" : "fine",
+             gear == 2 ? settings->ns_gear[z].coarse_step : settings->ns_gear[z].fine_step,
+             settings->ns_gear[z].epoch);
+    }
+    nt.zone_gear[z] = gear;
   }
 
   /*
@@ -645,7 +680,8 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   events->ns = presented.wb;
   events->ns_stat = presented.stat;
   events->events |= (uint32_t)loop->fe.evt_ta << WRC_IRQ_TA | (uint32_t)presented.evt_done << WRC_IRQ_NS_DONE |
-                    (uint32_t)presented.evt_discard << WRC_IRQ_NS_DISCARD;
+                    (uint32_t)presented.evt_discard << WRC_IRQ_NS_DISCARD |
+                    (uint32_t)presented.evt_withheld << WRC_IRQ_NS_WITHHELD;
   if (nt.known && !reset) {
     log_cycle(sp, loop, fe_rtl, vga, offset);
     if (presented.stat.valid && nt.seq_zone[presented.stat.seq & 7] == want.converge_zone) {
@@ -670,6 +706,14 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.discards += presented.evt_discard;
     nt.withheld += presented.withheld;
     nt.lost += presented.lost;
+    nt.fresh += presented.fresh;
+    nt.coarse_records += presented.wb.valid && presented.coarse;
+    nt.fine_records += presented.wb.valid && !presented.coarse;
+    if (presented.fresh) {
+      printf("noise stats: cycle %lld, record of seq %d (zone %d, snr %d/16 dB) sent, its zone's estimate of an earlier "
+             "epoch would have withheld it\n",
+             (long long)nt.cycle, presented.stat.seq, nt.seq_zone[presented.stat.seq & 7], presented.stat.snr);
+    }
     if (presented.lost) {
       printf("noise stats: cycle %lld, a sector lost its slot to a later sector before its decisions arrived, "
              "discarded\n", (long long)nt.cycle);
@@ -1007,6 +1051,26 @@ int wrc_noise_top_end(void) {
     printf("noise stats: %lld sectors lost their slot, the case needs at least %d to exercise the rule\n", nt.lost,
            want.min_lost);
     bad++;
+  }
+  printf("noise gear: %lld records in a coarse gear, %lld in a fine gear, %lld returns to a coarse gear, %lld records "
+         "sent past an estimate of an earlier epoch\n",
+         nt.coarse_records, nt.fine_records, nt.regears, nt.fresh);
+  const struct {
+    int need;
+    long long seen;
+    const char *what;
+  } gear_rules[] = {
+      {want.min_coarse, nt.coarse_records, "records in a coarse gear"},
+      {want.min_fine, nt.fine_records, "records in a fine gear"},
+      {want.min_regear, nt.regears, "returns to a coarse gear"},
+      {want.min_fresh, nt.fresh, "records sent past an estimate of an earlier epoch"},
+  };
+  for (unsigned i = 0; i < sizeof(gear_rules) / sizeof(gear_rules[0]); i++) {
+    if (gear_rules[i].need >= 0 && gear_rules[i].seen < gear_rules[i].need) {
+      printf("noise gear: %lld %s, the case needs at least %d to exercise the rule\n", gear_rules[i].seen,
+             gear_rules[i].what, gear_rules[i].need);
+      bad++;
+    }
   }
   if (want.min_withheld >= 0 && nt.withheld < want.min_withheld) {
     printf("noise stats: %lld records withheld, the case needs at least %d to exercise the rule\n", nt.withheld,

@@ -92,6 +92,12 @@ module tb_top;
     input int min_withheld,
     input int min_lost
   );
+  import "DPI-C" function void sp_noise_expect_gear(
+    input int min_coarse,
+    input int min_fine,
+    input int min_regear,
+    input int min_fresh
+  );
   import "DPI-C" function void sp_noise_probe(
     input int ns_valid,
     input int ns_dec,
@@ -109,11 +115,13 @@ module tb_top;
     input bit [55:0] wb_var,
     input int stat_valid,
     input int stat_seq,
+    input int stat_zone,
     input int stat_snr,
     input int stat_bits,
     input bit [191:0] stat_mse,
     input int evt_done,
     input int evt_discard,
+    input int evt_withheld,
     input int evt_ta
   );
   import "DPI-C" function int sp_regs_list(
@@ -356,6 +364,10 @@ module tb_top;
   int           expect_none = -1;
   int           min_withheld = -1;
   int           min_lost = -1;
+  int           min_coarse = -1;
+  int           min_fine = -1;
+  int           min_regear = -1;
+  int           min_fresh = -1;
 
   initial forever #1 clk = ~clk;
 
@@ -384,8 +396,9 @@ module tb_top;
                      int'(dut.ns_last), int'(dut.ns_tag), int'(dut.evt_pool_exhausted));
       sp_noise_results(int'(dut.wb_ns_valid), int'(dut.wb_ns_seq), dut.wb_ns_p1, dut.wb_ns_p2,
                        dut.wb_ns_var, int'(dut.ns_stat_valid), int'(dut.ns_stat_seq),
-                       int'(dut.ns_stat_snr), int'(dut.ns_stat_bits), dut.ns_stat_mse,
-                       int'(dut.evt_ns_done), int'(dut.evt_ns_discard), int'(dut.evt_ta));
+                       int'(dut.ns_stat_zone), int'(dut.ns_stat_snr), int'(dut.ns_stat_bits),
+                       dut.ns_stat_mse, int'(dut.evt_ns_done), int'(dut.evt_ns_discard),
+                       int'(dut.evt_ns_withheld), int'(dut.evt_ta));
       sp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
                    int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code), int'(dut.fe_valid),
                    int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb), int'(dut.tr_valid),
@@ -566,8 +579,13 @@ module tb_top;
     void'($value$plusargs("expect_none=%d", expect_none));
     void'($value$plusargs("min_withheld=%d", min_withheld));
     void'($value$plusargs("min_lost=%d", min_lost));
+    void'($value$plusargs("min_coarse=%d", min_coarse));
+    void'($value$plusargs("min_fine=%d", min_fine));
+    void'($value$plusargs("min_regear=%d", min_regear));
+    void'($value$plusargs("min_fresh=%d", min_fresh));
     sp_noise_configure(llr_model, converge_zone, converge_after, asperities, unfreeze_within, expect_none);
     sp_noise_expect(min_withheld, min_lost);
+    sp_noise_expect_gear(min_coarse, min_fine, min_regear, min_fresh);
     sp_channel_defaults();
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
