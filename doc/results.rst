@@ -479,26 +479,50 @@ out.
      - raw BER
      - LLR mutual information (bit/bit)
    * - no asperities
-     - 6.46e-4
+     - 6.34e-4
      - 0.9972
    * - asperities, detection off
-     - 2.15e-2
-     - 0.8585
+     - 1.28e-2
+     - 0.9069
    * - asperities, detection on
-     - 5.81e-3
+     - 5.79e-3
      - 0.9867
 
-Detection lowers the BER of the channel with asperities from 2.15e-2 to
-5.81e-3 and raises the mutual information from 0.8585 to 0.9867 bit/bit,
-against 6.46e-4 and 0.9972 without asperities. The requirements set no
-target for this loss. The LLR mutual information with the noise statistics
-was not compared with the model.
+Detection lowers the BER of the channel with asperities from 1.28e-2 to
+5.79e-3 and raises the mutual information from 0.9069 to 0.9867 bit/bit,
+against 6.34e-4 and 0.9972 without asperities. The requirements set no
+target for this loss. Every sector was found in the three runs. The timing
+loop counted 3 cycle slips with detection off and none in the other two
+runs. The runs leave the noise write-back off, so the noise statistics
+do not change their LLRs. They were made on the design before the per-zone
+noise gears, whose front end, timing unit, equalizer and detector are those
+of the final revision. An earlier revision, before the noise statistics read
+their samples back and before the engine's output pick was corrected,
+measured 6.46e-4, 2.15e-2 and 5.81e-3 (0.9972, 0.8585 and 0.9867 bit/bit).
+The cause of the lower BER with detection off was not investigated. The LLR
+mutual information with the noise statistics was not compared with the
+model.
 
-Both runs were made on the revision before the noise statistics read their
-samples back from the sample buffer, before record withholding and before
-the engine's output pick was corrected, and they were not repeated. The
-read-back gives the statistics the same samples, but withholding and the
-corrected pick can change single records and LLRs.
+``make target-ta-threshold`` measures on the bit-exact sample-path model,
+without the design, which asperities the detector finds at its reset
+threshold of 448 on the reference channel at 18.2 dB. The front-end chapter
+(Thermal-asperity detection) gives the sweep.
+
+.. list-table:: target-ta-threshold, seeds 11 and 12, 504 asperities of each amplitude and sign
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - largest baseline of data (50 sectors of 36,864 bits)
+     - 380, a window with 15 equal bits of 16 while the VGA code was 70
+   * - largest baseline over a run of 13 or more equal bits
+     - 354
+   * - smallest amplitude with every asperity detected
+     - 2.2 saturation levels positive, 2.15 negative
+   * - amplitude with half of the asperities detected
+     - 1.65 positive, 1.55 negative
+   * - detections without an asperity
+     - none
 
 ``make target-ns-converge-far`` starts zone 1 from predictors far from
 where they settle and reads 46 sectors of 36,864 bits at 18.2 dB. On the

@@ -142,11 +142,25 @@ model, so every read of a live noise-predictor field, NS_SNR, NS_BITS,
 NS_MSE, TA_COUNT and the interrupt bits TA, NS_DONE and NS_DISCARD is
 checked.
 
-The model keeps the running SNR estimate of each zone and withholds a record
-as the chapter's section Record withholding states. It decides when the
-status is presented, so the order of statuses alone fixes each decision. A
-case can require a number of withheld records (``+min_withheld``), so that a
-test written for the rule keeps exercising it.
+The model keeps the running SNR estimate of each zone with the epoch of the
+sectors that formed it, and withholds a record as the chapter's section
+Record withholding states. It decides when the status is presented, so the
+order of statuses alone fixes each decision. The report's zone and
+``evt_ns_withheld`` are compared with the rest of the status. A sector takes
+its predictor step and its epoch from the gear and epoch that the register
+model gives its zone in the cycle of its SOS word on ``fr_*``. The register
+model counts the records applied to each zone, restarts a zone at a copy
+after a write to its noise-predictor or variance registers, and keeps
+NS_WITHHELD, the four counts, NS_RECORDS and the new fields of NS_SNR as the
+interface specification states, so every read of them is checked.
+
+A case can require a number of withheld records (``+min_withheld``), of
+records made in a coarse and in a fine gear (``+min_coarse``,
+``+min_fine``), of sectors that commit in a coarse gear after one of the same
+zone committed in the fine gear (``+min_regear``), and of records sent
+because the zone's estimate was of an earlier epoch although it would have
+withheld them (``+min_fresh``), so that a test written for a rule keeps
+exercising it.
 
 The model also gives every sector the slot that the sample buffer gives it at
 its SOS word. It keeps its own slot table by the rules of the interface
@@ -590,6 +604,44 @@ units outside the sample path.
        predictor fields of both zones polled
      - Noise statistics, Record withholding
      - see Status
+   * - ``top_ns_gear``
+     - zones 1 and 2 with 2,048-bit sectors, zone 1 with two coarse records at
+       step 6 and the fine step 1, zone 2 with the reset gears; a rewrite of
+       a zone 1 predictor in the staging bank in mid-run and a later copy of
+       a tap alone: every record against the model (which takes the step
+       from the zone's gear), at least four records in each gear and one
+       return to the coarse gear, NS_RECORDS, ZONE_GEN and the live NS_GEAR
+       and predictor fields polled, NS_RECORDS taking at least four values
+     - Noise statistics, Gear shifting; Register banks and write-back, Noise
+       gear and epoch
+     - see Status
+   * - ``top_ns_gear_reset``
+     - ten sectors of zone 3 with one coarse record at step 5 and the fine
+       step 3, a reset in the fifth sector and the settings written again:
+       the zone returns to its coarse gear after the reset (the case requires
+       it), records, reports and NS_RECORDS against the model
+     - Noise statistics, Gear shifting and Reset
+     - see Status
+   * - ``top_ns_withheld_status``
+     - the sequence of ``top_ns_withhold`` on another seed with NS_WITHHELD
+       unmasked: NS_WITHHELD, NS_WITHHELD_COUNT0 and 2, NS_SNR (ZONE and
+       WITHHELD), IRQ_RAW, IRQ_STATUS and NS_RECORDS polled and ``irq``
+       compared, the zone's sticky bit, the interrupt bit and the counts
+       cleared by software while records are withheld, at least two records
+       withheld, NS_WITHHELD and its count taking two values or more
+     - interface specification, Status registers; Noise statistics, Record
+       withholding
+     - see Status
+   * - ``top_ns_epoch``
+     - zone 0 is copied to the ill-fitting target together with a rewrite of
+       one of its predictors while zone 2 keeps the reference, and the
+       reference is copied back later without a noise write: every record
+       sent or withheld as the model's zone estimates and epochs decide, at
+       least one record sent that the estimate of the old epoch would have
+       withheld
+     - Noise statistics, Record withholding; Register banks and write-back,
+       Noise gear and epoch
+     - see Status
    * - ``top_ns_replay``
      - eight 4,096-bit sectors in zones 0 and 1 with the noise write-back on,
        each replayed once, with extrinsic gaps, 5 % line stalls with bursts
@@ -668,6 +720,12 @@ units outside the sample path.
        one is read normally
      - Front end, Thermal-asperity detection; Framer
      - passes
+
+``make target-ta-threshold`` runs the bit-exact sample-path model without the
+design on the reference channel (``dv/targets/ta_sweep.c``). It records the
+largest baseline of data for each longest run of equal bits under the 16
+samples, and the detection of asperities of each amplitude and sign at the
+reset threshold. The front-end chapter gives its figures.
 
 Running the tests
 -----------------
@@ -1069,6 +1127,19 @@ kept its own ring, with the model of that time. The noise-statistics
 comparison was shown to fail when the model lacked the record withholding
 that the design had, and the case guards (``+min_withheld``, ``+min_lost``,
 ``expect_reuse``) fail when a case asks for one event more than it produces.
+
+The models were changed for register map version 3 from the chapters alone
+(per-zone gears, the zone epoch, withheld records in status, count and
+interrupt). ``noise_model`` checks that the gear at the commit picks the
+step and that a record the estimate of an earlier epoch would withhold is
+sent. ``top_ns_gear``, ``top_ns_gear_reset``, ``top_ns_withheld_status`` and
+``top_ns_epoch`` were first run on the design before the change, with the
+report's zone and the withheld event tied to 0 in a copy of the testbench
+because that design has neither net, and each failed on the behaviour it was
+written for: the first record of zone 1 (step 6) and of zone 3 (step 5)
+differ from the design's fixed step, NS_RECORDS, NS_GEAR and NS_WITHHELD
+answer with PSLVERR, IRQ_RAW lacks NS_WITHHELD and NS_SNR its new fields, and
+the design withholds the first record of the new epoch that the model sends.
 
 Open points
 -----------
