@@ -472,7 +472,7 @@ from the seed), once with detection off and once with it on (TA_CTRL reset
 fields with EN set), and once without asperities. The first codeword is left
 out.
 
-.. list-table:: target-ta-ber, seed 13, 54 codewords
+.. list-table:: target-ta-ber, seed 13, codewords 2 to 55
    :header-rows: 1
 
    * - channel and setting
@@ -491,9 +491,12 @@ out.
 Detection lowers the BER of the channel with asperities from 1.28e-2 to
 5.79e-3 and raises the mutual information from 0.9069 to 0.9867 bit/bit,
 against 6.34e-4 and 0.9972 without asperities. The requirements set no
-target for this loss. Every sector was found in the three runs. The timing
-loop counted 3 cycle slips with detection off and none in the other two
-runs. The runs leave the noise write-back off, so the noise statistics
+target for this loss. With detection on, one sector found no sync mark, so
+that BER counts 53 codewords. Which sector it was and why were not
+investigated (an asperity late in a codeword, whose hangover reaches the next
+preamble, is one candidate). Every sector was found in the other two runs,
+and the timing loop counted 3 cycle slips with detection off and none in the
+other two runs. The runs leave the noise write-back off, so the noise statistics
 do not change their LLRs. They were made on the design before the per-zone
 noise gears, whose front end, timing unit, equalizer and detector are those
 of the final revision. An earlier revision, before the noise statistics read
