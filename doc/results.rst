@@ -491,10 +491,12 @@ out.
 Detection lowers the BER of the channel with asperities from 1.28e-2 to
 5.79e-3 and raises the mutual information from 0.9069 to 0.9867 bit/bit,
 against 6.34e-4 and 0.9972 without asperities. The requirements set no
-target for this loss. With detection on, one sector found no sync mark, so
-that BER counts 53 codewords. Which sector it was and why were not
-investigated (an asperity late in a codeword, whose hangover reaches the next
-preamble, is one candidate). Every sector was found in the other two runs,
+target for this loss. With detection on, sector 48 found no sync mark, so
+that BER counts 53 codewords. The asperity of sector 47 starts at codeword
+bit 36,732, 132 bits before the codeword ends and about 260 bits before the
+preamble of sector 48, so the detection and its hangover of 64 words reach
+that preamble. The cause was read from a verbose rerun of the same command
+and not traced further in the design. Every sector was found in the other two runs,
 and the timing loop counted 3 cycle slips with detection off and none in the
 other two runs. The runs leave the noise write-back off, so the noise statistics
 do not change their LLRs. They were made on the design before the per-zone
