@@ -71,6 +71,19 @@ $(eval $(call noise_top_test,top_ns_replay_discard,noise_replay_discard.case,64,
 $(eval $(call noise_top_test,top_ns_replay_freeze,noise_replay_freeze.case,65,+ldpc_seed=65 +asperities=0 +stall=5 +rstall=30 +rstall_burst=200))
 $(eval $(call noise_top_test,top_ns_withhold,noise_withhold.case,66,+asperities=0 +min_withheld=2))
 
+# gear shifting after a rewrite of a zone's noise registers and after reset, withheld records in
+# status, count and interrupt, and the zone's snr estimate restarted by a rewrite
+TESTS += top_ns_gear top_ns_gear_reset top_ns_withheld_status top_ns_epoch
+
+$(eval $(call noise_top_test,top_ns_gear,noise_gear.case,68,+asperities=0 +min_coarse=4 +min_fine=4 +min_regear=1))
+$(eval $(call noise_top_test,top_ns_withheld_status,noise_withheld_status.case,70,+asperities=0 +min_withheld=2))
+$(eval $(call noise_top_test,top_ns_epoch,noise_epoch.case,71,+asperities=0 +min_fresh=1))
+
+.PHONY: test-top_ns_gear_reset
+test-top_ns_gear_reset: $$(SP_TOP_BIN)
+	$(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+69 +name=top_ns_gear_reset +case=dv/tests/cases/noise_gear_reset.case \
+		+test=reset +reset_at=2600 +reset_cycles=5 +llr_model=1 +asperities=0 +min_coarse=2 +min_fine=2 +min_regear=1
+
 # a reset in the middle of the read-back and of a replay, with the reset test's own checks
 TESTS += top_ns_replay_reset
 
@@ -85,7 +98,7 @@ DET_DOUBLE_C += dv/model/noise_double.c
 DET_TOP_C += dv/model/noise_double.c
 
 # measurements outside make test
-.PHONY: target-ns-ber target-ta-ber target-ns-converge-far
+.PHONY: target-ns-ber target-ta-ber target-ns-converge-far target-ta-threshold
 
 # convergence from predictors far from where they settle, 46 sectors of 36,864 bits
 target-ns-converge-far: $$(SP_TOP_BIN)
@@ -97,3 +110,16 @@ target-ns-ber: det-top det-double
 
 target-ta-ber: det-top det-double
 	BUILD=$(BUILD) bash dv/targets/noise_targets.sh asperity
+
+# detection of asperities of each amplitude at the reset threshold, and the largest baseline of data,
+# on the bit-exact sample-path model over the reference channel
+TA_AMPLITUDES ?= $(shell awk 'BEGIN { for (a = 100; a <= 260; a += 5) printf " %.2f %.2f", a / 100, -a / 100 }')
+TA_SWEEP_C := dv/targets/ta_sweep.c dv/model/channel.c dv/model/afe.c dv/model/sample_path_fe.c \
+	dv/model/sample_path_al.c dv/model/sample_path_eq.c dv/model/sample_path_fr.c dv/model/sample_path_tr.c \
+	dv/model/sample_path_regs.c dv/model/sample_path.c dv/model/sample_path_ta.c dv/model/double_chain.c \
+	dv/model/double_design.c dv/model/double_sova.c dv/model/metrics.c dv/model/noise_double.c
+
+target-ta-threshold:
+	@mkdir -p $(BUILD)/noise
+	$(CC) -O2 -Wall -Wextra -std=gnu11 -Idv/model -o $(BUILD)/noise/ta_sweep $(TA_SWEEP_C) -lm
+	$(BUILD)/noise/ta_sweep $(TA_AMPLITUDES) | tee $(BUILD)/noise/ta_threshold.log; exit $${PIPESTATUS[0]}
