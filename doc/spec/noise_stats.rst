@@ -20,7 +20,8 @@ arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor),
 The unit is split into ``wrc_noise_stats`` (sector capture, queue, read-back,
 staging and beat sequencing), ``wrc_noise_stats_bits`` (the per-bit pipeline and
 the block sums), ``wrc_noise_stats_update`` (block updates, results and
-report) and ``wrc_noise_stats_log`` (the logarithm below).
+report), ``wrc_noise_stats_estimate`` (the zone SNR estimates and record
+withholding) and ``wrc_noise_stats_log`` (the logarithm below).
 
 Ports
 -----
