@@ -239,6 +239,10 @@ the model in the same cycle as the design. The interrupt line is compared
 whenever the unmasked status holds only bits that the model predicts (the
 detector and extrinsic sources are outside the sample path).
 
+Polls are issued only while no timed transfer waits in the queue, so a case
+that needs a register's values between its timed writes must finish those
+writes first.
+
 A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
 words are delivered with ``adc_valid`` low, which raises the erasure as an
 asperity would) and a register that must read one value from 600 cycles
@@ -560,7 +564,8 @@ units outside the sample path.
      - passes
    * - ``top_ns_converge``
      - 26 sectors of 36,864 bits in zone 1 at 18.2 dB from ``p1 = p2 = 0``
-       and wrong variance codes, noise write-back on, a sink that is always
+       and wrong variance codes with the reset gears, noise write-back on, a
+       sink that is always
        ready: every record from the 20th sector on within 8 predictor and 2
        variance codes of the settled values (mean of the records after the
        20th, a withheld record listed and not judged), the double-precision
@@ -623,12 +628,13 @@ units outside the sample path.
      - Noise statistics, Gear shifting and Reset
      - see Status
    * - ``top_ns_withheld_status``
-     - the sequence of ``top_ns_withhold`` on another seed with NS_WITHHELD
-       unmasked: NS_WITHHELD, NS_WITHHELD_COUNT0 and 2, NS_SNR (ZONE and
-       WITHHELD), IRQ_RAW, IRQ_STATUS and NS_RECORDS polled and ``irq``
-       compared, the zone's sticky bit, the interrupt bit and the counts
-       cleared by software while records are withheld, at least two records
-       withheld, NS_WITHHELD and its count taking two values or more
+     - zone 0 copied to the ill-fitting target as in ``top_ns_withhold``, on
+       another seed, with NS_WITHHELD unmasked: the zone's sticky bit, the
+       interrupt bit and the counts cleared by software between the two
+       withheld records, then NS_WITHHELD, NS_WITHHELD_COUNT0 and 2, NS_SNR
+       (ZONE and WITHHELD), IRQ_RAW, IRQ_STATUS and NS_RECORDS polled and
+       ``irq`` compared; at least two records withheld, NS_WITHHELD and its
+       count taking two values or more
      - interface specification, Status registers; Noise statistics, Record
        withholding
      - see Status
@@ -1140,6 +1146,28 @@ written for: the first record of zone 1 (step 6) and of zone 3 (step 5)
 differ from the design's fixed step, NS_RECORDS, NS_GEAR and NS_WITHHELD
 answer with PSLVERR, IRQ_RAW lacks NS_WITHHELD and NS_SNR its new fields, and
 the design withholds the first record of the new epoch that the model sends.
+
+On the design with the gears, the epoch and the withheld status, the four
+new tests pass with every record, report, event and register equal to the
+model, and so do ``noise_model``, ``top_ns_status``, ``top_ns_freeze``,
+``top_ns_discard``, ``top_ns_withhold``, ``top_ns_replay``,
+``top_ns_slot_lock``, ``top_ns_slot_taken``, ``top_ns_replay_discard``,
+``top_ns_replay_freeze``, ``top_ns_replay_reset``, the three asperity tests,
+``top_sova_far_predictors``, ``top_zone_race`` and ``top_reset``. The case
+guards were met: ``top_ns_gear`` made 8 records in a coarse gear and 7 in a
+fine one with one return to the coarse gear, ``top_ns_gear_reset`` returned
+to the coarse gear after the reset, ``top_ns_epoch`` sent one record that the
+old estimate would have withheld, and in ``top_ns_withheld_status``
+NS_WITHHELD and the count of zone 0 took two values each.
+``top_ns_converge`` still fails its convergence figure. The design and the
+model agree on every record, report, register and LLR beat of the run, and
+the records are within the tolerance from the 21st sector on, while the
+chapter states the 20th, whose record is 13.6 predictor codes from the
+settled values. The first two sectors of that run report -0.12 dB, so two of
+the six coarse records adapt on decisions that are about one quarter wrong.
+``top_registers`` now fails, because its sweep of the longer register map
+runs into the first sector of the case. Every register field of the sweep
+equals the model, and the sector outcome is what fails.
 
 Open points
 -----------
