@@ -139,8 +139,8 @@ Results
    * - noise statistics from far-off predictors
      - within the noise-statistics chapter's tolerance from the 39th sector,
        every beat equal to the detector model
-     - within from the 39th sector, 0 of 423,936 LLR and decision beats
-       differ
+     - within from the 39th sector with the reset gears, 0 of 423,936 LLR
+       and decision beats differ
      - ``target-ns-converge-far``
      - met
    * - replay within 1.8 sector times
@@ -530,11 +530,21 @@ threshold of 448 on the reference channel at 18.2 dB. The front-end chapter
      - none
 
 ``make target-ns-converge-far`` starts zone 1 from predictors far from
-where they settle and reads 46 sectors of 36,864 bits at 18.2 dB. On the
-final revision every record from the 39th sector on is within 8 predictor
-and 2 variance codes of the run's settled values, as the noise-statistics
-chapter states, and all 423,936 LLR beats and decision beats equal the
-detector model. Before the engine's correction three LLR beats differed.
+where they settle and reads 46 sectors of 36,864 bits at 18.2 dB with the
+reset gears (5 coarse records at step 4, then step 2). On the design with
+the per-zone gears every record from the 39th sector on is within 8
+predictor and 2 variance codes of the run's settled values, as the
+noise-statistics chapter states (the worst from the 39th on is 7.0
+predictor codes), the 22nd sector slips and its record is withheld, and all
+423,936 LLR beats and decision beats and all 431,891 noise-statistics
+fields equal the models. Before the engine's correction three LLR beats
+differed.
+
+``make test-top_ns_converge`` runs the start from ``p1 = p2 = 0`` of the
+same chapter and still misses its figure by one sector on that design: the
+record of the 20th sector is 13.6 predictor codes from the settled values
+and every record from the 21st on is within the tolerance, while the design
+and the model agree on every record. It stays in the known-issues list.
 
 Synthesis and timing
 --------------------
