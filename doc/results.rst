@@ -132,8 +132,9 @@ Results
      - met
    * - first-pass raw BER with noise statistics
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - BER 1e-3 at 17.095 dB, model at 17.057 dB, gap 0.038 dB (2.03 x 10^6
-       bits a point after 12 codewords of adaptation)
+     - BER 1e-3 at 17.440 dB, model at 17.421 dB, gap 0.019 dB (2.03 x 10^6
+       bits a point after 12 codewords of adaptation, design with the
+       per-zone gears)
      - ``target-ns-ber``
      - met
    * - noise statistics from far-off predictors
@@ -428,7 +429,7 @@ earlier codeword (``dv/model/noise_double.c``) and uses them as real numbers.
 The accuracy target of the requirements is applied to the adapted pair. The
 figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
 
-.. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12
+.. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12, design with the per-zone gears
    :header-rows: 1
 
    * - SNR (dB)
@@ -437,33 +438,39 @@ figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
      - model raw BER, noise statistics on
      - model raw BER, off
    * - 16.5
-     - 1.96e-2
-     - 2.30e-2
-     - 1.96e-2
-     - 2.30e-2
+     - 2.89e-2
+     - 3.21e-2
+     - 2.89e-2
+     - 3.20e-2
    * - 17
-     - 1.13e-3
-     - 3.61e-3
-     - 1.08e-3
-     - 3.55e-3
+     - 2.80e-2
+     - 3.02e-2
+     - 1.90e-2
+     - 2.13e-2
    * - 17.5
-     - 5.89e-4
-     - 2.17e-3
-     - 5.69e-4
-     - 2.16e-3
+     - 6.34e-4
+     - 2.21e-3
+     - 5.77e-4
+     - 2.15e-3
    * - 18
-     - 2.96e-4
-     - 1.26e-3
      - 2.91e-4
-     - 1.23e-3
+     - 1.25e-3
+     - 3.08e-4
+     - 1.22e-3
 
-
-The RTL reaches BER 1e-3 at 17.095 dB with the noise statistics and the
-double-precision model at 17.057 dB, 0.038 dB apart, so the accuracy target
+The RTL reaches BER 1e-3 at 17.440 dB with the noise statistics and the
+double-precision model at 17.421 dB, 0.019 dB apart, so the accuracy target
 is met with adaptation. Without the noise statistics neither side reaches
 1e-3 within this sweep. ``target-ber`` puts that point at 18.18 dB, so the
-adaptation gains about 1.1 dB. At 16.5 dB both sides slip (345 cycle slips
-in the RTL run with adaptation), which sets that point.
+adaptation gains about 0.7 dB. At 16.5 dB and 17 dB the tracking loop slips
+on both sides (352 slip events at 17 dB in the RTL runs, 341 in three
+sectors in the model), and the slips set the BER of those points,
+so the crossing is interpolated between a point set by slips and one set by
+the detector. The double model, which has no gears, slips 341 times at 17 dB
+with and without its noise estimate, and the RTL slips 352 times
+with the noise write-back off, so the slips do not come from the gears. An
+earlier revision measured 17.095 dB against 17.057 dB with no slip at 17 dB.
+Which change since then moved the slips to 17 dB was not investigated.
 
 ``make target-ta-ber`` runs ``wrc_top`` on 55 codewords of 36,864 bits at
 18.5 dB (seed 13), with one asperity in every codeword from the second on
