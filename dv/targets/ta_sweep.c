@@ -14,7 +14,7 @@
 #define RUN_MAX 20
 
 /* register map, from the software header */
-#define REG_CTRL_LENGTH 0x050
+#define REG_CODEWORD_LENGTH 0x050
 #define REG_ZONE_UPDATE 0x00c
 #define REG_TA_CTRL 0x084
 #define REG_STAGING0 0x400
@@ -141,7 +141,7 @@ static int run(double amplitude, int seed, const wrc_dchain_cfg_t *design, resul
   }
 
   wrc_regs_model_t *regs = wrc_regs_new();
-  write_reg(regs, REG_CTRL_LENGTH, LENGTH);
+  write_reg(regs, REG_CODEWORD_LENGTH, LENGTH);
   for (int j = 0; j < WRC_DM_TAPS; j++) {
     write_reg(regs, REG_STAGING0 + ZONE_TAP(j), (uint32_t)design->taps[j] & 0xfff);
   }
