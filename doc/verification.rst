@@ -555,9 +555,10 @@ units outside the sample path.
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
        known predictor, and the bit-exact statistics settling next to it
-       from wrong starting values; aborted and frozen sectors; record
-       withholding over 15 sectors in two zones with the noise raised and
-       lowered, against zone estimates tracked in the check itself; a sector
+       from wrong starting values; aborted and frozen sectors; the step of
+       the coarse and the fine gear; record withholding over 22 sectors in
+       two zones with the noise raised and lowered and the epoch changed,
+       against zone estimates and epochs tracked in the check itself; a sector
        whose slot a later sector has written up to the word before, up to and
        past the word its first beat needs, or in another slot
      - Noise statistics chapter, as written in the model
