@@ -132,10 +132,11 @@ Results
      - met
    * - first-pass raw BER with noise statistics
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - BER 1e-3 at 17.440 dB, model at 17.421 dB, gap 0.019 dB (2.03 x 10^6
-       bits a point after 12 codewords of adaptation, design with the
-       per-zone gears)
-     - ``target-ns-ber``
+     - BER 1e-3 at 17.247 dB, model at 17.237 dB, gap 0.010 dB, over five
+       points (17.440 and 17.421 dB over the four points of one run);
+       2.03 x 10^6 bits a point after 12 codewords of adaptation, design
+       with the per-zone gears
+     - ``target-ns-ber``, ``target-ns-ber SNRS="17.25"``
      - met
    * - noise statistics from far-off predictors
      - within the noise-statistics chapter's tolerance from the 39th sector,
@@ -427,7 +428,9 @@ zone has adapted. The double-precision model estimates the predictors and
 variances of each pattern by least squares from the decisions of every
 earlier codeword (``dv/model/noise_double.c``) and uses them as real numbers.
 The accuracy target of the requirements is applied to the adapted pair. The
-figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
+figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"`` and
+``make target-ns-ber SNRS="17.25"``, both run with the processes held to two
+cores.
 
 .. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12, design with the per-zone gears
    :header-rows: 1
@@ -447,6 +450,11 @@ figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
      - 3.02e-2
      - 1.90e-2
      - 2.13e-2
+   * - 17.25
+     - 9.67e-4
+     - 2.94e-3
+     - 8.45e-4
+     - 2.85e-3
    * - 17.5
      - 6.34e-4
      - 2.21e-3
@@ -458,19 +466,24 @@ figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
      - 3.08e-4
      - 1.22e-3
 
-The RTL reaches BER 1e-3 at 17.440 dB with the noise statistics and the
-double-precision model at 17.421 dB, 0.019 dB apart, so the accuracy target
-is met with adaptation. Without the noise statistics neither side reaches
-1e-3 within this sweep. ``target-ber`` puts that point at 18.18 dB, so the
-adaptation gains about 0.7 dB. At 16.5 dB and 17 dB the tracking loop slips
-on both sides (352 slip events at 17 dB in the RTL runs, 341 in three
-sectors in the model), and the slips set the BER of those points,
-so the crossing is interpolated between a point set by slips and one set by
-the detector. The double model, which has no gears, slips 341 times at 17 dB
-with and without its noise estimate, and the RTL slips 352 times
-with the noise write-back off, so the slips do not come from the gears. An
-earlier revision measured 17.095 dB against 17.057 dB with no slip at 17 dB.
-Which change since then moved the slips to 17 dB was not investigated.
+``make target-ns-ber SNRS="16.5 17 17.5 18"`` puts BER 1e-3 at 17.440 dB for
+the RTL with the noise statistics and at 17.421 dB for the double-precision
+model, 0.019 dB apart. At 16.5 dB and 17 dB the tracking loop slips on both
+sides (352 slip events at 17 dB in the RTL runs, 341 in three sectors in the
+model), and the slips set the BER of those points, so that crossing is
+interpolated between a point set by slips and one set by the detector. The
+point at 17.25 dB was then run alone (``make target-ns-ber SNRS="17.25"``,
+which by itself brackets nothing and so ends with FAIL), and the script's
+interpolation over all five points gives 17.247 dB for the RTL and 17.237 dB
+for the model, 0.010 dB apart. The accuracy target is met with adaptation
+either way. At 17.25 dB the RTL counted 10 slip events and the model none.
+Without the noise statistics neither side reaches 1e-3 within the sweep.
+``target-ber`` puts that point at 18.18 dB, so the adaptation gains about
+0.9 dB. The double model, which has no gears, slips 341 times at 17 dB with
+and without its noise estimate, and the RTL slips 352 times with the noise
+write-back off, so the slips do not come from the gears. An earlier revision
+measured 17.095 dB against 17.057 dB with no slip at 17 dB. Which change
+since then moved the slips to 17 dB was not investigated.
 
 ``make target-ta-ber`` runs ``wrc_top`` on 55 codewords of 36,864 bits at
 18.5 dB (seed 13), with one asperity in every codeword from the second on
