@@ -132,15 +132,17 @@ Results
      - met
    * - first-pass raw BER with noise statistics
      - within 0.25 dB SNR of the double model at BER 1e-3
-     - BER 1e-3 at 17.095 dB, model at 17.057 dB, gap 0.038 dB (2.03 x 10^6
-       bits a point after 12 codewords of adaptation)
-     - ``target-ns-ber``
+     - BER 1e-3 at 17.247 dB, model at 17.237 dB, gap 0.010 dB, over five
+       points (17.440 and 17.421 dB over the four points of one run);
+       2.03 x 10^6 bits a point after 12 codewords of adaptation, design
+       with the per-zone gears
+     - ``target-ns-ber``, ``target-ns-ber SNRS="17.25"``
      - met
    * - noise statistics from far-off predictors
      - within the noise-statistics chapter's tolerance from the 39th sector,
        every beat equal to the detector model
-     - within from the 39th sector, 0 of 423,936 LLR and decision beats
-       differ
+     - within from the 39th sector with the reset gears, 0 of 423,936 LLR
+       and decision beats differ
      - ``target-ns-converge-far``
      - met
    * - replay within 1.8 sector times
@@ -469,9 +471,11 @@ zone has adapted. The double-precision model estimates the predictors and
 variances of each pattern by least squares from the decisions of every
 earlier codeword (``dv/model/noise_double.c``) and uses them as real numbers.
 The accuracy target of the requirements is applied to the adapted pair. The
-figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
+figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"`` and
+``make target-ns-ber SNRS="17.25"``, both run with the processes held to two
+cores.
 
-.. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12
+.. list-table:: target-ns-ber, seed 11, 55 codewords a point after 12, design with the per-zone gears
    :header-rows: 1
 
    * - SNR (dB)
@@ -480,33 +484,49 @@ figures below come from ``make target-ns-ber SNRS="16.5 17 17.5 18"``.
      - model raw BER, noise statistics on
      - model raw BER, off
    * - 16.5
-     - 1.96e-2
-     - 2.30e-2
-     - 1.96e-2
-     - 2.30e-2
+     - 2.89e-2
+     - 3.21e-2
+     - 2.89e-2
+     - 3.20e-2
    * - 17
-     - 1.13e-3
-     - 3.61e-3
-     - 1.08e-3
-     - 3.55e-3
+     - 2.80e-2
+     - 3.02e-2
+     - 1.90e-2
+     - 2.13e-2
+   * - 17.25
+     - 9.67e-4
+     - 2.94e-3
+     - 8.45e-4
+     - 2.85e-3
    * - 17.5
-     - 5.89e-4
-     - 2.17e-3
-     - 5.69e-4
-     - 2.16e-3
+     - 6.34e-4
+     - 2.21e-3
+     - 5.77e-4
+     - 2.15e-3
    * - 18
-     - 2.96e-4
-     - 1.26e-3
      - 2.91e-4
-     - 1.23e-3
+     - 1.25e-3
+     - 3.08e-4
+     - 1.22e-3
 
-
-The RTL reaches BER 1e-3 at 17.095 dB with the noise statistics and the
-double-precision model at 17.057 dB, 0.038 dB apart, so the accuracy target
-is met with adaptation. Without the noise statistics neither side reaches
-1e-3 within this sweep. ``target-ber`` puts that point at 18.18 dB, so the
-adaptation gains about 1.1 dB. At 16.5 dB both sides slip (345 cycle slips
-in the RTL run with adaptation), which sets that point.
+``make target-ns-ber SNRS="16.5 17 17.5 18"`` puts BER 1e-3 at 17.440 dB for
+the RTL with the noise statistics and at 17.421 dB for the double-precision
+model, 0.019 dB apart. At 16.5 dB and 17 dB the tracking loop slips on both
+sides (352 slip events at 17 dB in the RTL runs, 341 in three sectors in the
+model), and the slips set the BER of those points, so that crossing is
+interpolated between a point set by slips and one set by the detector. The
+point at 17.25 dB was then run alone (``make target-ns-ber SNRS="17.25"``,
+which by itself brackets nothing and so ends with FAIL), and the script's
+interpolation over all five points gives 17.247 dB for the RTL and 17.237 dB
+for the model, 0.010 dB apart. The accuracy target is met with adaptation
+either way. At 17.25 dB the RTL counted 10 slip events and the model none.
+Without the noise statistics neither side reaches 1e-3 within the sweep.
+``target-ber`` puts that point at 18.18 dB, so the adaptation gains about
+0.9 dB. The double model, which has no gears, slips 341 times at 17 dB with
+and without its noise estimate, and the RTL slips 352 times with the noise
+write-back off, so the slips do not come from the gears. An earlier revision
+measured 17.095 dB against 17.057 dB with no slip at 17 dB. Which change
+since then moved the slips to 17 dB was not investigated.
 
 ``make target-ta-ber`` runs ``wrc_top`` on 55 codewords of 36,864 bits at
 18.5 dB (seed 13), with one asperity in every codeword from the second on
@@ -515,40 +535,79 @@ from the seed), once with detection off and once with it on (TA_CTRL reset
 fields with EN set), and once without asperities. The first codeword is left
 out.
 
-.. list-table:: target-ta-ber, seed 13, 54 codewords
+.. list-table:: target-ta-ber, seed 13, codewords 2 to 55
    :header-rows: 1
 
    * - channel and setting
      - raw BER
      - LLR mutual information (bit/bit)
    * - no asperities
-     - 6.46e-4
+     - 6.34e-4
      - 0.9972
    * - asperities, detection off
-     - 2.15e-2
-     - 0.8585
+     - 1.28e-2
+     - 0.9069
    * - asperities, detection on
-     - 5.81e-3
+     - 5.79e-3
      - 0.9867
 
-Detection lowers the BER of the channel with asperities from 2.15e-2 to
-5.81e-3 and raises the mutual information from 0.8585 to 0.9867 bit/bit,
-against 6.46e-4 and 0.9972 without asperities. The requirements set no
-target for this loss. The LLR mutual information with the noise statistics
-was not compared with the model.
+Detection lowers the BER of the channel with asperities from 1.28e-2 to
+5.79e-3 and raises the mutual information from 0.9069 to 0.9867 bit/bit,
+against 6.34e-4 and 0.9972 without asperities. The requirements set no
+target for this loss. With detection on, sector 48 found no sync mark, so
+that BER counts 53 codewords. The asperity of sector 47 starts at codeword
+bit 36,732, 132 bits before the codeword ends and about 260 bits before the
+preamble of sector 48, so the detection and its hangover of 64 words reach
+that preamble. The cause was read from a verbose rerun of the same command
+and not traced further in the design. Every sector was found in the other two runs,
+and the timing loop counted 3 cycle slips with detection off and none in the
+other two runs. The runs leave the noise write-back off, so the noise statistics
+do not change their LLRs. They were made on the design before the per-zone
+noise gears, whose front end, timing unit, equalizer and detector are those
+of the final revision. An earlier revision, before the noise statistics read
+their samples back and before the engine's output pick was corrected,
+measured 6.46e-4, 2.15e-2 and 5.81e-3 (0.9972, 0.8585 and 0.9867 bit/bit).
+The cause of the lower BER with detection off was not investigated. The LLR
+mutual information with the noise statistics was not compared with the
+model.
 
-Both runs were made on the revision before the noise statistics read their
-samples back from the sample buffer, before record withholding and before
-the engine's output pick was corrected, and they were not repeated. The
-read-back gives the statistics the same samples, but withholding and the
-corrected pick can change single records and LLRs.
+``make target-ta-threshold`` measures on the bit-exact sample-path model,
+without the design, which asperities the detector finds at its reset
+threshold of 448 on the reference channel at 18.2 dB. The front-end chapter
+(Thermal-asperity detection) gives the sweep.
+
+.. list-table:: target-ta-threshold, seeds 11 and 12, 504 asperities of each amplitude and sign
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - largest baseline of data (50 sectors of 36,864 bits)
+     - 380, a window with 15 equal bits of 16 while the VGA code was 70
+   * - largest baseline over a run of 13 or more equal bits
+     - 354
+   * - smallest amplitude with every asperity detected
+     - 2.2 saturation levels positive, 2.15 negative
+   * - amplitude with half of the asperities detected
+     - 1.65 positive, 1.55 negative
+   * - detections without an asperity
+     - none
 
 ``make target-ns-converge-far`` starts zone 1 from predictors far from
-where they settle and reads 46 sectors of 36,864 bits at 18.2 dB. On the
-final revision every record from the 39th sector on is within 8 predictor
-and 2 variance codes of the run's settled values, as the noise-statistics
-chapter states, and all 423,936 LLR beats and decision beats equal the
-detector model. Before the engine's correction three LLR beats differed.
+where they settle and reads 46 sectors of 36,864 bits at 18.2 dB with the
+reset gears (5 coarse records at step 4, then step 2). On the design with
+the per-zone gears every record from the 39th sector on is within 8
+predictor and 2 variance codes of the run's settled values, as the
+noise-statistics chapter states (the worst from the 39th on is 7.0
+predictor codes), the 22nd sector slips and its record is withheld, and all
+423,936 LLR beats and decision beats and all 431,891 noise-statistics
+fields equal the models. Before the engine's correction three LLR beats
+differed.
+
+``make test-top_ns_converge`` runs the start from ``p1 = p2 = 0`` of the
+same chapter and still misses its figure by one sector on that design: the
+record of the 20th sector is 13.6 predictor codes from the settled values
+and every record from the 21st on is within the tolerance, while the design
+and the model agree on every record. It stays in the known-issues list.
 
 Synthesis and timing
 --------------------
