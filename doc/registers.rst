@@ -661,7 +661,7 @@ field in the live bank.
      - noise statistics
    * - ``0xC8``
      - NS_GEAR
-     - ``0x00050402``
+     - ``0x000B0402``
      - ``2:0`` FINE (``ns_fine_step``), ``10:8`` COARSE
        (``ns_coarse_step``), ``23:16`` RECORDS (``ns_coarse_records``)
      - no

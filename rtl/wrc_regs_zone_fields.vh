@@ -192,7 +192,7 @@ function [REG_W-1:0] zone_field_reset;
         ZF_EQ_TARGET_SHIFT: zone_field_reset = 13;
         ZF_NS_FINE_STEP: zone_field_reset = 2;
         ZF_NS_COARSE_STEP: zone_field_reset = 4;
-        ZF_NS_COARSE_RECORDS: zone_field_reset = 5;
+        ZF_NS_COARSE_RECORDS: zone_field_reset = 11;
         default: zone_field_reset = 0;
       endcase
   end

@@ -469,7 +469,7 @@
 #define WRC_ZONE_NP_VAR_VAR_MASK(c)         (0x7fu << (8 * ((c) % 4)))
 
 #define WRC_ZONE_NS_GEAR                    0xc8u
-#define WRC_ZONE_NS_GEAR_RESET              0x00050402u
+#define WRC_ZONE_NS_GEAR_RESET              0x000b0402u
 #define WRC_ZONE_NS_GEAR_FINE_SHIFT         0
 #define WRC_ZONE_NS_GEAR_FINE_MASK          0x00000007u
 #define WRC_ZONE_NS_GEAR_COARSE_SHIFT       8

@@ -451,24 +451,43 @@ and the 8-code tolerance below is two standard deviations. It is then missed
 in most runs, which is why the unit has two gears.
 
 The settled values of a run are the mean of its records over later sectors.
-With the reset gears (``K = 5`` coarse records at ``t = 4``, then ``t =
-2``) the convergence test starts zone 1 from ``p1 = p2 = 0``, which is up to about 100 codes from the
-optimum of a pattern. Sectors 0 to 5 are coarse, so each
-chain makes three coarse sectors and the slowest distance falls by at least
-``exp(-3 n / 11,700) = 0.31`` before the fine gear takes over. In the fine
-gear the jitter of a record is at most 2.0 codes rms, and consecutive records
-of one chain are strongly correlated because the fine time constant spans
-several sectors. Evaluating the linear model above for each of the 16 codes,
-with the second moments of the eight patterns and the two chains, the
-difference between the record of any sector from the 19th on and the mean of
-the records after it has a mean of at most 1.8 codes and a random part of at
-most 1.9 codes rms. From predictor codes 128 to 384 away from the optimum,
-where the coarse gear first moves each code by about ``mu / 2`` to ``mu``
-a bit, the same difference from the 39th sector on has a mean of at most 1.9
-codes and a random part of at most 1.7 codes rms. The union bound over the
-112 codes judged in each run gives a probability below 0.2 % that any of
-them leaves the tolerance, against more than one expected violation a run
-with the single step of ``t = 4``.
+The convergence test starts zone 1 from ``p1 = p2 = 0`` and variance codes
+that do not fit the channel, up to about 150 codes from where a pattern's
+predictors settle. With those coefficients the detector decides poorly, and
+the records of the first sectors bring the predictors little closer (the
+first four sectors of that test report SNR estimates of -0.1, -0.1, 5.3 and
+5.3 dB, against 12.5 dB once settled, in ``make test-top_ns_converge``). The
+coarse gear therefore has to outlast them. With the reset gears (``K = 11``
+coarse records at ``t = 4``, then ``t = 2``) sectors 0 to 11 are coarse, so
+each chain makes four coarse sectors with good decisions (sectors 4 to 11),
+over which the slowest distance falls by at least ``exp(-4 n / 11,700) =
+0.21``. In the fine gear the jitter of a record is at most 2.0 codes rms, and
+consecutive records of one chain are strongly correlated because the fine
+time constant spans several sectors.
+
+Evaluating the linear model above for each of the 16 codes, with the second
+moments of the eight patterns, the two chains and no progress in the first
+four sectors, the difference between the record of any sector from the 19th
+on and the mean of the records after it has a mean of at most 1.6 codes and a
+random part of at most 2.2 codes rms. From predictor codes 128 to 384 away
+from the optimum, where the coarse gear first moves each code by about ``mu /
+2`` to ``mu`` a bit, and with no progress in the first six sectors, the same
+difference from the 39th sector on has a mean of at most 2.7 codes and a
+random part of at most 1.7 codes rms. The union bound over the 112 codes
+judged in each run gives a probability below 0.6 % that any of them leaves
+the tolerance, against more than one expected violation a run with the
+single step of ``t = 4``. The linear model leaves out the slew limit far
+from the optimum and the lag of the block updates, so these figures are
+estimates, and the convergence test is what shows them on the design.
+
+On the design the estimate is not yet borne out. In ``make
+test-top_ns_converge`` with the reset gears, the records of the odd-numbered
+sectors stay 10 to 14 codes from those of the even-numbered ones from the gear
+change on, and the 20th sector's record is 10.2 codes from the settled values
+(13.6 codes with five coarse records). The two chains part during the coarse
+sectors and the fine gear does not draw them together within the run, which
+the linear model does not predict. The bound below is therefore the target of
+the design, met from the 21st sector in that run.
 
 The bound that follows, and that the convergence test checks, is: from
 ``p1 = p2 = 0`` and any variance code, complete sectors of 36,864 bits in one
@@ -586,7 +605,7 @@ Configuration fields
    * - ``ns_coarse_records``
      - 8
      - zone
-     - 5
+     - 11
      - records of the zone made with the coarse step after a restart
    * - ``ns_var_shift``
      - 4
