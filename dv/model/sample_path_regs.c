@@ -116,7 +116,7 @@ static const reg_entry_t bank_table[] = {
     {0xbc, WRC_ACCESS_RW, 0x00000000u, 0x03ff03ffu},
     {0xc0, WRC_ACCESS_RW, 0x38383838u, 0x7f7f7f7fu}, /* NP_VAR0, NP_VAR1 */
     {0xc4, WRC_ACCESS_RW, 0x38383838u, 0x7f7f7f7fu},
-    {0xc8, WRC_ACCESS_RW, 0x00050402u, 0x00ff0707u}, /* NS_GEAR */
+    {0xc8, WRC_ACCESS_RW, 0x000b0402u, 0x00ff0707u}, /* NS_GEAR */
 };
 
 #define GLOBAL_COUNT ((int)(sizeof(global_table) / sizeof(global_table[0])))
