@@ -1,14 +1,11 @@
 module wrc_regs_cover #(
-    parameter int CAUSES = 26
+    parameter int CAUSES = 27
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic [CAUSES-1:0] events,
     input logic [CAUSES-1:0] raw,
-    input logic              irq,
-    input logic              sos_pulse,
-    input logic [       1:0] sos_zone,
-    input logic [       3:0] update_pending
+    input logic              irq
 );
 
   // one bin per interrupt cause, in the bit order of IRQ_RAW
@@ -35,21 +32,15 @@ module wrc_regs_cover #(
   c_two_causes_pending :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(raw) >= 2);
 
-  // a staged coefficient set is copied at the sector start of its zone
-  c_c4_copy_at_sector_start :
-  cover property (@(posedge clk) disable iff (!rst_n) sos_pulse && update_pending[sos_zone]);
-
 endmodule
 
-bind wrc_regs wrc_regs_cover #(
+// the interrupt causes live in the status block since the register block was split
+bind wrc_regs_status wrc_regs_cover #(
     .CAUSES(IRQ_BITS)
 ) u_wrc_regs_cover (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .events        (events),
-    .raw           (irq_raw_reg),
-    .irq           (irq),
-    .sos_pulse     (sos_pulse),
-    .sos_zone      (sos_zone),
-    .update_pending(update_pending)
+    .clk   (clk),
+    .rst_n (rst_n),
+    .events(events),
+    .raw   (irq_raw_reg),
+    .irq   (irq)
 );
