@@ -236,8 +236,8 @@ module wrc_noise_stats_bits #(
   reg [ERROR_W*LANES-1:0] e1_reg;
   reg [ERROR_W*LANES-1:0] e2_reg;
   reg [LEVEL_W*LANES-1:0] level_reg;
-  reg [LANES-1:0] used_reg[2:7];
-  reg [3*LANES-1:0] pattern_reg[2:7];
+  reg [LANES-1:0] used_reg[2:6];
+  reg [3*LANES-1:0] pattern_reg[2:6];
 
   always @(posedge clk) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -481,6 +481,18 @@ module wrc_noise_stats_bits #(
   reg [2:0] n6_bits_reg;
 
   reg [TERM_W*LANES-1:0] term_next;
+  reg [PATTERNS*LANES-1:0] select_reg;
+  reg [PATTERNS*LANES-1:0] select_next;
+
+  // the pattern selects of the n7 sums are registered here, off the n7 adder path
+  always @(*) begin
+    for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        select_next[pattern*LANES+lane] = used_reg[6][lane] &&
+            (pattern_reg[6][lane*3+:3] == pattern[2:0]);
+      end
+    end
+  end
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -499,13 +511,12 @@ module wrc_noise_stats_bits #(
     n6_se_reg <= beat_se_reg;
     n6_si_reg <= beat_si_reg;
     n6_bits_reg <= beat_bits_reg;
-    used_reg[7] <= used_reg[6];
-    pattern_reg[7] <= pattern_reg[6];
+    select_reg <= select_next;
   end
 
   // per-pattern sums of the variance terms (N7)
   reg [TERM_SUM_W*PATTERNS-1:0] term_sum_reg;
-  reg [TERM_SUM_W-1:0] term_sum;
+  reg [TERM_SUM_W*LANES-1:0] term_masked;
   reg [SIGN_SUM_W*PATTERNS-1:0] n7_s1_reg;
   reg [SIGN_SUM_W*PATTERNS-1:0] n7_s2_reg;
   reg [22:0] n7_se_reg;
@@ -516,14 +527,16 @@ module wrc_noise_stats_bits #(
 
   always @(*) begin
     for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-      term_sum = {TERM_SUM_W{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (used_reg[7][lane] && pattern_reg[7][lane*3+:3] == pattern[2:0]) begin
-          term_sum = term_sum + {{(TERM_SUM_W - TERM_W) {term_reg[lane*TERM_W+TERM_W-1]}},
-                                 term_reg[lane*TERM_W+:TERM_W]};
-        end
+        term_masked[lane*TERM_SUM_W+:TERM_SUM_W] = select_reg[pattern*LANES+lane] ?
+            {{(TERM_SUM_W - TERM_W) {term_reg[lane*TERM_W+TERM_W-1]}},
+             term_reg[lane*TERM_W+:TERM_W]} : {TERM_SUM_W{1'b0}};
       end
-      term_sum_next[pattern*TERM_SUM_W+:TERM_SUM_W] = term_sum;
+
+      // two adder levels instead of a chain of four
+      term_sum_next[pattern*TERM_SUM_W+:TERM_SUM_W] =
+          (term_masked[0*TERM_SUM_W+:TERM_SUM_W] + term_masked[1*TERM_SUM_W+:TERM_SUM_W]) +
+          (term_masked[2*TERM_SUM_W+:TERM_SUM_W] + term_masked[3*TERM_SUM_W+:TERM_SUM_W]);
     end
   end
 
