@@ -264,6 +264,16 @@ equivalent with eqy.
 Rows M61 to M70 came later and were run one at a time
 (``bash dv/mutants/run.sh M61`` and so on, and the proofs listed above).
 
+Rows M91 to M101 were drawn after the register block was split and the noise
+statistics, the timing unit's sector sequence and the table pool changed. M91
+to M96 fall on the noise-statistics estimate and the register zone and status
+modules, M97 to M99 on ``wrc_timing_sector.v`` and M100 and M101 on the table
+pool and the table derivation. Each was run alone on its branch before the
+merge and killed. M97 changes the reset of the learned-frequency write-back,
+which ``timing_pullin`` does not see, so its test is ``timing_learn``. The
+rows that moved with the split of ``wrc_regs.v`` and ``wrc_timing.v`` and with
+the noise, timing and table-pool changes point to their new lines.
+
 Rows M81 to M84 were run one at a time on the narrowed table pool (``bash
 dv/mutants/run.sh M82 M83 M84``). M82 was killed by the lane checker's start
 bound, because the replay window of the first sector waited on its set, which
@@ -339,7 +349,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:230``
+     - ``wrc_timing_zps.v:237``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -347,7 +357,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:245``
+     - ``wrc_timing_zps.v:252``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -363,7 +373,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:186``
+     - ``wrc_timing_zps.v:193``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -411,7 +421,7 @@ numbers below are those of the current RTL.
    * - M14
      - regs
      - control
-     - ``wrc_regs.v:703``
+     - ``wrc_regs_status.v:403``
      - ``if ((word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST)) begin``
      - ``if ((word >= WORD_COUNT_FIRST) && (word < WORD_COUNT_LAST)) begin``
      - ``test-regs_unit``
@@ -419,7 +429,7 @@ numbers below are those of the current RTL.
    * - M15
      - regs
      - control
-     - ``wrc_regs_zones.v:395``
+     - ``wrc_regs_zones.v:447``
      - ``if (read_word == zone_field_word(field)) begin``
      - ``if (read_word != zone_field_word(field)) begin``
      - ``test-regs_unit``
@@ -427,7 +437,7 @@ numbers below are those of the current RTL.
    * - M16
      - regs
      - data
-     - ``wrc_regs_zones.v:336``
+     - ``wrc_regs_zones.v:351``
      - ``seq_active_reg <= {SEQS{1'b0}};``
      - ``seq_active_reg <= {SEQS{1'b1}};``
      - ``test-regs_unit``
@@ -539,7 +549,7 @@ numbers below are those of the current RTL.
    * - M51
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:135``
+     - ``wrc_noise_stats_update.v:136``
      - ``if (v_sum > V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``test-noise_unit_stats``
@@ -547,7 +557,7 @@ numbers below are those of the current RTL.
    * - M52
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:552``
+     - ``wrc_noise_stats.v:565``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-noise_unit_stats``
@@ -579,7 +589,7 @@ numbers below are those of the current RTL.
    * - M57
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:186``
+     - ``wrc_noise_stats_update.v:187``
      - ``shifted = ($signed({state[Q_W-1], state}) + 19'sd128) >>> 8;``
      - ``shifted = ($signed({state[Q_W-1], state}) - 19'sd128) >>> 8;``
      - ``test-noise_unit_stats``
@@ -667,7 +677,7 @@ numbers below are those of the current RTL.
    * - M71
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:231``
+     - ``wrc_noise_stats.v:242``
      - ``if (word_head && !word_cws) begin``
      - ``if (word_head || !word_cws) begin``
      - ``test-noise_unit_stats``
@@ -675,7 +685,7 @@ numbers below are those of the current RTL.
    * - M72
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:250``
+     - ``wrc_noise_stats.v:262``
      - ``if (word_cwe && (take || taken_reg)) begin``
      - ``if (word_cwe || (take || taken_reg)) begin``
      - ``test-noise_unit_stats``
@@ -683,7 +693,7 @@ numbers below are those of the current RTL.
    * - M74
      - noise_stats
      - data
-     - ``wrc_noise_stats.v:316``
+     - ``wrc_noise_stats.v:328``
      - ``stage_write_reg <= {STAGE_W{1'b0}};``
      - ``stage_write_reg <= {STAGE_W{1'b1}};``
      - ``test-noise_unit_stats``
@@ -707,7 +717,7 @@ numbers below are those of the current RTL.
    * - M36
      - timing-estimator
      - data
-     - ``wrc_timing_zps.v:349``
+     - ``wrc_timing_zps.v:356``
      - ``product_first_reg <= delta_index_reg == 5'd1;``
      - ``product_first_reg <= delta_index_reg != 5'd1;``
      - ``test-timing_acq``
@@ -715,7 +725,7 @@ numbers below are those of the current RTL.
    * - M37
      - timing-tracking
      - control
-     - ``wrc_timing_dd.v:137``
+     - ``wrc_timing_dd.v:138``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_slip``
@@ -723,7 +733,7 @@ numbers below are those of the current RTL.
    * - M38
      - timing-tracking
      - data
-     - ``wrc_timing.v:554``
+     - ``wrc_timing.v:419``
      - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] < tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
      - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] <= tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
      - ``test-timing_slip``
@@ -731,7 +741,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:498``
+     - ``wrc_timing_zps.v:505``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``
@@ -755,7 +765,7 @@ numbers below are those of the current RTL.
    * - M81
      - table_pool
      - control
-     - ``wrc_table_pool.v:134``
+     - ``wrc_table_pool.v:139``
      - ``ready_reg[slot] <= 1'b0;``
      - ``ready_reg[slot] <= 1'b1;``
      - ``test-det_bank_spacing``
@@ -763,7 +773,7 @@ numbers below are those of the current RTL.
    * - M82
      - table_pool
      - control
-     - ``wrc_table_pool.v:128``
+     - ``wrc_table_pool.v:133``
      - ``if (pin_valid & (pin_set == slot[SET_W-1:0])) begin``
      - ``if (pin_valid & (pin_set != slot[SET_W-1:0])) begin``
      - ``test-top_pool_pinned_set``
@@ -771,7 +781,7 @@ numbers below are those of the current RTL.
    * - M83
      - table_pool
      - data
-     - ``wrc_table_pool.v:111``
+     - ``wrc_table_pool.v:114``
      - ``used_reg <= {SETS{1'b0}};``
      - ``used_reg <= {SETS{1'b1}};``
      - ``test-det_bank_spacing``
@@ -779,7 +789,7 @@ numbers below are those of the current RTL.
    * - M84
      - table_pool
      - data
-     - ``wrc_table_pool.v:114``
+     - ``wrc_table_pool.v:117``
      - ``pinned_reg <= {SETS{1'b0}};``
      - ``pinned_reg <= {SETS{1'b1}};``
      - ``test-det_bank_spacing``
@@ -831,4 +841,92 @@ numbers below are those of the current RTL.
      - ``step_valid_reg <= 1'b0;``
      - ``step_valid_reg <= 1'b1;``
      - ``test-eqfr_equalizer``
+     - killed
+   * - M91
+     - noise_stats
+     - control
+     - ``wrc_noise_stats_estimate.v:61``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M92
+     - noise_stats
+     - data
+     - ``wrc_noise_stats_estimate.v:41``
+     - ``report_check <= bound_holds && (bound_margin != {MARGIN_W{1'b0}});``
+     - ``report_check <= bound_holds && (bound_margin == {MARGIN_W{1'b0}});``
+     - ``test-noise_unit_stats``
+     - killed
+   * - M93
+     - regs
+     - control
+     - ``wrc_regs_zones.v:190``
+     - ``assign copy[z] = sos_pulse && (sos_zone == z) && pending_reg[z];``
+     - ``assign copy[z] = sos_pulse && (sos_zone != z) && pending_reg[z];``
+     - ``test-regs_unit``
+     - killed
+   * - M94
+     - regs
+     - data
+     - ``wrc_regs_zones.v:448``
+     - ``read_data = read_data | placed[REG_W*field+:REG_W];``
+     - ``read_data = read_data & placed[REG_W*field+:REG_W];``
+     - ``test-regs_unit``
+     - killed
+   * - M95
+     - regs
+     - control
+     - ``wrc_regs_status.v:228``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-regs_unit``
+     - killed
+   * - M96
+     - regs
+     - data
+     - ``wrc_regs_status.v:161``
+     - ``assign status_ro = (word == WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||``
+     - ``assign status_ro = (word != WORD_IRQ_STATUS) || (word == WORD_LAST_RESULT) ||``
+     - ``test-regs_unit``
+     - killed
+   * - M97
+     - timing-pullin
+     - control
+     - ``wrc_timing_sector.v:279``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-timing_learn``
+     - killed
+   * - M98
+     - timing-pullin
+     - data
+     - ``wrc_timing_sector.v:247``
+     - ``assign preset = preset_open && after_ref && fit_reg && fit_ready;``
+     - ``assign preset = preset_open || after_ref && fit_reg && fit_ready;``
+     - ``test-timing_pullin``
+     - killed
+   * - M99
+     - timing-pullin
+     - data
+     - ``wrc_timing_sector.v:211``
+     - ``loaded_reg <= loaded_now || load_next;``
+     - ``loaded_reg <= loaded_now && load_next;``
+     - ``test-timing_pullin``
+     - killed
+   * - M100
+     - table_pool
+     - control
+     - ``wrc_table_pool.v:76``
+     - ``if (!used_reg[candidate]) begin``
+     - ``if (used_reg[candidate]) begin``
+     - ``test-det_bank_spacing``
+     - killed
+   * - M101
+     - table_pool
+     - data
+     - ``wrc_sova_tables.v:244``
+     - ``assign coef1_rounded = coef1_product_reg + ROUND_COEF;``
+     - ``assign coef1_rounded = coef1_product_reg - ROUND_COEF;``
+     - ``test-det_bank_spacing``
      - killed
