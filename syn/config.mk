@@ -50,3 +50,10 @@ endif
 ifneq ($(SYNTH_BLACKBOXES),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/black_boxes.tcl
 endif
+
+# layout (make pnr). the floorplan times every path but the reset's, see floorplan_reset_untimed.tcl
+export CORE_UTILIZATION  ?= 45
+export PLACE_DENSITY     ?= 0.60
+export SKIP_LAST_GASP    ?= 1
+export PRE_FLOORPLAN_TCL  = $(SYN_DIR)/floorplan_reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_reset_timed.tcl

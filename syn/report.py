@@ -10,7 +10,7 @@ KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endm
 
 
 def fail(message):
-    sys.exit(f"synth report: {message}")
+    sys.exit(f"report: {message}")
 
 
 def read(path):
@@ -106,7 +106,159 @@ def internal_slack(path):
     fail(f"no slack parsed from {path}")
 
 
+# flow results in the order the stages write them
+STAGES = [("synthesis", "1_2_yosys.v"), ("floorplan", "2_floorplan.odb"), ("placement", "3_place.odb"),
+          ("clock tree", "4_cts.odb"), ("routing", "5_route.odb"), ("finish", "6_final.odb")]
+CORNERS = ("WC", "BC")
+SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$")
+SUMMARY_KEYS = {"design": str, "standard cells": int, "macros": int, "reset port loads": int, "routed": int}
+EXCEPTION = re.compile(r"^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|"
+                       r"set_disable_timing)\b", re.M)
+
+
+def checked_path(path, corner):
+    # worst path of a report_checks run for one corner, or None when the corner has no path
+    text = read(path)
+    if text.strip() == "No paths found.":
+        return None
+    corners = re.findall(r"^Corner: (\S+)$", text, re.M)
+    if not corners or set(corners) != {corner}:
+        fail(f"{path} does not report corner {corner}")
+    for line in text.splitlines():
+        match = SLACK.match(line)
+        if match:
+            start = re.search(r"^Startpoint: (\S+)", text, re.M)
+            end = re.search(r"^Endpoint: (\S+)", text, re.M)
+            if not start or not end:
+                fail(f"no start or end point in {path}")
+            return float(match.group(1)), start.group(1), end.group(1)
+    fail(f"no slack parsed from {path}")
+
+
+def signoff_summary(path):
+    values = {}
+    for line in read(path).splitlines():
+        for key, kind in SUMMARY_KEYS.items():
+            if line.startswith(key + " "):
+                try:
+                    values[key] = kind(line[len(key) + 1:])
+                except ValueError:
+                    fail(f"line not parsed in {path}: {line!r}")
+                break
+        else:
+            fail(f"line not parsed in {path}: {line!r}")
+    missing = set(SUMMARY_KEYS) - set(values)
+    if missing:
+        fail(f"{path} lacks {', '.join(sorted(missing))}")
+    return values
+
+
+def drc_count(path):
+    text = read(path)
+    count = len(re.findall(r"^\s*violation type:", text, re.M))
+    if count == 0 and text.strip():
+        fail(f"{path} holds text but no violation was parsed")
+    return count
+
+
+def layout_run(work, argument):
+    run, _, rest = argument.partition(":")
+    top, _, parameters = rest.partition(":")
+    top = top or run
+    pairs = parameters.split(",") if parameters else []
+    if len(pairs) % 2:
+        fail(f"parameters of {run} are not name and value pairs: {parameters}")
+    size = " ".join(f"{name}={value}" for name, value in zip(pairs[::2], pairs[1::2])) or "whole"
+    row = {"run": run, "top": top, "size": size, "notes": []}
+    base = os.path.join(work, run)
+    if not os.path.isdir(base):
+        row["status"] = "not run"
+        return row
+    results = os.path.join(base, "results/asap7", run, "base")
+    reports = os.path.join(base, "reports/asap7", run, "base")
+    logs = os.path.join(base, "logs/asap7", run, "base")
+    reached = [name for name, result in STAGES if os.path.isfile(os.path.join(results, result))]
+    if reached:
+        modules = parse_netlist(os.path.join(results, "1_2_yosys.v"))
+        cells, macros = totals(modules, top, {})
+        row["synth cells"] = cells
+        row["synth macros"] = sum(macros.values())
+    if len(reached) < len(STAGES):
+        running = os.path.isdir(logs) and any(name.endswith(".tmp.log") for name in os.listdir(logs))
+        after = reached[-1] if reached else "nothing"
+        row["status"] = ("running" if running else "stopped") + f", {after} done"
+        return row
+
+    summary = signoff_summary(os.path.join(reports, "signoff_summary.txt"))
+    if summary["design"] != top:
+        fail(f"the sign-off of {run} read {summary['design']}, not {top}")
+    row.update(cells=summary["standard cells"], macros=summary["macros"], routed=summary["routed"] == 1,
+               reset_loads=summary["reset port loads"])
+    row["drc"] = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            found = checked_path(os.path.join(reports, f"signoff_{corner}_{check}.txt"), corner)
+            if found is None:
+                fail(f"no {check} path at {corner} in {run}")
+            row[(corner, check)] = found
+            row[(corner, "reset " + check)] = checked_path(
+                os.path.join(reports, f"signoff_{corner}_reset_{check}.txt"), corner)
+    unchecked = read(os.path.join(reports, "signoff_check_setup.txt")).strip()
+    if unchecked:
+        row["notes"].append("check_setup: " + " / ".join(unchecked.splitlines()[:3]))
+    exceptions = EXCEPTION.findall(read(os.path.join(results, "6_final.sdc")))
+    if exceptions:
+        row["notes"].append("final sdc holds " + ", ".join(sorted(set(exceptions))))
+    slacks = [row[(corner, check)][0] for corner in CORNERS for check in ("setup", "hold")]
+    passed = row["routed"] and row["drc"] == 0 and min(slacks) >= 0 and not row["notes"]
+    row["status"] = "pass" if passed else "fail"
+    return row
+
+
+def layout(work, arguments):
+    rows = [layout_run(work, argument) for argument in arguments]
+
+    def slack(row, key):
+        found = row.get(key)
+        return "none" if found is None else f"{found[0]:.1f}"
+
+    print(f"{'run':<24} {'size':<12} {'cells':>7} {'final':>7} {'macros':>6} {'WC setup':>9} {'WC hold':>8} "
+          f"{'BC setup':>9} {'BC hold':>8} {'reset WC':>9} {'reset BC':>9} {'routed':>6} {'drc':>5}  result")
+    for row in rows:
+        cells = row.get("synth cells", "")
+        if "cells" not in row:
+            print(f"{row['run']:<24} {row['size']:<12} {cells:>7}  {row['status']}")
+            continue
+        print(f"{row['run']:<24} {row['size']:<12} {cells:>7} {row['cells']:>7} {row['macros']:>6} "
+              f"{slack(row, ('WC', 'setup')):>9} {slack(row, ('WC', 'hold')):>8} "
+              f"{slack(row, ('BC', 'setup')):>9} {slack(row, ('BC', 'hold')):>8} "
+              f"{slack(row, ('WC', 'reset setup')):>9} {slack(row, ('BC', 'reset hold')):>9} "
+              f"{'yes' if row['routed'] else 'no':>6} {row['drc']:>5}  {row['status']}")
+    print()
+    print("reset columns: worst setup slack from rst_n at WC and worst hold slack from it at BC")
+    print()
+    print("worst path of each finished run and corner")
+    print(f"{'slack':>8}  {'run':<24} {'check':<9} startpoint -> endpoint")
+    for row in rows:
+        if "cells" not in row:
+            continue
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                value, start, end = row[(corner, check)]
+                print(f"{value:>8.1f}  {row['run']:<24} {corner + ' ' + check:<9} {start} -> {end}")
+        for note in row["notes"]:
+            print(f"          {row['run']}: {note}")
+    return all(row["status"] == "pass" for row in rows)
+
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--layout":
+        if len(sys.argv) < 4:
+            fail("no layout run named")
+        if not layout(sys.argv[2], sys.argv[3:]):
+            sys.exit("report: not every layout run passed")
+        return
     work, units = sys.argv[1], sys.argv[2:]
     if not units:
         fail("no unit named")
