@@ -315,7 +315,7 @@ numbers below are those of the current RTL.
    * - M02
      - sova
      - control
-     - ``wrc_sova_bm.v:208``
+     - ``wrc_sova_bm.v:210``
      - ``if (branch[0] & ~prior[PRIOR_W-1] & (prior != {PRIOR_W{1'b0}})) begin``
      - ``if (branch[0] & ~prior[PRIOR_W-1] & (prior == {PRIOR_W{1'b0}})) begin``
      - ``test-sova_engine``

@@ -1,5 +1,7 @@
 module wrc_sova_bm #(
-    parameter TABLE_W = 1152
+    parameter TABLE_W   = 1152,
+    // bits of the pair given branch metrics; the layout sets 1, which keeps every stage and width
+    parameter BIT_LANES = 2
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -114,7 +116,7 @@ module wrc_sova_bm #(
 
   // predictor products, stage 1
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       y0 = sample[bit_index+2];
       y1 = sample[bit_index+1];
       y2 = sample[bit_index];
@@ -138,7 +140,7 @@ module wrc_sova_bm #(
 
   // prediction, stage 2
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
         predict_next[bit_index][pattern] =
             {{(PREDICT_W - SCALE_PRODUCT_W) {product_s_reg[bit_index][pattern][SCALE_PRODUCT_W-1]}},
@@ -153,7 +155,7 @@ module wrc_sova_bm #(
 
   // ideal level, stage 3
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       for (branch = 0; branch < BRANCHES; branch = branch + 1) begin
         error_next[bit_index][branch] =
             {predict_reg[bit_index][branch%PATTERNS][PREDICT_W-1],
@@ -165,7 +167,7 @@ module wrc_sova_bm #(
 
   // rounded magnitude, stage 4
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       for (branch = 0; branch < BRANCHES; branch = branch + 1) begin
         error_word = error_reg[bit_index][branch];
         error_abs_rounded = (error_word ^ {ERROR_W{error_word[ERROR_W-1]}}) +
@@ -182,7 +184,7 @@ module wrc_sova_bm #(
 
   // square, stage 5
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       for (branch = 0; branch < BRANCHES; branch = branch + 1) begin
         square_full = mag_reg[bit_index][branch] * mag_reg[bit_index][branch];
         square_rounded = square_full + {{(SQUARE_W - ROUND_SHIFT) {1'b0}}, 1'b1,
@@ -194,7 +196,7 @@ module wrc_sova_bm #(
 
   // channel and prior terms, stage 6
   always @(*) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       prior = prior_reg[STAGES-2][bit_index];
       for (branch = 0; branch < BRANCHES; branch = branch + 1) begin
         if (erased_reg[STAGES-2][bit_index]) begin
@@ -225,7 +227,7 @@ module wrc_sova_bm #(
 
   // stage registers
   always @(posedge clk) begin
-    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < BIT_LANES; bit_index = bit_index + 1) begin
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
         product_s_reg[bit_index][pattern] <= product_s_next[bit_index][pattern];
         product_b1_reg[bit_index][pattern] <= product_b1_next[bit_index][pattern];
@@ -284,7 +286,7 @@ module wrc_sova_bm #(
   generate
     for (g = 0; g < BRANCHES; g = g + 1) begin : g_out
       assign branch_early[g*BRANCH_W+:BRANCH_W] = branch_reg[0][g];
-      assign branch_late[g*BRANCH_W+:BRANCH_W]  = branch_reg[1][g];
+      assign branch_late[g*BRANCH_W+:BRANCH_W]  = branch_reg[BIT_LANES-1][g];
     end
   endgenerate
 
