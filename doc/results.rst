@@ -717,6 +717,101 @@ The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
 synth-wrc_top_linked`` and ``make synth-summary``), five units at a time.
 
+Layout
+------
+
+``make pnr`` lays out the units of ``wrc_top`` one at a time in the stock
+OpenROAD flow on ASAP7, from the ``syn/config.mk`` and ``syn/wrc_top.sdc``
+that ``make synth`` uses, through floorplan (45 % utilization), macro
+placement (2 um halo), placement (density 0.60), clock tree, global and
+detailed routing and the final report with extracted parasitics, on four
+threads. ``syn/pnr_signoff.tcl`` then times the routed database at the WC
+and BC corners, and ``syn/report.py --layout`` writes
+``<build>/pnr/summary.txt``. The pass criteria and the handling of the reset
+are given in the verification document (Layout and gate-level checks). The
+reset is timed at both corners in every run from placement on, and the
+sign-off reports its worst paths.
+
+A unit of up to about 40,000 cells is laid out whole. The larger units are
+laid out as their submodules, each run carrying the top-level SDC on its own
+ports. The branch-metric unit of the engine (71,780 cells) has no submodule,
+so it is laid out with ``BIT_LANES=1``, which gives one of the two bits of a
+pair its branch metrics with every stage and width of the shipped unit. That
+parameter was added to ``rtl/wrc_sova_bm.v`` for the layout, and the engine
+keeps its default of two.
+
+.. list-table:: make pnr, state at the end of the session, slack in ps
+   :header-rows: 1
+
+   * - run
+     - size
+     - cells after synthesis
+     - macros
+     - state
+     - worst setup slack
+     - worst hold slack
+   * - ``wrc_noise_stats_bits``
+     - whole (submodule of ``wrc_noise_stats``)
+     - 41,665
+     - 0
+     - running at the end of the session: detailed routing, first pass 30 % done at 21:49
+     - after the clock tree 5.2 (WC), after global routing -0.15 (WC)
+     - after the clock tree 0.05 (BC), after global routing 15.7 (BC)
+
+The slack figures above come from the flow's own stage reports, which time
+with parasitics estimated from placement or from the global route and give
+the worst corner, not from the sign-off, which needs the routed database.
+After global routing the flow's repair left one path of the bit-noise unit
+failing by 0.15 ps at WC, from ``used_reg`` to ``term_sum_reg``, the path
+that had 69.1 ps before placement. The RTL of that unit belongs to the
+noise statistics and was not changed here. Hold was met after the clock tree
+(3,926 hold buffers, area up 5.3 %). In the floorplan the worst path
+(-59.0 ps) ran from the ``slot_p2`` port, which carries the SDC's 520 ps
+input delay although a register of ``wrc_noise_stats`` drives it.
+
+The ``wrc_noise_stats_bits`` run was started from a copy of the revision
+before this session's changes, with the same utilization, density and
+repair settings as ``make pnr`` but without the two floorplan hooks, so its
+floorplan timed the reset as well. Its reset paths had 1,063.7 ps of setup
+slack in the floorplan, because synthesis had already buffered the net
+inside the submodule. The run shared the machine with seven engineers'
+simulations (load average 16 to 18 on 8 cores). Synthesis took 4 minutes,
+floorplan and placement 14, the clock tree 5 and global routing 28 (1.3 GB
+at most), and the detailed router's first pass took about 10 minutes for
+each tenth of the design with 4.5 GB of memory.
+
+Not run, because the first run held the machine's heavy-job slot to the end
+of the session: ``wrc_timing_dd`` (the timing unit's decision-directed error
+path), ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
+``BIT_LANES=1``), ``wrc_sample_buffer`` (10,818 cells and 14
+``fakeram7_256x256``), the other timing submodules (``wrc_farrow_lane``,
+``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),
+``wrc_frontend``, ``wrc_framer``, ``wrc_aligner``, ``wrc_ext_in``,
+``wrc_regs_zones``, ``wrc_noise_stats_update``, ``wrc_sova_acs``,
+``wrc_equalizer_lms``, ``wrc_equalizer_error`` and the detector-bank
+submodules with macros (``wrc_table_pool``, ``wrc_reassembler``,
+``wrc_llr_out``, ``wrc_detector_bank_replay``) and without
+(``wrc_window_loader``, ``wrc_scheduler``).
+
+No run is defined yet for the FIR of the equalizer (63,627 cells) and the
+engine's survivor unit (114,840 cells), which need a size parameter that
+their RTL does not have, for the detector-bank lane, which holds an engine,
+for the tentative slicer, which takes its side-band width from the
+equalizer, and for the logic that the parents of the split units keep
+outside their submodules (``wrc_timing``, ``wrc_equalizer``,
+``wrc_noise_stats`` with its six descriptor macros, ``wrc_regs``,
+``wrc_detector_bank``, ``wrc_sova_engine`` and ``wrc_top``).
+
+Gate level
+----------
+
+``make gate`` was not run. It needs the netlists of ``make synth``, and none
+were on the machine. The full ``make synth`` takes well over an hour of the
+machine's heavy-job slot, which the layout held for the whole session. The
+gate-level functional test with a short sector and a replay checked against
+the model is not written, so only the four-state run from X exists as a
+make target.
+
 Test and CI run time
 --------------------
 

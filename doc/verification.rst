@@ -778,11 +778,63 @@ builds once. Compile and run took 148 s of CPU time in ``make test`` on the
 
 The testbench uses only the ports of ``wrc_top``, so that the synthesized
 netlist with the platform's cell models can take the place of the RTL, as a
-release needs. That run is not built.
+release needs. ``make gate`` runs it on the netlist (Layout and gate-level
+checks).
 Icarus does not run the concurrent assertions of the bound checkers. The
 checkers' ``!$isunknown`` assertions are kept for a four-state gate-level run
 with SVA, which the project does not have, and they cannot fail in
 ``make test``.
+
+Layout and gate-level checks
+----------------------------
+
+``make pnr`` and ``make gate`` run outside CI. ``make pnr`` lays out each run
+of ``PNR_RUNS`` (``dv/mk/pnr.mk``) in the stock OpenROAD flow on ASAP7, from
+the config and SDC of ``make synth`` to the final report, one run at a time
+with four threads, 18 GB of virtual memory and 300 minutes
+(``PNR_MEMORY_LIMIT``, ``PNR_TIME_LIMIT``). A unit of up to about 40,000
+cells is laid out whole. A larger unit is laid out as its submodules, or at a
+size set by a parameter of its RTL (``PNR_PARAMS_<run>``, passed to the
+flow's ``VERILOG_TOP_PARAMS``), which keeps the widths and pipeline depths.
+The submodule runs carry the top-level SDC on their own ports, so a path that
+enters a submodule from a register of its parent is budgeted with the 520 ps
+input delay.
+
+Before placement the reset is one net from ``rst_n`` to every flop, with
+only the buffers that synthesis put in. The floorplan's timing repair is the
+only timing step before placement, so ``syn/floorplan_reset_untimed.tcl``
+(the flow's ``PRE_FLOORPLAN_TCL``) sets the reset's paths false for it, and
+``syn/floorplan_reset_timed.tcl`` (``POST_FLOORPLAN_TCL``) removes the
+exception before the floorplan writes its SDC. Placement buffers the reset
+like any other net with a high fanout, and every stage from placement on, as
+well as the sign-off, times it with the SDC's delays.
+
+``syn/pnr_signoff.tcl`` then loads the routed database, the final SDC and the
+parasitics that the flow's final stage extracts, and reports at each corner
+of ``CORNERS`` (WC, the slow libraries, and BC, the fast libraries) the worst
+setup and hold path, the worst paths from ``rst_n``, the ports and endpoints
+that ``check_setup`` finds unconstrained, and the number of standard cells
+and macros. ``syn/report.py --layout`` reads those reports and the detailed
+router's DRC report into ``<build>/pnr/summary.txt``. It fails when a report
+or a line in it cannot be read, and ``make pnr`` fails when a run does not
+pass. A run passes when:
+
+* every net is routed (``design_is_routed``),
+* the detailed router reports no DRC violation,
+* the worst setup and hold slack at WC and at BC is zero or more at the
+  1,739 ps clock, with the SDC's minimum and maximum delays on every port,
+* ``check_setup`` reports nothing, and
+* the final SDC holds no path exception.
+
+``make gate`` merges the netlists of ``make synth`` (every unit and
+``wrc_top_linked``, which links them) with ``syn/gate_netlist.py``, which
+keeps a module that two netlists share once and fails when their copies
+differ. Icarus Verilog compiles the result with the platform's RVT cell models
+and ``empty.v``, the macro models of ``rtl/macros`` and the testbench of
+``xcheck``, and the run must pass both verdicts of ``xcheck``: control
+outputs known from the first reset edge, data outputs known where defined,
+and the APB reads of ``ID`` and ``SCRATCH``. A functional test of the netlist
+with a sector and a replay checked against the model is not written.
 
 Replay path
 -----------
