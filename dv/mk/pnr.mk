@@ -35,6 +35,7 @@ pnr:
 	$(MAKE) --no-print-directory pnr-summary && test -z "$$failed"
 
 pnr-summary:
+	@mkdir -p $(PNR_WORK)
 	python3 syn/report.py --layout $(PNR_WORK) $(PNR_REPORT_ARGS) >$(PNR_WORK)/summary.txt \
 		|| { cat $(PNR_WORK)/summary.txt; exit 1; }
 	@cat $(PNR_WORK)/summary.txt
