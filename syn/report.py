@@ -108,7 +108,8 @@ def internal_slack(path):
 
 # flow results in the order the stages write them
 STAGES = [("synthesis", "1_2_yosys.v"), ("floorplan", "2_floorplan.odb"), ("placement", "3_place.odb"),
-          ("clock tree", "4_cts.odb"), ("routing", "5_route.odb"), ("finish", "6_final.odb")]
+          ("clock tree", "4_cts.odb"), ("global routing", "5_1_grt.odb"), ("routing", "5_route.odb"),
+          ("finish", "6_final.odb")]
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$")
 SUMMARY_KEYS = {"design": str, "standard cells": int, "macros": int, "reset port loads": int, "routed": int}
