@@ -1033,16 +1033,61 @@ two make the property inductive in one step, because the states of one class
 take their minimum over the same four predecessors and every such set holds
 one state of each class. No solver decided the step. Without the class
 terms, the full-size step ran 10 minutes with bitwuzla and 400 s each with yices and
-boolector without a result. With them, bitwuzla ran 4 minutes on a copy whose
+boolector without a result. With them, the one-step induction of the full-size
+wrapper ran 6 minutes with yices and 3 minutes with bitwuzla without a result,
+and bitwuzla ran 4 minutes on a copy whose
 branch and path metrics were made 4 and 8 bits wide and yices 9 minutes on a
-3 and 8-bit copy before they were stopped, and the full-size wrapper as kept
-was run for one minute. ``abc pdr`` on the 3 and 8-bit copy was stopped after
+3 and 8-bit copy before they were stopped. ``abc pdr`` on the 3 and 8-bit copy was stopped after
 2 minutes in its second frame. Bounded runs from reset got to step 6 at full
 size in 4 minutes and to step 4 on the copy (``abc bmc3``), short of the first
-modulo wrap. The copies were not kept. The wrapper is kept outside
-``make formal`` and runs with ``sby -f sova_acs.sby`` in ``dv/formal/open``. The property is checked in
-simulation only, by ``a_spread`` and ``a_candidate_gap`` of the bound
-``wrc_sova_acs_checker`` in every test that runs an engine.
+modulo wrap. The copies were not kept.
+
+The step is split in ``dv/formal/open/wrc_sova_acs_step_formal.sv`` into
+small checks over the same invariant. Each task starts from a free ACS state,
+assumes the part of the invariant that its claim needs and checks one cycle
+(``smtbmc yices``, ``mode bmc`` with depth 2, which is complete here because
+no register of the ACS is constrained in the first step).
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - assumes
+     - asserts
+   * - ``reset``
+     - ``rst_n`` low
+     - the whole invariant after the reset
+   * - ``start``
+     - ``branch_first`` high
+     - the whole invariant after the window start
+   * - ``update``
+     - the whole invariant and an update cycle
+     - the registers take ``metric_next`` and ``valid_next``, sums stay at
+       most 510, and validity is shared within a class
+   * - ``pair_a_b`` (120)
+     - the invariant among the predecessors of states ``a`` and ``b``
+     - the next metrics of ``a`` and ``b`` differ by at most 1,020, or 510
+       within a class
+   * - ``gap_s`` (16)
+     - the invariant among the predecessors of state ``s``
+     - the valid candidates of ``s`` differ by at most 1,530
+
+Every assumption is implied by the whole invariant, so the tasks together
+make the invariant inductive at full size, across any number of modulo wraps.
+A pair or gap task took 5 s to 40 s of solver time alone. One run of all
+139 tasks on two cores was stopped by its 1,300 s limit after 102 had passed
+(``reset``, ``start``, ``update``, every ``gap`` task and the pairs up to
+``pair_6_14``). None failed, and the 37 pairs from ``pair_6_15`` to
+``pair_14_15`` were not run to a result, so the proof is not complete. A full
+run is expected to take about 25 minutes on two cores, which is too long for
+``make formal``. Both wrappers are kept in ``dv/formal/open``, and the split
+proof runs with ``sby -j 2 -f sova_acs_step.sby`` there.
+With the modulo compare of the ACS replaced by an unsigned compare of the
+candidates in a copy (``less[j][i] = difference[METRIC_W-1]`` changed to
+``less[j][i] = cand[s][j] < cand[s][i]``), ``pair_0_5`` fails ``a_pair`` in 6 s.
+Until every task has passed, the property is checked in simulation only, by
+``a_spread`` and ``a_candidate_gap`` of the bound ``wrc_sova_acs_checker``
+in every test that runs an engine.
 
 Progress is not proved. That a line window finds an input half and starts
 within 320 cycles of its first sample, and that a replay finishes within a

@@ -22,8 +22,7 @@ module wrc_sova_acs_step_formal #(
   localparam int FIRST_CLASS = FIRST / 4;
   localparam int SECOND_CLASS = SECOND / 4;
 
-  // checks: one pair after an update, every pair after reset, every pair after a window start,
-  // and the update registers exactly the add-compare-select result
+  // check kinds
   localparam int PAIR = 0;
   localparam int RESET = 1;
   localparam int START = 2;
