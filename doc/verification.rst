@@ -1023,7 +1023,8 @@ instead of the spare changes nothing.
 Not proved
 ~~~~~~~~~~
 
-The spread of the path metrics (``wrc_sova_acs``) is not proved. The wrapper
+The spread of the path metrics (``wrc_sova_acs``) is not proved within
+``make formal``. The wrapper
 ``dv/formal/open/wrc_sova_acs_formal.sv`` asserts, for the full-size ACS
 with any branch inputs, that valid metrics differ by at most 1,020 modulo
 4,096, that candidates of one compare differ by at most 1,530, that no
@@ -1074,20 +1075,20 @@ no register of the ACS is constrained in the first step).
 
 Every assumption is implied by the whole invariant, so the tasks together
 make the invariant inductive at full size, across any number of modulo wraps.
-A pair or gap task took 5 s to 40 s of solver time alone. One run of all
+A pair or gap task took 5 s to 40 s of solver time alone. A run of all
 139 tasks on two cores was stopped by its 1,300 s limit after 102 had passed
 (``reset``, ``start``, ``update``, every ``gap`` task and the pairs up to
-``pair_6_14``). None failed, and the 37 pairs from ``pair_6_15`` to
-``pair_14_15`` were not run to a result, so the proof is not complete. A full
-run is expected to take about 25 minutes on two cores, which is too long for
-``make formal``. Both wrappers are kept in ``dv/formal/open``, and the split
-proof runs with ``sby -j 2 -f sova_acs_step.sby`` there.
+``pair_6_14``), and the other 37 pairs then passed in 6 minutes in a second
+run. No task failed, so the invariant and with it the spread hold in every
+state after reset. Because a full run takes about 28 minutes on two cores,
+the proof is too long for ``make formal`` and is kept with the first wrapper
+in ``dv/formal/open``, where it runs with ``sby -j 2 -f sova_acs_step.sby``.
 With the modulo compare of the ACS replaced by an unsigned compare of the
 candidates in a copy (``less[j][i] = difference[METRIC_W-1]`` changed to
 ``less[j][i] = cand[s][j] < cand[s][i]``), ``pair_0_5`` fails ``a_pair`` in 6 s.
-Until every task has passed, the property is checked in simulation only, by
-``a_spread`` and ``a_candidate_gap`` of the bound ``wrc_sova_acs_checker``
-in every test that runs an engine.
+In simulation the same properties are checked by ``a_spread`` and
+``a_candidate_gap`` of the bound ``wrc_sova_acs_checker`` in every test that
+runs an engine.
 
 Progress is not proved. That a line window finds an input half and starts
 within 320 cycles of its first sample, and that a replay finishes within a
