@@ -9,7 +9,7 @@ module tb_xcheck;
   localparam [11:0] ADDR_ID = 12'h000;
   localparam [11:0] ADDR_SCRATCH = 12'h004;
   localparam [11:0] ADDR_IRQ_MASK = 12'h104;
-  localparam [31:0] ID_VALUE = 32'h5752_4302;
+  localparam [31:0] ID_VALUE = 32'h5752_4303;
   localparam [31:0] SCRATCH_VALUE = 32'ha5c3_5a3c;
 
   reg clk;

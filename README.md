@@ -38,7 +38,11 @@ See the known-issues list below for what is missing or limited.
   The learned frequency is written back after a clean sector and clamped to
   0.3% of the programmed word. Tracking runs on the equalizer's errors with a
   constant loop delay of 18 to 20 cycles and a gain normalized to the
-  sector's target.
+  sector's target. On a first read the tracking loop closes at the phase
+  load, beside the acquisition loop, and runs its first 128 cycles in a
+  pull-in gear, so that the fit's residual frequency error is taken up
+  early; a first read whose estimator window holds an erased sample loads
+  without its fit.
 - 16-tap equalizer ahead of the aligner, on the interpolator's 3, 4 or
   5-sample words, with 8-bit output, a monic 3-tap GPR target, a
   decision-feedback tentative detector, and sign-error LMS on 13 taps (the
@@ -60,7 +64,8 @@ See the known-issues list below for what is missing or limited.
   long packets raise EXT_LENGTH.
 - Detector bank with four radix-4 16-state NP-SOVA engines on 512-bit windows,
   per-sector coefficient table sets (16 sets in 13 fakeregfile_32x46, read in
-  two halves within a window start), replay windows on engines the line pass
+  two halves within a window start, a sector kept when its codeword start
+  comes 37 cycles or more after the previous one), replay windows on engines the line pass
   leaves free, and an in-order reassembler with a line and a replay context.
 - Line LLR stream with a 1,024-beat FIFO whose overflow is flagged in band and
   in the status, and a replay LLR stream in the same format.
@@ -70,10 +75,15 @@ See the known-issues list below for what is missing or limited.
   estimate, and write their results back to the sector's zone. A sector
   whose SNR falls a programmable margin below its zone's running estimate
   (a sector that slipped, for example) keeps its record out of the zone.
+  The predictors adapt with a coarse step for the first records after reset
+  or after software rewrites the zone's noise coefficients, then a fine
+  step, both per zone (NS_GEAR). A withheld record sets a sticky per-zone
+  bit, counts per zone and raises an interrupt, and a rewrite starts a new
+  SNR estimate for the zone.
 - APB4 registers with per-zone staging and live banks, write-back gated by the
   sector's sync result, status and interrupts. `s_apb_pready`,
-  `s_axis_ext_tready` and `irq` leave from flip-flops. ID reads `0x57524302`
-  (register map version 2).
+  `s_axis_ext_tready` and `irq` leave from flip-flops. ID reads `0x57524303`
+  (register map version 3).
 
 ## Layout
 
@@ -99,13 +109,19 @@ flow for `make synth`. The test command is `make test`.
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`), longest first; wall and CPU seconds of every build and test go to `<build>/logs/times.tsv` |
 | `make test-xcheck` | the four-state run of `wrc_top` from X in Icarus, with every output port checked from the first reset edge, the LLR payload fields in the cycles in which their `tvalid` is high (`test-xcheck_control` checks the control outputs of the same run) |
+| `make coverage` | runs `make test` in a Verilator build with line, branch and user coverage (`COVERAGE=1`), merges the data and reports lines, branches and the cover points per unit and in total (`dv/coverage/report.py`); it fails below 90%, on missing or unparsed data and on an unreached cover point that is not listed in `dv/coverage/exclusions.txt` |
+| `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, one PASS or FAIL line each; an undecided or timed-out proof fails |
+| `make test-xcheck_checkers` | the four-state Icarus run of `wrc_top` from X with every `$isunknown` assertion of the checkers rewritten onto hierarchical names (part of `make test`) |
 | `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL), rows in parallel (`MUTANT_JOBS`), with the seconds of each row in `<build>/mutants/times.tsv` |
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
 | `make targets` | measures the accuracy, acquisition, slip and latency targets (long); the other `target-*` rows below are separate |
 | `make synth` | synthesizes every unit of `wrc_top` in the OpenROAD flow on ASAP7, times each at the slow corner and times the whole design from the linked unit netlists, with cells, macros and the worst paths (long, outside CI); `make synth-top` is the whole design in one flow run |
+| `make pnr` | lays out the units of `wrc_top` one at a time in the OpenROAD flow on ASAP7 from the synthesis config and SDC, whole or as submodules or at a reduced size, times each routed database at both corners and writes the summary (`make pnr-summary`, long, outside CI) |
+| `make gate` | starts the netlists of `make synth`, linked at the top, from X in Icarus with the ASAP7 cell models and checks every output port (outside CI) |
 
 CI runs `bash .ci/run`, which installs what is missing, runs lint and elab
-beside `make test`, and then `make mutants`.
+beside `make coverage` (so the tests of `make test` run once, in the coverage
+build), and then `make formal` and `make mutants`.
 
 ## Measured results
 
