@@ -657,7 +657,8 @@ units outside the sample path.
        with its tag, and IRQ_RAW.POOL_EXHAUSTED and DROP_TAGS.POOL_TAG show
        it over APB (``+pool_drop``)
      - Detector bank, Table pool
-     - 36 passes. 37 fails, because the second sector is dropped (known)
+     - both pass on the merged design, where the pool keeps a sector 37
+       cycles after the previous one
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
@@ -682,7 +683,7 @@ units outside the sample path.
        live bank, NS_SNR and NS_BITS polled. ``make target-ns-converge-far``
        runs 46 sectors from predictors far from where they settle.
      - Noise statistics, Convergence and Write-back and timing
-     - fails, listed in ``dv/known_issues.txt``
+     - passes on the merged design (see Merged design)
    * - ``top_sova_far_predictors``
      - the first four sectors of ``make target-ns-converge-far``, from
        predictors up to 384 codes and variance codes 10 to 110 in zone 1:
@@ -1933,6 +1934,30 @@ the six coarse records adapt on decisions that are about one quarter wrong.
 ``top_registers`` now fails, because its sweep of the longer register map
 runs into the first sector of the case. Every register field of the sweep
 equals the model, and the sector outcome is what fails.
+
+Merged design
+-------------
+
+The branches of the first-read pull-in, the acquisition and slip targets,
+the noise gears and epochs with the register split, the table pool's
+37-cycle spacing, coverage, the formal proofs and the layout scripts were
+merged, and ``make test`` was run once on the merged design with
+``JOBS=8`` (load average 13 to 19, a layout running beside it). It ended
+``114 passed, 4 failed``. ``xcheck`` and ``xcheck_control`` failed on the ID
+register, which the four-state testbench still expected at map version 2,
+and were fixed. ``timing_pullin_high`` fails as listed. ``top_replay_gate_drop``
+fails because the zone's first sector slips: run with ``+max_slips=0`` it
+counts 135 slip events from codeword bit 8 of the first sector (a first read
+at -0.2 % and 22 dB), and the aborted sector's framer output is then 6 words
+longer than the channel's last bit gives, one word beyond the test's slack.
+The design before the first-read change slips in the same sector too (60
+events from codeword bit 112), which the test did not see, because the word
+count stayed within its slack. Both are listed in ``dv/known_issues.txt``.
+``top_ns_converge`` passes on the merged design, with its bound and sector
+count as written, and leaves the list. ``top_registers`` passes with a lead
+of 40,000 bits, which moves its first sector behind the longer register
+sweep. The other top-level cases were not run with ``+max_slips=0``, so other
+silent slips in them are not excluded.
 
 Open points
 -----------
