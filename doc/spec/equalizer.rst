@@ -48,8 +48,10 @@ Ports
    * - ``tr_track``
      - in
      - 5
-     - the lane holds a tracking sample (after the end of acquisition of an
-       open sector)
+     - the lane holds a tracking sample: after the end of acquisition of an
+       open sector, and on a zone's first read also from the phase load on
+       (timing chapter, Pull-in on a first read), so the LMS and the DC and
+       gain errors take those preamble samples too
    * - ``tr_sb``
      - in
      - 22
