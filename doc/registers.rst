@@ -443,8 +443,9 @@ and it is low from the first clock edge of a reset until the release.
      - a codeword was dropped whole; its tag is in DROP_TAGS.LLR_TAG
    * - 8
      - POOL_EXHAUSTED
-     - the detector bank found no free table set and dropped a sector; its
-       tag is in DROP_TAGS.POOL_TAG
+     - the detector bank dropped a sector because it found no free table set
+       or its codeword start came fewer than 37 cycles after the previous
+       one (detector chapter, Table pool); its tag is in DROP_TAGS.POOL_TAG
    * - 9
      - ADC_GAP
      - ``adc_valid`` was low while ``read_gate`` was high

@@ -119,7 +119,8 @@ Ports
    * - ``evt_pool_exhausted``, ``evt_pool_tag``
      - out
      - 1, 8
-     - a sector found no free table set and was dropped, with its tag
+     - a sector found no free table set, or came fewer than 37 cycles after
+       the previous one, and was dropped, with its tag
 
 The ``ns_*`` beats are the line beats before the line FIFO, so they are never
 dropped and carry no backpressure. The replay stream leaves the reassembler's
