@@ -754,7 +754,9 @@ keeps its default of two.
      - whole (submodule of ``wrc_noise_stats``)
      - 41,665
      - 0
-     - running at the end of the session: detailed routing, first pass 30 % done at 21:49
+     - running at the end of the session: detailed routing in its second
+       pass (80 % done, 3,487 violations still open), after a first pass
+       that left 11,457
      - after the clock tree 5.2 (WC), after global routing -0.15 (WC)
      - after the clock tree 0.05 (BC), after global routing 15.7 (BC)
 
@@ -777,8 +779,10 @@ slack in the floorplan, because synthesis had already buffered the net
 inside the submodule. The run shared the machine with seven engineers'
 simulations (load average 16 to 18 on 8 cores). Synthesis took 4 minutes,
 floorplan and placement 14, the clock tree 5 and global routing 28 (1.3 GB
-at most), and the detailed router's first pass took about 10 minutes for
-each tenth of the design with 4.5 GB of memory.
+at most), and the detailed router's first pass about an hour with 4.5 GB of
+memory. Its second pass began 2 hours 20 minutes after the start of the run.
+No sign-off figure after routing exists yet, and the run is neither passed
+nor failed.
 
 Not run, because the first run held the machine's heavy-job slot to the end
 of the session: ``wrc_timing_dd`` (the timing unit's decision-directed error
