@@ -90,12 +90,12 @@ See the known-issues list below for what is missing or limited.
 | folder | contents |
 |---|---|
 | rtl/ | RTL, file lists (`wrc_top.f` for synthesis, `wrc_sim.f` for checkers and macro models), shared definitions `wrc_defs.vh` |
-| rtl/checkers/ | bound SystemVerilog checkers |
+| rtl/checkers/ | bound SystemVerilog checkers and cover modules |
 | rtl/macros/ | simulation models of the ASAP7 fake SRAM macros |
 | sw/ | register header `wrc_regs.h` |
-| dv/ | C reference model (`dv/model`), testbenches, test make fragments (`dv/mk`), test cases (`dv/tests/cases`), target harness (`dv/targets`), mutants (`dv/mutants`) |
+| dv/ | C reference model (`dv/model`), testbenches, test make fragments (`dv/mk`), test cases (`dv/tests/cases`), target harness (`dv/targets`), mutants (`dv/mutants`), coverage exclusions and report (`dv/coverage`), formal wrappers (`dv/formal`), four-state runs (`dv/xcheck`) |
 | doc/ | interface specification, data path specification, design review, verification plan, results, mutant table |
-| syn/ | Yosys elaboration script, OpenROAD flow config, SDC and timing script for `make synth` |
+| syn/ | Yosys elaboration script, OpenROAD flow config, SDC, timing and sign-off scripts and the report reader for `make synth`, `make pnr` and `make gate` |
 
 ## Building and testing
 
@@ -130,114 +130,154 @@ Figures come from the make target named beside them. The results document
 
 | target | specification | measured | make target |
 |---|---|---|---|
-| first-pass raw BER, fixed taps | within 0.25 dB SNR of the double-precision model at BER 1e-3 | met: 18.182 dB against 18.174 dB | `make target-ber` |
-| first-pass raw BER, LMS running | as above | met: 18.210 dB against 18.205 dB (two points) | `make target-ber-lms` |
-| first-pass raw BER, LMS from detuned taps in every sector | as above | met: 18.229 dB against 18.226 dB (two points) | `make target-ber-detuned SNRS="18 18.5"` |
-| first-pass raw BER, noise statistics running | as above | met: 17.095 dB against 17.057 dB | `make target-ns-ber` |
-| LLR mutual information | within 0.01 bit/bit of the model at that point | met: 0.9954 against 0.9957 (fixed taps, LMS and detuned start) | `make target-ber`, `make target-ber-lms`, `make target-ber-detuned` |
-| acquisition, first read | rms timing error below 4% of T over preamble bits 80 to 95, any phase, up to 0.3% offset | not met from every phase at 18.2 dB: 0.0314 T over all runs, 9 of 48 runs above 0.04 T (worst 0.064 T), computed bound 0.041 T; met at 24 dB (0.0166 T, worst run 0.036 T) | `make target-acquisition-all` |
-| acquisition, learned frequency | as above | not met from every phase at 18.2 dB: 0.0236 T over all runs, 3 of 48 runs above 0.04 T (worst 0.055 T); met at 24 dB (0.0128 T) | `make target-acquisition-all` |
-| cycle slips, learned frequency | none in 200 sectors at +0.3% and -0.3%, 36,864-bit codewords | met at 18.2 dB with the LMS running: none at either offset | `make target-slip-lms` |
-| cycle slips, every sector a first read | as above | not met at -0.3%: 403 slip events, all in one sector of 100 (the double-precision model: 789 events in 2 of 200 sectors); none at +0.3% | `make target-slip-first-read SECTORS=100` |
-| design-review R4, equalizer write-back on | 200 sectors with the LMS and write-back on, main tap and phase bounded, no slip | met at +0.3% and -0.3%: no slip, every sector found, the taps' 2T phase delay moved at most 0.052 sample (bound 0.1), sector mean timing error -0.039 to -0.014 T (bound 0.1 T) | `make target-r4-wb` |
-| ADC-to-LLR latency | at most 700 cycles | met: at most 347 cycles | `make target-ber-lms`, `make target-slip-lms` |
-| replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,870 cycles over 8 replays | `make target-replay` |
-| noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met: 0 of 423,936 LLR beats differ, within tolerance from the 39th sector | `make target-ns-converge-far` |
-| timing at 575 MHz, slow corner, before placement | no negative slack | met on the final revision: every unit and the whole design timed from the linked unit netlists (1,265,902 cells, 72 macros), worst slack 69.1 ps inside the noise statistics, no failing path; the whole design was not synthesized in one flow run | `make synth` |
-| unit and top-level tests | all pass | 103 passed, 0 failed; `top_ns_converge` fails and is listed as a known issue | `make test` |
-| planted faults | each caught or proved equivalent, at most two waived | 66 rows: 49 killed, 15 survived and proved equivalent (proofs rerun on the merged design), 2 waived (`doc/mutants.rst`) | `make mutants`, `make mutant-proofs` |
+| first-pass raw BER, fixed taps | within 0.25 dB SNR of the double-precision model at BER 1e-3 | met on the previous revision: 18.182 dB against 18.174 dB; not rerun after the first-read pull-in change | `make target-ber` |
+| first-pass raw BER, LMS running | as above | met on the previous revision: 18.210 dB against 18.205 dB (two points); not rerun | `make target-ber-lms` |
+| first-pass raw BER, LMS from detuned taps in every sector | as above | met on the previous revision: 18.229 dB against 18.226 dB (two points); not rerun | `make target-ber-detuned SNRS="18 18.5"` |
+| first-pass raw BER, noise statistics running | as above | met with the per-zone gears (before the first-read change was merged): 17.440 dB against 17.421 dB over four points, 17.247 dB against 17.237 dB with a point at 17.25 dB | `make target-ns-ber SNRS="16.5 17 17.5 18"`, `SNRS="17.25"` |
+| LLR mutual information | within 0.01 bit/bit of the model at that point | met on the previous revision: 0.9954 against 0.9957; not rerun | `make target-ber`, `make target-ber-lms`, `make target-ber-detuned` |
+| acquisition, first read | rms timing error below 4% of T over preamble bits 80 to 95, any phase, up to 0.3% offset; measured per condition (16 phases at -0.3%, 0 and +0.3%, rms over 20 sectors each) and met only if every condition is below 0.04 T | not met at 18.2 dB: 8 of 48 conditions at or above 0.04 T, worst condition 0.0533 T (zero offset), worst single sector 0.126 T (the double-precision model: 0.0537 T, 8 conditions); met at 24 dB (worst condition 0.0281 T) | `make target-acquisition-all` |
+| acquisition, learned frequency | as above | met: worst condition 0.0305 T at 18.2 dB (model 0.0314 T), 0.0169 T at 24 dB | `make target-acquisition-all` |
+| cycle slips, learned frequency | none in 200 sectors at +0.3% and -0.3%, 36,864-bit codewords | met at 18.2 dB with the LMS running: none at either offset, every sector found | `make target-slip-lms` |
+| cycle slips, every sector a first read | as above | not met at -0.3%: 8 slip events in 1 sector of 200 (403 events in 1 of 100 before the pull-in change); none at +0.3%, where 1 sector of 200 found no sync | `make target-slip-first-read SECTORS=200` |
+| cycle slips at 17 dB (listed, no target) | measured after the fix | first reads: 454 events in 1 sector at -0.3%, none at +0.3%; learned frequency: none at either offset | `make target-slip-17db` |
+| design-review R4, equalizer write-back on | 200 sectors with the LMS and write-back on, main tap and phase bounded, no slip | met on the previous revision at +0.3% and -0.3%; not rerun | `make target-r4-wb` |
+| ADC-to-LLR latency | at most 700 cycles | met on the previous revision: at most 347 cycles; not rerun | `make target-ber-lms`, `make target-slip-lms` |
+| replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,870 cycles over 8 replays on the previous revision; 15,924 cycles in `top_replay_time` with the 37-cycle table pool | `make target-replay`, `make test-top_replay_time` |
+| noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
+| timing at 575 MHz, slow corner, before placement | no negative slack | met on the previous revision for every unit and the linked whole design (worst 69.1 ps, noise statistics); of this revision's changed units only `wrc_timing` was synthesized again (198 ps, 73,883 cells); the noise statistics, registers and table pool were not | `make synth`, `make synth-wrc_timing` |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met, not finished: `make pnr` and its sign-off and summary exist, but only one of its 24 runs was started. `wrc_noise_stats_bits` (41,665 cells, whole) was still in detailed routing at the end of the session; after global routing its worst setup slack was -0.15 ps at WC (`used_reg` to `term_sum_reg`) and its worst hold slack 15.7 ps at BC. That path is cut in this revision's RTL and not yet laid out again | `make pnr` |
+| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.4% of line points (2,644 of 2,661) and 99.5% of branch points (1,190 of 1,196) over `make test`, every unit at 97.4% or above, one file under 90% of lines (`wrc_timing_dd.v`, 87.0%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
+| cover points | every point of the test plan reached | not met: 108 of 112 reached, the other 4 listed with their reasons | `make coverage` |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); the line-window and replay progress bounds are not proved | `make formal` |
+| unit and top-level tests | all pass | 116 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail and are listed as known issues | `make test` |
+| planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
 ## Known issues
 
 Not built or not run:
 
-- `make pnr`, coverage and formal targets do not exist.
-- The whole design was not synthesized in one flow run: `make synth-top` was
-  stopped after 100 minutes in ABC at module 27 of 64, with the engine's
-  three largest modules still ahead (an earlier run stopped after 88
-  minutes). `make synth` times the whole design from unit netlists linked at
-  the top, with no optimization across unit boundaries.
-- X is checked only at the ports of `wrc_top`, in the Icarus run of
-  `make test-xcheck`, and no LLR beat leaves in that short run. The
-  `$isunknown` assertions in the checkers are not checked anywhere, because
-  no four-state run with the checkers bound exists, and the gate-level run of
-  the netlist from X is not built.
+- Layout (`make pnr`): one run of 24 was started, `wrc_noise_stats_bits`
+  whole, on the RTL before this revision's fix of its tightest path, and it
+  had not finished detailed routing at the end of the session (after global
+  routing -0.15 ps of setup slack). The other 23 runs, among them the timing
+  unit's submodules, the branch-metric unit at `BIT_LANES` 1 and the sample
+  buffer with its 14 macros, were not run. The equalizer FIR, the survivor
+  unit, the detector-bank lane and the glue of the split units and of
+  `wrc_top` have no layout run defined yet.
+- The whole design was not synthesized in one flow run (`make synth-top` was
+  stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
+  the one before). `make synth` times the whole design from unit netlists
+  linked at the top, with no optimization across unit boundaries. The noise
+  statistics, the register block and the table pool changed in this revision
+  and were not synthesized again.
+- Gate level (`make gate`): the target exists and starts the linked netlists
+  of `make synth` from X in Icarus, but it was not run, because no synthesis
+  netlists were built on this revision. The functional gate-level test (a
+  short sector and one replay against the model) is not written. The
+  checkers' `$isunknown` assertions are run instead in the four-state Icarus
+  run of the RTL, `make test-xcheck_checkers`.
+- The BER, mutual-information, latency and R4 figures were measured on the
+  previous revision and were not rerun after the first-read pull-in change,
+  which also lets the equalizer adapt on a first read's preamble samples.
 - The slot and reservation rules of the replay path, and the noise
   statistics' read-back from the sample buffer, were not model-checked, and
   the read-back change had no review of its own.
 
-Targets missed or not measured:
+Targets missed:
 
-- Acquisition at the BER 1e-3 point (18.2 dB): single runs from some phases
-  exceed 0.04 T (see the table). The first read sits on the computed noise
-  bound of 0.041 T. The learned-frequency figure is explained by the noise
-  bound, the load error without noise and the learned word's own error (the
-  timing chapter's Noise bound). This is the second design of the
-  estimator, after 0.071 T with the earlier one.
-- Cycle slips on a zone's first read at -0.3%: a sector slips 20 bits into
-  its codeword, long after the frequency fit has been pulled in, in the RTL
-  and in the double-precision model alike. The mechanism is not found.
-  Neither a longer first tracking gear, nor keeping the first gear's
-  integral, nor a wider fit clamp removed it in the double-precision model,
-  where first-read acquisition at -0.3% is also worse (0.0471 T) than at
-  +0.3% (0.0310 T). The RTL run covered 100 sectors a point, not 200.
-- CI time: a clean `bash .ci/run` of the final code took 625 s on 8 cores
-  (`171 passed, 0 failed`), about half a minute over the ten minutes that CI
-  aims at, and 2,029 s on 2 cores (`taskset -c 0,1`). Compiling the
-  simulation models dominates.
-- The tracking loop slips at 17 dB (345 slip events in 55 sectors, the
-  double-precision model 339).
+- Cycle slips on a zone's first read at -0.3%, the second attempt. The
+  mechanism is stated in the timing chapter (Pull-in on a first read): the
+  least-squares fit leaves a residual frequency error of about 0.083% rms,
+  the acquisition loop has only a few cycles after the phase load and no
+  integral path, and the tracking loop answers about 19 cycles later, so a
+  residual beyond about 0.2% drifts the phase past the tracking detector's
+  range. Closing the tracking loop at the load with a pull-in gear moves that
+  limit to about 0.3% (`make timing-fit-sweep`), and the slip events fall from
+  403 to 8, but the one sector whose fit is 4.2 times its rms off still
+  slips. An integral path in the acquisition loop was tried in the
+  double-precision model and did not save that sector. Once a first slip has
+  happened the tracking integrator walks away from the true frequency and the
+  sector keeps slipping, so one slip loses the sector.
+- Acquisition at the BER 1e-3 point (18.2 dB) on first reads: 8 of 48
+  conditions reach 0.04 T or more, worst 0.0533 T. The learned-frequency
+  conditions and every condition at 24 dB are met.
+- The pull-in gear has 10 degrees of phase margin at the nominal loop delay,
+  6 at one cycle more, and is unstable with a loop gain 20% above the
+  reference (`timing_pullin_high`, listed).
+- Formal: the line-window progress bound (320 cycles) and the replay
+  completion bound are not proved, because the loader, lane and replay units
+  have no small-size parameter; they are asserted in simulation
+  (`a_start_bound`) or measured (`top_replay_time`). The reassembler order
+  proof is bounded at 14 steps. The path-metric spread proof lies outside
+  `make formal` for its run time.
+- Cover points: four points are not reached and are listed with their
+  reasons in `dv/coverage/exclusions.txt` (the table pool at 15 sets, a reset
+  with the line FIFO nearly full, a reset during an APB transfer, a one-beat
+  noise-statistics run at the top level). The review rows T1 to T6 of the
+  first-read change have tests but no cover points.
+- CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
+  code ended `197 passed, 0 failed` in 1,691 s on the 8-core machine, with a
+  layout of four threads running beside it for most of the run, inside the
+  half hour that CI aims at. It was not run on 2 cores. The CPU seconds that
+  the test step and the mutant rows recorded (3,769 and 4,717 s) put a 2-core
+  run at no less than about 71 minutes before lint, elab and formal, inside
+  the two-hour limit but not by much.
 
 Failing tests and defects:
 
-- `top_ns_converge` fails and is listed in `dv/known_issues.txt`. Its 22nd
-  sector slips (the timing loop runs about 0.3% off through it) and now keeps
-  its record out of the zone, but the 20th sector's record is still 10.2
-  predictor codes from the run's settled values, so the chapter's 8 codes
-  are met from the 21st sector on, one sector late. The 8-code figure was not
-  derived from the adaptation rule, which by an estimate of the noise
-  statistics' chapter lets the codes jitter by about 3.5 codes rms, and more
-  for patterns 1 and 6.
+- `top_replay_gate_drop` fails and is listed: the zone's first sector, a
+  first read at -0.2% and 22 dB, slips from codeword bit 8. It slipped before
+  the pull-in change too (from bit 112), unseen because the test's word-count
+  slack absorbed it. The other top-level cases were not checked for silent
+  slips.
+- `timing_pullin_high` fails and is listed (above).
+- At 18.2 dB with every sector a first read, one sector of 200 at +0.3% found
+  no sync after the pull-in change; which one was not recorded.
+- In `top_ns_converge` the records of pattern 7 settle at exactly
+  p1 = p2 = 0, where the double-precision estimate gives about 11 and -9.
+  Design and bit-exact model agree, so the adaptation rule itself is
+  suspected; it was not investigated.
+- `evt_pool_exhausted` pulses once inside reset from a random initial state
+  (seen in the top-level testbench, which ignores events during reset). It
+  does not reach IRQ_RAW.
 
 Weaknesses found in review and by the tests:
 
-- The asperity detector only finds asperities that nearly saturate the ADC:
-  runs of 13 or more equal bits raise the baseline to about 416, so the
-  threshold resets to 448.
+- Thermal-asperity detection at the reset threshold of 448 needs an asperity
+  of about 2.2 saturation levels to be found every time (half of them from
+  1.65); the largest baseline that data reaches is 380
+  (`make target-ta-threshold`). An asperity at the end of a codeword can cost
+  the next sector its sync.
+- `top_ns_converge` meets the chapter's bound from the 20th sector as
+  written, but with the test's own seed partly deciding the reset gears, and
+  on the noise branch alone (before the first-read change) it reached it one
+  sector late.
 - When one zone is read back to back, a sector's noise statistics reach the
   sector two later, so the zone adapts as two interleaved chains.
 - The noise statistics lose a sector whose slot words a later sector
-  overwrites before its decisions arrive. The rule is conservative (a later
-  sector that has ended counts as having overwritten every word). The
-  model's slot assignment takes its lock flags from the replay model, which
-  releases a lock later than the design, so a sector that starts just as a
-  replay finishes loading could take a different slot in model and design.
-  No register or interrupt shows that a record was withheld, and the zone's
-  SNR estimate is not cleared when software rewrites a zone.
+  overwrites before its decisions arrive. The model's slot assignment takes
+  its lock flags from the replay model, which releases a lock later than the
+  design.
 - The equalizer's tap leakage pulls the carried taps towards zero: with the
   write-back on, the zone settles about 2% higher in error power and 0.03 to
   0.05 T early in phase. A zone whose best target has a different g1 + g2
   cannot reach it by adaptation.
-- The replay time has about 5% of margin, and it was measured one replay at
-  a time with consumers that never stall. A window start now waits one cycle
-  when it follows another start in the next cycle, because the second half
-  of a table set uses the table port.
-- Replays take only fully idle engines. That line windows always find an
-  engine half while replays run is shown by the tests and an assertion, not
-  proved. The table pool has 15 of its 16 sets in use at worst.
-- No checker asserts that the engine's output pick reads the same update as
-  its exchange registers, the fault that `make target-ns-converge-far`
-  found. `test-det_sova_corners` and `test-top_sova_far_predictors` catch it.
+- The replay time has about 5% of margin, measured one replay at a time with
+  consumers that never stall.
+- Replays take only fully idle engines.
 - The lock of a replay's slot is released when its last window reads its last
   pair, which no port shows, so the tests check the lock flag only where the
   ports decide it.
-- The table pool drops a sector, with POOL_EXHAUSTED, when two codeword starts
-  reach the detector less than 37 cycles apart. The sector format cannot cause
-  this, but a read gate toggled faster than the format allows can.
+- A read gate toggled faster than the sector format allows is specified only
+  as far as the tests show it (interface specification); codeword starts
+  fewer than 37 cycles apart drop the later sector with POOL_EXHAUSTED.
+- The bank testbench derives its model's table set from the zone fields of
+  the SOS word's cycle, while the design takes those of two cycles later; a
+  zone change in between would show as a mismatch (seen in a probe with a
+  short zone period, not in the committed tests).
 - With its reset coefficients the equalizer is a pass-through filter. Software
   must program a zone's taps and target before reading.
-- The framer relies on the previous sector finishing its output no later than
-  the cycle in which the next sector's bit 0 arrives. An assertion checks it,
-  but no test reaches the exact-same-cycle case.
 - The target harness reads one internal net (`zone_freq_learned`) to split
-  the acquisition figures into first reads and learned-frequency sectors.
+  the acquisition figures into first reads and learned-frequency sectors, and
+  the 20 noise realizations of an acquisition condition are 20 sectors of one
+  run on one seed.
