@@ -1165,8 +1165,15 @@ simulation time.
 CI runs the tests once, in the coverage build, and takes the test count from
 it, because running ``make test`` and ``make coverage`` would compile every
 model twice. The mutant rows then find no plain objects in ccache, so the
-first row on each shared model compiles it whole. The two-hour limit on two
-cores was not checked with a full ``bash .ci/run``.
+first row on each shared model compiles it whole.
+
+A clean ``bash .ci/run`` of the merged design (a fresh clone, an empty HOME,
+all eight cores, with a four-thread layout running beside it for most of the
+run) ended ``197 passed, 0 failed`` in 1,691 s: lint, elab, 116 tests with
+two listed known failures, coverage, five proofs and 77 mutant rows. The
+two-hour limit on two cores was not checked with a full run. The test step
+and the mutant rows recorded 3,769 and 4,717 CPU seconds, so a two-core run
+needs at least about 71 minutes before lint, elab and formal.
 
 Four-state checks
 -----------------
