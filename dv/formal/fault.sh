@@ -7,7 +7,7 @@ file=$2
 old=$3
 new=$4
 root=$(cd "$(dirname "$0")/../.." && pwd)
-work=$(mktemp -d /tmp/wrc_fault.XXXXXX)
+work=$(mktemp -d -t wrc_fault.XXXXXX)
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
