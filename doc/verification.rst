@@ -1955,7 +1955,7 @@ register, which the four-state testbench still expected at map version 2,
 and were fixed. ``timing_pullin_high`` fails as listed. ``top_replay_gate_drop``
 fails because the zone's first sector slips: run with ``+max_slips=0`` it
 counts 135 slip events from codeword bit 8 of the first sector (a first read
-at -0.2 % and 22 dB), and the aborted sector's framer output is then 6 words
+at -0.2 % and 22 dB, on the reset equalizer), and the aborted sector's framer output is then 6 words
 longer than the channel's last bit gives, one word beyond the test's slack.
 The design before the first-read change slips in the same sector too (60
 events from codeword bit 112), which the test did not see, because the word
@@ -1963,8 +1963,15 @@ count stayed within its slack. Both are listed in ``dv/known_issues.txt``.
 ``top_ns_converge`` passes on the merged design, with its bound and sector
 count as written, and leaves the list. ``top_registers`` passes with a lead
 of 40,000 bits, which moves its first sector behind the longer register
-sweep. The other top-level cases were not run with ``+max_slips=0``, so other
-silent slips in them are not excluded.
+sweep. Every top-level case was then run once more from the same binary with
+``+max_slips=0``. 33 of the 58 count slips that their own checks do not look
+at, 25 of them on the reset equalizer, on which the tracking loop drifts
+(see Open points). With a programmed equalizer ``top_random_mix`` (76
+events), ``top_zone_race`` (44), ``top_zone_targets`` (41),
+``top_ns_withheld_status`` (10), ``top_ns_epoch`` (2), ``top_replay_priors``
+(2, at 15 dB), ``top_learned_hold`` (1) and ``top_lms_asperity`` (1) slip.
+These were not investigated. The failure of ``top_replay_gate_drop`` comes
+from the same drift, because its case runs the reset equalizer.
 
 Open points
 -----------

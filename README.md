@@ -225,11 +225,20 @@ Targets missed:
 
 Failing tests and defects:
 
-- `top_replay_gate_drop` fails and is listed: the zone's first sector, a
-  first read at -0.2% and 22 dB, slips from codeword bit 8. It slipped before
-  the pull-in change too (from bit 112), unseen because the test's word-count
-  slack absorbed it. The other top-level cases were not checked for silent
-  slips.
+- `top_replay_gate_drop` fails and is listed: its case runs the reset
+  equalizer (a pass-through filter), on which the tracking loop drifts, and
+  its first sector slips from codeword bit 8 (from bit 112 before the
+  pull-in change), so the aborted sector's output passes the test's
+  word-count slack by one word.
+- Silent slips in the top-level cases: run with `+max_slips=0`, 33 of the 58
+  top-level cases count slips, which their checks do not look at. 25 of them
+  run the reset equalizer, on which the tracking loop drifts (verification
+  plan, Open points). Of the cases with a programmed equalizer,
+  `top_random_mix` (76 events), `top_zone_race` (44), `top_zone_targets`
+  (41), `top_ns_withheld_status` (10, a zone whose target no longer fits its
+  taps on purpose), `top_ns_epoch` (2), `top_replay_priors` (2, at 15 dB),
+  `top_learned_hold` (1) and `top_lms_asperity` (1, an asperity) slip. They
+  were not investigated.
 - `timing_pullin_high` fails and is listed (above).
 - At 18.2 dB with every sector a first read, one sector of 200 at +0.3% found
   no sync after the pull-in change; which one was not recorded.
