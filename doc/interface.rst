@@ -200,11 +200,11 @@ head word have zero priors.
    * - slot of the tag not replayable when the packet starts
      - every beat is accepted and dropped up to ``tlast``, drop error
 
-A length error pulses ``evt_ext_length`` (EXT_LENGTH) once the packet's
-``tlast`` is accepted, records the tag and sets bit 14 of the last beat of the
-replay packet. Only a packet that replays can have a length error, so a
-dropped packet never raises EXT_LENGTH, whatever its length. A drop pulses ``evt_ext_drop`` (EXT_DROP) when the first beat
-is accepted and records the tag. Both are counted (Registers).
+A length error pulses ``evt_ext_length`` (EXT_LENGTH) in the cycle after the
+packet's ``tlast`` is accepted, records the tag and sets bit 14 of the last
+beat of the replay packet. Only a packet that replays can have a length error, so a
+dropped packet never raises EXT_LENGTH, whatever its length. A drop pulses ``evt_ext_drop`` (EXT_DROP) in the cycle after the first
+beat is accepted and records the tag. Both are counted (Registers).
 
 Acceptance
 ~~~~~~~~~~
@@ -293,9 +293,10 @@ one of the following holds:
 When a new sector takes a slot, every other slot in state writing or ready
 with the same tag becomes not replayable, so at most one replayable slot holds
 a tag. A replay that is loading is not disturbed by a state change of its slot.
-It completes with the samples already in the slot, and the slot shows its
-new state once the lock is released. A replay leaves its slot ready, so a
-sector can be replayed any number of times until its slot is taken.
+It completes with the samples already in the slot. RP_SLOTS shows the new
+state at once, and NOT_REPLAYABLE is raised and counted in that cycle. A
+replay leaves its slot ready, so a sector can be replayed any number of times
+until its slot is taken.
 
 Requests that meet
 ------------------
@@ -326,7 +327,8 @@ follows.
      - the slot is both locked and reserved, and the packet replays it after
        the loading replay
    * - a line packet overflows while its slot is locked
-     - the replay completes, and the slot is not replayable afterwards
+     - the replay completes, and the slot is not replayable from the overflow
+       on
    * - two packets back to back
      - the first is taken as above. The second is looked up once the first's
        ``tlast`` is accepted, and waits if the first is still loading

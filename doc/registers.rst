@@ -406,7 +406,9 @@ Status registers
      - ``7:0`` ZONE0, ``15:8`` ZONE1, ``23:16`` ZONE2, ``31:24`` ZONE3
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
-occurs, and the bit stays set until software writes 1 to it. An event in the
+occurs, and the bit stays set until software writes 1 to it. WB_OVERRUN and
+SEQ_OVERRUN, and EXT_DROP and EXT_LENGTH with their tags and counts, are set
+at the end of the cycle after their event. An event in the
 same cycle as the clearing write leaves the bit set. ``irq`` is a register output. It is high while any
 bit of IRQ_STATUS is set, from the cycle after the bit was set or unmasked,
 and it is low from the first clock edge of a reset until the release.
@@ -520,7 +522,9 @@ the slot taken last and 2 for the oldest of three, and it is 0 for a free
 slot. RP_SLOT_TAGS holds the
 tag of each slot, zero for a slot that was never taken. RP_EXT_TAGS keeps the
 tag of the latest dropped extrinsic packet, of the latest packet with a length
-error and of the latest replay started.
+error and of the latest replay started. REPLAY_TAG is stored at the end of
+the first cycle in which ``s_axis_ext_tready`` is high for the replay's
+packet.
 
 NS_SNR, NS_BITS and NS_MSE0 to NS_MSE7 hold the status of the latest sector
 reported by the noise statistics, all taken from one report and stored at the

@@ -361,7 +361,8 @@ cycle ``u`` the state is updated by the first rule that applies:
 
 A preamble error is pending in cycle ``u`` when its word (on the outputs in
 ``u - 2``) had ``fe_valid`` high, no erased lane, the SEQ latched at the
-commit, and a sector word index below ``cfg_pre_words``. The index counts the
+commit, and a sector word index below ``cfg_pre_words`` as read in cycle
+``u - 2``. The index counts the
 emitted words of the sector on the outputs, starting at 0 on the SOS word and
 saturating at 255. A
 decision-directed error is pending in cycle ``u`` when its record (on the

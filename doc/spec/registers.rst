@@ -157,8 +157,8 @@ record is discarded with the WB_OVERRUN status. A sector start with the SEQ of
 a waiting record also discards it with WB_OVERRUN, because the SEQ now names
 a new sector, and a record that arrives in the cycle of a sector start with
 its own SEQ is discarded the same way. A sector start whose SEQ has a sector
-without a result raises SEQ_OVERRUN. None of these happens with the sector
-format of the architecture.
+without a result raises SEQ_OVERRUN. Read-gate aborts followed by the next
+sector at the minimum gap can cause WB_OVERRUN.
 
 A copy reaches every unit whose SOS word of the sector arrives after the copy
 cycle. The units of one sector therefore take the same set as long as the

@@ -263,7 +263,8 @@ following modes:
      - cycles
      - loop error
    * - wait
-     - ``s`` to ``r - 1``, where ``r`` is the load cycle
+     - ``s`` to ``r - 1``, where ``r`` is the load cycle, or up to the EOS
+       cycle (exclusive) in a sector without a load
      - zero
    * - acquisition
      - from ``r`` while ``N[k] < cfg_acq_bits``
