@@ -865,6 +865,44 @@ its make target fails, crashes or passes ``TEST_TIMEOUT`` seconds (1,800 by
 default), and every test that needs a shared prerequisite that failed to
 build fails too. The log of each test is in ``<build>/logs/<test>.log``.
 
+A test that fails today is listed in ``dv/known_issues.txt`` with its reason
+and the failure lines that it is allowed to print, each given as exact text
+or as a Python regular expression that matches the whole line. A failure
+line is a line of the test's log that
+
+* holds FAIL, FAILED, ERROR or MISMATCH as an upper-case word,
+* begins with an upper-case tag and a space or colon (``SECTOR 2 tag 113:``,
+  ``APB:``), other than PASS, CHECK and NOT TAKEN,
+* holds a Verilator ``%Error`` or ``%Fatal`` message or a run-time
+  ``%Warning:`` (``$warning`` and the assertions of ``--assert``),
+* holds a compiler or linker ``error:``,
+* is an error line of make (``make[1]: ***``), or
+* is printed when a process dies (a segmentation fault, an abort, a kill, an
+  uncaught C++ exception or a failed C ``assert``).
+
+A listed test that fails counts as known only when it was not stopped by
+``TEST_TIMEOUT``, its shared prerequisites built, every failure line of its
+log is allowed and every allowed line was printed. The last rule fails a run
+that crashed or ended before its verdict line. Any other failure of a listed
+test counts as a failure, and so does every failure of a listed test that has
+no allowed lines. A known test counts as neither passed nor failed and is
+printed with its failure lines. A listed test that passes counts as passed
+and is reported, so that its rows can be removed. Verilator's build warnings
+(``%Warning-WIDTH``) are not failure lines. Nor are the detail lines that some
+unit testbenches print in lower case, so such a test is judged by its FAIL
+line and the count in it. ``dv/scripts/known_failure.py`` applies these rules.
+
+The gate was run with ``JOBS=2 TEST_JOBS=2`` on the two listed tests,
+``make test TESTS="timing_pullin_high top_replay_gate_drop"``. Both counted as
+known with the failure lines now listed, and the run ended ``0 passed, 0
+failed``. With ``TEST_TIMEOUT=3`` in an empty build folder both tests were
+stopped while their models were being built and failed, the run ended ``0
+passed, 2 failed`` and make exited with status 2. With two local edits of the
+list that were not kept, one allowed line of ``top_replay_gate_drop`` removed
+and the count in the FAIL line of ``timing_pullin_high`` changed to 2, both
+tests failed on the unlisted failure line and the run ended ``0 passed, 2
+failed``.
+
 The runner prints the load average at its start and end and writes the wall
 and CPU seconds of every shared build and every test to
 ``<build>/logs/times.tsv``, with the build time that Verilator reports for the

@@ -142,7 +142,7 @@ build_model() {
 ) &
 
 run_one() {
-  local name=$1 log="$build/logs/$1.log" start status listed secs build_secs
+  local name=$1 log="$build/logs/$1.log" start status listed secs build_secs cause=run verdict
   start=$(date +%s)
   status=run
   for model in $(models_of "$name"); do
@@ -151,6 +151,7 @@ run_one() {
       echo "shared model $model failed to build, see $build/logs/model.$(echo "$model" | tr '/' '_').log" >"$log"
       tail -n 20 "$build/logs/model.$(echo "$model" | tr '/' '_').log" >>"$log"
       status=fail
+      cause=model
     fi
   done
   if [ "$status" = fail ]; then
@@ -160,6 +161,7 @@ run_one() {
     >"$log"; then
     status=pass
   else
+    [ $? -eq 124 ] && cause=timeout
     status=fail
   fi
   secs=$(( $(date +%s) - start ))
@@ -177,11 +179,24 @@ run_one() {
     echo "PASS  $name (${secs}s)"
   elif [ "$status" = pass ]; then
     echo fixed >"$build/logs/$name.status"
-    echo "PASS  $name (${secs}s), listed as a known issue: remove it from $known_file"
-  elif [ "$listed" = yes ]; then
+    echo "PASS  $name (${secs}s), listed as a known issue: remove its rows from $known_file"
+  elif [ "$listed" = yes ] && [ "$cause" = timeout ]; then
+    echo fail >"$build/logs/$name.status"
+    printf 'FAIL  %s (%ss), listed in %s, but stopped after TEST_TIMEOUT (%ss)\n%s\n' "$name" "$secs" \
+      "$known_file" "${TEST_TIMEOUT:-1800}" "$(tail -n 20 "$log" | sed 's/^/      /')"
+  elif [ "$listed" = yes ] && [ "$cause" = model ]; then
+    echo fail >"$build/logs/$name.status"
+    printf 'FAIL  %s (%ss), listed in %s, but a shared model failed to build\n%s\n' "$name" "$secs" \
+      "$known_file" "$(tail -n 20 "$log" | sed 's/^/      /')"
+  elif [ "$listed" = yes ] &&
+    verdict=$(python3 dv/scripts/known_failure.py --list "$known_file" --test "$name" --log "$log" 2>&1); then
     echo known >"$build/logs/$name.status"
-    printf 'KNOWN %s (%ss), fails as listed in %s\n%s\n' "$name" "$secs" "$known_file" \
-      "$(tail -n 5 "$log" | sed 's/^/      /')"
+    printf 'KNOWN %s (%ss), fails with only the failure lines allowed in %s\n%s\n' "$name" "$secs" \
+      "$known_file" "$(echo "$verdict" | sed 's/^/      /')"
+  elif [ "$listed" = yes ]; then
+    echo fail >"$build/logs/$name.status"
+    printf 'FAIL  %s (%ss), listed in %s, but does not fail as listed\n%s\n%s\n' "$name" "$secs" \
+      "$known_file" "$(echo "$verdict" | sed 's/^/      /')" "$(tail -n 20 "$log" | sed 's/^/      /')"
   else
     echo fail >"$build/logs/$name.status"
     printf 'FAIL  %s (%ss)\n%s\n' "$name" "$secs" "$(tail -n 20 "$log" | sed 's/^/      /')"

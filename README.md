@@ -107,7 +107,7 @@ flow for `make synth`. The test command is `make test`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
-| `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`), longest first; wall and CPU seconds of every build and test go to `<build>/logs/times.tsv` |
+| `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`), longest first; wall and CPU seconds of every build and test go to `<build>/logs/times.tsv`; a test listed in `dv/known_issues.txt` counts as a known failure only when it prints exactly its listed failure lines, and a time-out, crash, build error or any other failure line fails it |
 | `make test-xcheck` | the four-state run of `wrc_top` from X in Icarus, with every output port checked from the first reset edge, the LLR payload fields in the cycles in which their `tvalid` is high (`test-xcheck_control` checks the control outputs of the same run) |
 | `make coverage` | runs `make test` in a Verilator build with line, branch and user coverage (`COVERAGE=1`), merges the data and reports lines, branches and the cover points per unit and in total (`dv/coverage/report.py`); it fails below 90%, on missing or unparsed data and on an unreached cover point that is not listed in `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, one PASS or FAIL line each; an undecided or timed-out proof fails |
