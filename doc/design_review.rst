@@ -301,9 +301,10 @@ Noise statistics read-back
 --------------------------
 
 The noise statistics now read their samples back from the sample buffer
-instead of keeping a ring of their own. This change has not yet had a review
-by reviewers outside the work. The rows below are the cases that its designer
-worked through, with the test that covers each.
+instead of keeping a ring of their own. Rows N1 to N3 are the cases that its
+designer worked through, with the test that covers each. Rows N4 on come from
+a review by one reviewer who had only the requirements, the plan and the
+chapters and ran nothing.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +355,119 @@ worked through, with the test that covers each.
        Cover point ``c_n3_one_beat_noise_run`` (``make coverage``) is not
        reached at the top level and is listed as a known issue, because
        ``noise_unit_stats`` builds the unit without ``wrc_top``.
+   * - N4
+     - A noise record comes back long after its sector, and SEQ has only
+       eight values. A 36,864-bit sector A of zone 0 ends with the gate
+       falling in cycle G. Seven read-gate pulses, each one cycle high after
+       16 low and each falling before codeword bit 0, take the next seven
+       SEQ values, and a sector B of zone 1 starts in G + 135 with the SEQ of
+       A. By the detector's latency figures the last beat of A is on
+       ``ns_*`` in G + 185 or later, so its record reaches ``wrc_regs`` after
+       the start of B has cleared the result of that SEQ and recorded zone 1
+       and its generation. Neither WB_OVERRUN nor SEQ_OVERRUN is raised. The
+       record waits for the result of B and, when B completes, is applied to
+       the live bank of zone 1 and steps its record count. If B also aborts,
+       the record is discarded with no status. Sectors that abort just after
+       bit 0 at the 56-cycle spacing do the same when replay traffic delays
+       the last window of A. The register chapter holds that the pipeline
+       has far fewer than eight sectors in flight, while this chapter allows
+       17 sectors taken and not yet reported and the detector chapter 13
+       line sectors holding table sets.
+     - high
+     - open
+     - ``top_ns_seq_reuse`` (to be written): the sequence above with B
+       complete and with B aborted, comparing the live banks of zones 0 and
+       1 and NS_RECORDS with the model, and a ``wrc_regs`` checker that no
+       record arrives for a SEQ that a later sector start has taken.
+   * - N5
+     - The chapter bounds the read-back of a sector by the index of its CWE
+       word, but a sector whose gate falls inside its codeword sends a run
+       and no word of its bit ``L - 1``. With ``L`` = 36,864 and the gate
+       falling after bit 520, the run has 131 beats that need slot words 1
+       to 17, and the last word of the sector (index 138) carries ABORT. The
+       chapter does not say which words are requested then. Read as written,
+       the unit waits for a CWE word that never comes, no word of the next
+       taken sector is requested, and the first beat of that sector finds no
+       staged word.
+     - medium
+     - open
+     - ``noise_unit_stats`` (aborts inside the codeword, each followed by a
+       sector whose report is compared), once the chapter states the words
+       requested for an aborted sector.
+   * - N6
+     - A complete sector is discarded although none of the samples it needs
+       was overwritten, and neither the interface specification nor the
+       register map gives that outcome. Replays hold slot 0 (locked) and
+       slot 1 (reserved), and a complete 36,864-bit sector S is in slot 2.
+       The gate of the next sector T falls just after its codeword bit 0. T
+       takes slot 2 and its EOS word comes about 57 cycles after that of S,
+       while the last beats of S come about 190 cycles after it. T writes
+       only slot words 0 and 1, but a sector that has ended counts as having
+       written every word, so S presents only ``evt_discard``. Row N1
+       describes the loss as a slot word overwritten before the beat that
+       needs it. The register map and the status table of the chapter say
+       that NS_DISCARD and ``evt_discard`` mean an aborted sector, while S
+       has result 0 and ABORT_COUNT does not step. The interface
+       specification (Sample buffer slots, Requests that meet) has no
+       outcome for a new sector that takes a slot whose samples the noise
+       statistics still read.
+     - medium
+     - open
+     - ``top_ns_slot_taken`` with the sequence above (to be written),
+       comparing NS_DISCARD, NS_DONE and NS_RECORDS with the interface
+       specification once it states the outcome.
+   * - N7
+     - The unit commits a sector's noise coefficients in the cycle ``s`` of
+       its SOS word on ``fr_*``, and the detector bank takes them in
+       ``s + 2``. When a noise record of the same zone is decided in ``s``
+       or ``s + 1`` (an earlier run whose ``ns_last`` beat was in ``s - 13``
+       or ``s - 12``, which the abort points of short sectors in between can
+       arrange), the detector derives its table set from the new values and
+       the noise statistics keep the old ones. The chapter states that both
+       take the same coefficients and that a sector whose SOS word arrives
+       from ``t + 14`` on takes the new values, and the register chapter
+       names the noise statistics as the last unit to commit. The sector is
+       then whitened with predictors that the detector did not use, and its
+       record later replaces the earlier result with values adapted from
+       before it.
+     - low
+     - open
+     - ``noise_unit_stats`` (to be written: a noise record of the zone
+       decided in the SOS cycle and in the cycle after, compared with the
+       model).
+   * - N8
+     - The budget figures of the read-back do not hold as stated. With
+       ``L`` = 36,864 and the gate falling after bit 515, ``fr_*`` word 135
+       completes slot word 16 in cycle ``f`` and the abort word 136
+       completes slot word 17 in ``f + 1``, so the buffer writes in
+       ``f - 7``, ``f + 1`` and ``f + 2``. That is three writes in 12 cycles
+       against the sample buffer chapter's one in eight and two in any 12.
+       The unit requests word 17 only after word 16 is granted, so with the
+       stated bounds (a grant within 11 cycles, staged 3 cycles later) word
+       17 is staged in ``f + 28``, while the 24-cycle rule lets the beat of
+       bits 512 to 515 come in ``f + 25``. In the same way one request at a
+       time with 11-cycle waits supplies a word every 12 cycles against one
+       every eight beats. Both hold only because the real load of the port
+       cannot make consecutive waits that long, which no chapter states. The
+       reason given for the detector's margin, that a window's decisions
+       come only after its 16 tail words, is also false, because the beat of
+       word 16 of a later window leaves 98 cycles after its first warm-up
+       word and its tail words arrive 144 to 159 cycles after it. The lead
+       at the top level is still about 50 cycles by the detector's latency
+       figures.
+     - low
+     - open
+     - ``noise_unit_stats`` (to be written: this abort with beats exactly
+       24 cycles after the completing word and both replay streams starting
+       in that window).
+   * - N9
+     - The values latched at the commit (``np_p1``, ``np_p2`` and
+       ``np_var`` in 216 bits, SEQ 3, ``g1`` and ``g2`` 16, start state 4,
+       ZONE 2, the three settings 9, epoch 3 and step 3) come to 256 bits,
+       while the chapter keeps them in a RAM of 32 words of 252 bits.
+     - low
+     - open
+     - ``noise_unit_stats`` (random values in every committed field).
 
 First-read pull-in
 ------------------
