@@ -349,7 +349,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:237``
+     - ``wrc_timing_zps.v:252``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -357,7 +357,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:252``
+     - ``wrc_timing_zps.v:267``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -373,7 +373,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:193``
+     - ``wrc_timing_zps.v:208``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -717,7 +717,7 @@ numbers below are those of the current RTL.
    * - M36
      - timing-estimator
      - data
-     - ``wrc_timing_zps.v:356``
+     - ``wrc_timing_zps.v:371``
      - ``product_first_reg <= delta_index_reg == 5'd1;``
      - ``product_first_reg <= delta_index_reg != 5'd1;``
      - ``test-timing_acq``
@@ -741,7 +741,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:505``
+     - ``wrc_timing_zps.v:522``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``

@@ -89,6 +89,7 @@ module wrc_timing_zps (
   reg     [        1:0] skip_reg;
   reg                   window_ok_reg;
   reg                   window_erased_reg;
+  reg                   sum_go_reg;
   wire    [INDEX_W-1:0] word_index = fe_sos ? {INDEX_W{1'b0}} : index_reg;
   wire    [        1:0] skip = fe_sos ? cfg_zps_skip : skip_reg;
   wire    [INDEX_W-1:0] relative = word_index - {4'd0, skip};
@@ -116,7 +117,22 @@ module wrc_timing_zps (
     end
   end
 
-  wire fit_used = sector_fit && !window_erased_reg;
+  // verdict of the window in the pipeline, kept until the next window ends, because the next sos
+  // can arrive before the window's results leave
+  reg result_ok_reg;
+  reg result_erased_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_ok_reg     <= 1'b0;
+      result_erased_reg <= 1'b0;
+    end else if (fe_valid && sum_go_reg) begin
+      result_ok_reg     <= window_ok_reg;
+      result_erased_reg <= window_erased_reg;
+    end
+  end
+
+  wire fit_used = sector_fit && !result_erased_reg;
 
   // block values of the 2t bin, erased lanes as zero
   wire signed [LANE_W-1:0] lane0 = $signed(
@@ -134,7 +150,6 @@ module wrc_timing_zps (
 
   reg signed [SUM_W-1:0] sum_i_reg;
   reg signed [SUM_W-1:0] sum_q_reg;
-  reg sum_go_reg;
 
   wire signed [SUM_W-1:0] term_i = $signed(
       {{(SUM_W - LANE_W) {lane0[LANE_W-1]}}, lane0}
@@ -446,6 +461,7 @@ module wrc_timing_zps (
   wire signed [I_W-1:0] fit_saturated = $signed(fit_windowed[I_W-1:0]);
 
   reg fit_ready_reg;
+  reg load_ready_reg;
   reg fit_clamped_reg;
   reg signed [I_W-1:0] fit_freq_reg;
   reg signed [I_W-1:0] load_freq_reg;
@@ -460,8 +476,9 @@ module wrc_timing_zps (
       freq_ready_reg  <= 1'b0;
     end else if (fe_valid) begin
       freq_ready_reg <= fit_raw_valid_reg;
-      if (fe_sos) fit_ready_reg <= 1'b0;
-      else if (fit_raw_valid_reg) fit_ready_reg <= window_ok_reg && fit_used;
+      // held to the load step, which the sector logic also uses for the fit status
+      if (fit_raw_valid_reg) fit_ready_reg <= result_ok_reg && fit_used;
+      else if (load_ready_reg) fit_ready_reg <= 1'b0;
       if (fit_raw_valid_reg) begin
         fit_clamped_reg <= fit_below || fit_above;
         fit_freq_reg    <= fit_saturated;
@@ -552,7 +569,6 @@ module wrc_timing_zps (
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg load_ready_reg;
   reg [PHI_W-1:0] load_phi_reg;
   reg [1:0] load_q_reg;
 
@@ -562,8 +578,8 @@ module wrc_timing_zps (
       load_phi_reg   <= {PHI_W{1'b0}};
       load_q_reg     <= 2'd0;
     end else if (fe_valid) begin
-      if (fe_sos) load_ready_reg <= 1'b0;
-      else if (fw_ready_reg) load_ready_reg <= window_ok_reg;
+      // high only in the nco step before the load cycle
+      load_ready_reg <= fw_ready_reg && result_ok_reg;
       if (fw_ready_reg) begin
         load_phi_reg <= phi_sum[PHI_W-1:0];
         load_q_reg   <= fw_q_reg;

@@ -335,6 +335,9 @@ pattern period. The sums over the window are
 (15-bit two's complement). The window must lie inside the preamble, so
 ``cfg_zps_skip`` must be 0 or 1 with the 96-bit preamble. No load takes
 place when the EOS word of the sector arrives before the last window word.
+Only the words of the sector decide this and the erasure rule of the fit, so
+the SOS of the next sector changes neither, even when it arrives while the
+window's results are still in the estimator.
 
 Arctangent
 ~~~~~~~~~~
