@@ -413,7 +413,8 @@ units outside the sample path.
        fit with its clamp, phase load, NCO, interpolator, acquisition loop,
        normalized tracking on random error records, gears, ``tr_track``,
        learned-frequency record with its clamp and the erasure rule, latched
-       globals, early gate falls, resets
+       globals, early gate falls, sectors cut 12 to 24 cycles after the gate
+       rises with the next gate rise after the least gap, resets
      - Timing recovery chapter
      - passes
    * - ``timing_acq``

@@ -923,12 +923,20 @@ static struct {
   int reset;
   int reset_left;
   int gate_previous;
+  unit_rng_t cut_rng;       /* own generator, so the cuts leave the other draws of a seed unchanged */
+  int cut_high;             /* cycles of gate left before a cut sector's gate falls */
+  int cut_low;              /* cycles of the least gap left after the cut */
+  int cut_open;             /* the open sector is cut */
+  int cut_skip;             /* its zps_skip and its words so far */
+  int cut_words;
   int seq;
   uint32_t fields;
   int random_eq;
   int last_sector;
   int sectors_added;
   int64_t resets;
+  int64_t cuts;
+  int64_t cuts_after_load;  /* cut with the eos word from the load word to before the last window word */
   int64_t writebacks;
   int64_t fives;
   int64_t threes;
@@ -982,6 +990,7 @@ int sp_tr_begin(int seed) {
   memset(&tr, 0, sizeof(tr));
   tr.run.unit = "timing";
   tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
+  tr.cut_rng.state = (uint64_t)seed * 0x100000001b3ULL + 29;
   tr.model = wrc_tr_new();
   wrc_channel_cfg_t cfg;
   wrc_channel_defaults(&cfg);
@@ -1047,6 +1056,8 @@ static void tr_next_inputs(int *zone_changed) {
     tr.reset = 1;
     tr.reset_left--;
     tr.gate_previous = 0;
+    tr.cut_high = 0;
+    tr.cut_low = 0;
     tr.seq = 0;
     tr.fields = 0;
     return;
@@ -1079,10 +1090,36 @@ static void tr_next_inputs(int *zone_changed) {
     wrc_channel_set_offset(tr.channel, (double)between(&tr.rng, -40, 40) / 10000.0);
   }
 
+  /*
+   * some sectors are cut 12 to 24 cycles after the gate rises and the gate rises again after the
+   * least gap of 16 cycles, in the middle of the channel's sector, so the next sos can arrive while
+   * the cut sector's estimator results are still in flight
+   */
+  int gate = cy.gate;
+  if (tr.cut_high > 0) {
+    tr.cut_high--;
+    if (tr.cut_high == 0) {
+      tr.cut_low = 16;
+    }
+  }
+  if (tr.cut_low > 0) {
+    gate = 0;
+    tr.cut_low--;
+  }
+  if (gate && !tr.gate_previous) {
+    tr.cut_open = chance(&tr.cut_rng, 0.15);
+    tr.cut_skip = tr.cfg.zps_skip & 3;
+    tr.cut_words = 0;
+    if (tr.cut_open) {
+      tr.cut_high = between(&tr.cut_rng, 12, 24);
+      tr.cuts++;
+    }
+  }
+
   /* front-end words with the front end's marking */
-  int sos = cy.gate && !tr.gate_previous;
-  int eos = !cy.gate && tr.gate_previous;
-  tr.gate_previous = cy.gate;
+  int sos = gate && !tr.gate_previous;
+  int eos = !gate && tr.gate_previous;
+  tr.gate_previous = gate;
   if (sos) {
     tr.fields = wrc_sb_sector(tr.seq, cy.zone, cy.tag);
     tr.seq = (tr.seq + 1) & 7;
@@ -1090,6 +1127,10 @@ static void tr_next_inputs(int *zone_changed) {
     tr.erasing = chance(&tr.rng, 0.3);
   }
   if (chance(&tr.rng, 0.97) || sos || eos) {
+    if (eos && tr.cut_open && tr.cut_words >= tr.cut_skip + 14 && tr.cut_words < tr.cut_skip + 21) {
+      tr.cuts_after_load++;
+    }
+    tr.cut_words++;
     tr.fe.valid = 1;
     tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
     int erased = tr.erasing && chance(&tr.rng, 0.005);
@@ -1180,12 +1221,13 @@ int sp_tr_end(void) {
   int bad = summary(&tr.run,
                     "timing: %lld write-backs (%lld clamped), %lld first-read fits (%lld clamped), %lld tracking "
                     "lanes, %lld five-sample and %lld three-sample words, %lld integrator and %lld phase "
-                    "saturations, %lld mid-run resets\n",
+                    "saturations, %lld mid-run resets, %lld sectors cut before a least gap (%lld after the load "
+                    "word)\n",
                     (long long)tr.writebacks, (long long)tr.wb_clamps, (long long)tr.fits, (long long)tr.fit_clamps,
                     (long long)tr.tracking_lanes, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,
-                    (long long)tr.phase_sat, (long long)tr.resets);
+                    (long long)tr.phase_sat, (long long)tr.resets, (long long)tr.cuts, (long long)tr.cuts_after_load);
   if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
-      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0) {
+      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5) {
     printf("timing: stimulus missed a required case\n");
     bad++;
   }
