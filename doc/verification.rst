@@ -1974,6 +1974,24 @@ events), ``top_zone_race`` (44), ``top_zone_targets`` (41),
 These were not investigated. The failure of ``top_replay_gate_drop`` comes
 from the same drift, because its case runs the reset equalizer.
 
+The estimator then judged a window's results with window flags that the next
+SOS had already re-armed, so a sector cut between its load word and its last
+window word and followed by the least gap took a phase load, and on a first
+read a fit. ``unit_timing`` now cuts sectors 12 to 24 cycles after the gate
+rises and raises the gate again after the least gap. On seed 15 it cut 60
+sectors, 23 of them with the EOS word in that range, and failed on the design
+before the change with 13,540 mismatches, the first in ``tr_data`` and
+``tr_mu`` at cycle 934. On the changed design it passes, and so do
+``timing_acq``, ``timing_acq_clean``, ``timing_slip``, ``timing_learn``,
+``timing_pullin``, ``timing_fit_erase``, ``top_offset_minus``,
+``top_offset_zero``, ``top_offset_plus``, ``top_gate_drop``,
+``top_gate_fast``, ``top_slip_first_read``, ``top_spacing_shortest``,
+``top_abort_least_gap`` and ``top_abort_gap_sweep``, while
+``timing_pullin_high`` fails as listed. ``make lint`` and ``make elab`` pass.
+Of the mutant rows on the timing unit's files, M05, M06, M36 to M39 and M97
+to M99 are killed and M08 is waived as before. The other tests were not run
+on the changed design.
+
 Open points
 -----------
 
