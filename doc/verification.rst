@@ -74,7 +74,9 @@ Bits outside sectors, the codeword and the postamble are random from the seed.
 The read gate is high in every cycle whose first sample falls between the
 start of the first preamble bit and the end of the last postamble bit. A
 sector can carry a chosen number of bit errors in each mark and a gate drop
-at a chosen codeword bit (the gate falls at the start of that bit). The tag
+at a chosen codeword bit (the gate falls at the start of that bit). A sector
+with a drop can also be cut there, as a write that stopped at that bit, so
+that its gap and the next sector follow the gate fall. The tag
 and zone are driven for the whole gate and can be randomized outside the
 rising cycle.
 

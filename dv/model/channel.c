@@ -253,6 +253,13 @@ int wrc_channel_add_sector(wrc_channel_t *ch, const wrc_sector_cfg_t *cfg) {
     }
   }
 
+  /* a cut sector was written only up to its drop, as a write that stopped there */
+  if (cfg->cut && sec->dropped) {
+    sec->end_bit = (int64_t)(sec->gate_fall_time + 0.5);
+    sec->next_bit = sec->end_bit + gap;
+    ch->layout_bit = sec->next_bit;
+  }
+
   /* marks with their chosen bit errors */
   sec->primary_written = cfg->primary_mark;
   sec->alternate_written = cfg->alternate_mark;

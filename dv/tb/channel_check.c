@@ -370,6 +370,52 @@ static void check_scramble(void) {
   wrc_channel_free(ch);
 }
 
+/* a sector cut at its drop: the next sector's preamble follows the gap after the fall */
+static void check_cut(void) {
+  wrc_channel_cfg_t cfg;
+  wrc_channel_defaults(&cfg);
+  cfg.seed = 21;
+  cfg.phase = 0.3;
+  wrc_channel_t *ch = wrc_channel_new(&cfg);
+  wrc_sector_cfg_t sec;
+  wrc_sector_defaults(&sec);
+  sec.cw_len = 512;
+  sec.drop_bit = -100;
+  sec.cut = 1;
+  wrc_channel_add_sector(ch, &sec);
+  sec.drop_bit = WRC_CHANNEL_NO_DROP;
+  sec.cut = 0;
+  wrc_channel_add_sector(ch, &sec);
+  const wrc_sector_t *s0 = wrc_channel_sector(ch, 0);
+  const wrc_sector_t *s1 = wrc_channel_sector(ch, 1);
+  check(s0->end_bit == s0->start_bit + 60, "cut sector ends at its drop", (double)(s0->end_bit - s0->start_bit), 60);
+  check(s1->start_bit == s0->end_bit + 64, "next sector after the gap of the cut one",
+        (double)(s1->start_bit - s0->end_bit), 64);
+
+  /* one cycle is four bits at zero offset, so the gate is high 15 cycles and low 16 */
+  int runs[3] = {0, 0, 0};
+  int run = 0;
+  int preamble_errors = 0;
+  for (int cycle = 0; cycle < 200; cycle++) {
+    wrc_channel_cycle_t out;
+    wrc_channel_step(ch, &out);
+    int phase_of_run = run == 0 ? out.gate : run == 1 ? !out.gate : out.gate;
+    if (phase_of_run) {
+      runs[run]++;
+    } else if (runs[run] > 0 && run < 2) {
+      run++;
+      runs[run]++;
+    }
+  }
+  for (int64_t k = s1->start_bit; k < s1->primary_bit; k++) {
+    preamble_errors += wrc_channel_bit(ch, k) != (((k - s1->start_bit) & 2) ? 0 : 1);
+  }
+  check(runs[0] == 15, "gate cycles of the cut sector", runs[0], 15);
+  check(runs[1] == 16, "gate-low cycles after the cut sector", runs[1], 16);
+  check(preamble_errors == 0, "preamble of the sector after the cut one", preamble_errors, 0);
+  wrc_channel_free(ch);
+}
+
 int main(void) {
   check_layout_and_readback();
   check_noise();
@@ -377,6 +423,7 @@ int main(void) {
   check_afe();
   check_offset_direction();
   check_scramble();
+  check_cut();
   printf("channel and afe: %d checks, %d failed\n", checks, failures);
   printf("%s\n", failures ? "FAIL channel_model" : "PASS channel_model");
   return failures ? 1 : 0;
