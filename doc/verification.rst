@@ -270,7 +270,13 @@ that aims at a boundary fails when it misses it. ``+pool_drop=t`` expects
 one ``evt_pool_exhausted`` with tag ``t`` outside reset (none for 256), no
 packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
 polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
-keeps a ``gap_bits`` below the format's 64.
+keeps a ``gap_bits`` below the format's 64. A case sector with ``cut=1`` is
+cut at its ``drop_bit``, and its ``gate_cycles`` and ``low_cycles`` give the
+cycles that ``read_gate`` must stay high for the sector and low after it. The
+testbench counts both runs on the port, takes the ``n``-th rise for the
+``n``-th sector of the case, and fails the run when a run differs or the
+rise carries another tag. Polls go out every 64 cycles, or every ``n``
+cycles with ``+poll_every=n``.
 
 Bound checkers watch the ports.
 

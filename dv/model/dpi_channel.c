@@ -53,6 +53,19 @@ typedef struct {
   uint32_t value[MOVES_VALUES];
 } moves_t;
 
+/* gate-high and gate-low cycles that a case wants for a sector, and what read_gate showed */
+#define GATE_MAX 64
+
+typedef struct {
+  int wanted;
+  int want_high;
+  int want_low;
+  int seen_high;
+  int seen_low;
+  int seen_tag;
+  int64_t seen_rise;
+} gate_t;
+
 typedef struct {
   wrc_channel_cfg_t channel_cfg;
   wrc_afe_cfg_t afe_cfg;
@@ -71,6 +84,12 @@ typedef struct {
   int hold_count;
   moves_t moves[MOVES_MAX];
   int moves_count;
+  gate_t gate[GATE_MAX];
+  int gate_wanted;
+  int gate_before;
+  int gate_rises;
+  int gate_run;
+  int64_t gate_cycle;
   char error[256];
 } dpi_state_t;
 
@@ -158,6 +177,8 @@ static int set_sector_field(wrc_sector_cfg_t *sec, const char *key, double value
     sec->data_seed = (uint64_t)value;
   } else if (!strcmp(key, "short_gap")) {
     sec->short_gap = (int)value;
+  } else if (!strcmp(key, "cut")) {
+    sec->cut = (int)value;
   } else {
     return -1;
   }
@@ -247,8 +268,23 @@ static int parse_pairs(char *text, int (*apply)(void *, const char *, double), v
   return 0;
 }
 
+typedef struct {
+  wrc_sector_cfg_t cfg;
+  int want_high;
+  int want_low;
+} sector_line_t;
+
 static int apply_sector(void *target, const char *key, double value) {
-  return set_sector_field(target, key, value);
+  sector_line_t *line = target;
+  if (!strcmp(key, "gate_cycles")) {
+    line->want_high = (int)value;
+    return 0;
+  }
+  if (!strcmp(key, "low_cycles")) {
+    line->want_low = (int)value;
+    return 0;
+  }
+  return set_sector_field(&line->cfg, key, value);
 }
 
 static int apply_asperity(void *target, const char *key, double value) {
@@ -422,14 +458,25 @@ static int apply_run(void *target, const char *key, double value) {
 }
 
 int sp_sector_add(const char *pairs) {
-  wrc_sector_cfg_t sec;
-  wrc_sector_defaults(&sec);
+  sector_line_t line = {.want_high = -1, .want_low = -1};
+  wrc_sector_defaults(&line.cfg);
   char text[CASE_LINE];
   snprintf(text, sizeof(text), "%s", pairs);
-  if (!state.channel || parse_pairs(text, apply_sector, &sec)) {
+  if (!state.channel || parse_pairs(text, apply_sector, &line)) {
     return -1;
   }
-  return wrc_channel_add_sector(state.channel, &sec);
+  int index = wrc_channel_add_sector(state.channel, &line.cfg);
+  if (index < 0 || (line.want_high < 0 && line.want_low < 0)) {
+    return index;
+  }
+  if (index >= GATE_MAX) {
+    return -1;
+  }
+  state.gate[index].wanted = 1;
+  state.gate[index].want_high = line.want_high;
+  state.gate[index].want_low = line.want_low;
+  state.gate_wanted++;
+  return index;
 }
 
 int sp_asperity_add(const char *pairs) {
@@ -725,6 +772,61 @@ int sp_hold_report(void) {
       printf("hold 0x%03x over sector %d: %d reads, all 0x%08x\n", hold->addr, hold->sector, hold->reads,
              hold->first_value);
     }
+  }
+  return bad;
+}
+
+/*
+ * read_gate and sector_tag as the design saw them in one cycle. The n-th
+ * rise belongs to case sector n, and the low run after its fall ends at the
+ * next rise.
+ */
+void sp_gate_port(int read_gate, int tag) {
+  int rise = read_gate && !state.gate_before;
+  int fall = !read_gate && state.gate_before;
+  int last = state.gate_rises - 1;
+  if (rise) {
+    if (last >= 0 && last < GATE_MAX) {
+      state.gate[last].seen_low = state.gate_run;
+    }
+    if (state.gate_rises < GATE_MAX) {
+      state.gate[state.gate_rises].seen_tag = tag;
+      state.gate[state.gate_rises].seen_rise = state.gate_cycle;
+    }
+    state.gate_rises++;
+    state.gate_run = 0;
+  } else if (fall) {
+    if (last >= 0 && last < GATE_MAX) {
+      state.gate[last].seen_high = state.gate_run;
+    }
+    state.gate_run = 0;
+  }
+  state.gate_run++;
+  state.gate_before = read_gate;
+  state.gate_cycle++;
+}
+
+static int gate_matches(int want, int seen) { return want < 0 || want == seen; }
+
+/* every sector with a wanted gate: its rise seen with its tag, and both runs as wanted */
+int sp_gate_report(void) {
+  int bad = 0;
+  for (int i = 0; state.gate_wanted && i < GATE_MAX && state.channel; i++) {
+    const gate_t *gate = &state.gate[i];
+    const wrc_sector_t *sec = wrc_channel_sector(state.channel, i);
+    if (!sec || !gate->wanted) {
+      continue;
+    }
+    int risen = i < state.gate_rises;
+    int high = risen && gate->seen_high > 0 ? gate->seen_high : -1;
+    int low = i + 1 < state.gate_rises ? gate->seen_low : -1;
+    int good = risen && gate->seen_tag == sec->tag && gate_matches(gate->want_high, high) &&
+               gate_matches(gate->want_low, low);
+    printf("%s: sector %d tag %d: read_gate high from cycle %lld for %d cycles, then low for %d, the case wants "
+           "%d and %d (-1 for none)\n",
+           good ? "gate" : "GATE", i, risen ? gate->seen_tag : -1, risen ? (long long)gate->seen_rise : -1LL, high,
+           low, gate->want_high, gate->want_low);
+    bad += !good;
   }
   return bad;
 }

@@ -70,6 +70,8 @@ static struct {
   int fr_count;
   int fr_open;
 
+  int tr_tag_words[256];    /* unit-mode tr_ words off the model, by the tag in their sideband */
+
   tr_map_t tr_map[8];
   int tr_seq;
   int end_counts[6];
@@ -106,6 +108,8 @@ extern int wrc_noise_top_end(void);
 extern int wrc_noise_expect_none(int tag);
 extern void sp_hold_read(int64_t cycle, int addr, uint32_t value);
 extern int sp_hold_report(void);
+extern void sp_gate_port(int read_gate, int tag);
+extern int sp_gate_report(void);
 
 int sp_top_begin(int fir_check) {
   memset(&top, 0, sizeof(top));
@@ -582,6 +586,8 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   adc.tag = sector_tag;
   adc.zone = sector_zone;
 
+  sp_gate_port(read_gate, sector_tag);
+
   /* settings of this cycle from the register model */
   wrc_regs_settings(top.regs, &top.settings);
   const wrc_settings_t *set = &top.settings;
@@ -677,7 +683,11 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     check(S_AFE, "vga_code", -1, fe_out.vga_code, vga_code);
     check(S_AFE, "offset_code", -1, fe_out.offset_code, wrc_signed((uint32_t)offset_code, 7));
     compare_word(S_FE, &fe_out.word, &fe_rtl, F_ERASE);
+    int64_t tr_before = top.stat[MODE_UNIT][S_TR].mismatches;
     compare_word(S_TR, &tr_out.word, &tr_rtl, F_ERASE | F_COUNT | F_TRACK);
+    if (top.stat[MODE_UNIT][S_TR].mismatches > tr_before && tr_rtl.valid) {
+      top.tr_tag_words[wrc_sb_tag(tr_rtl.sb) & 255]++;
+    }
     compare_word(S_EQ, &eq_out.word, &eq_rtl, F_COUNT | F_DEC | F_DESC);
     compare_records(&eq_out, &te_rtl, &dd_rtl);
     compare_word(S_AL, &al_out.word, &al_rtl, F_DEC | F_DESC);
@@ -738,6 +748,11 @@ void sp_top_llr_beat(int data, int keep, int last, int user) {
 
 static int stream_summary(void) {
   int bad = 0;
+  for (int tag = 0; tag < 256; tag++) {
+    if (top.tr_tag_words[tag]) {
+      printf("unit tr: %d words of tag %d off the model\n", top.tr_tag_words[tag], tag);
+    }
+  }
   for (int mode = 0; mode < MODES; mode++) {
     for (int s = 0; s < S_COUNT; s++) {
       if (mode == MODE_UNIT && s == S_APB) {
@@ -931,6 +946,7 @@ int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
   bad += wrc_noise_top_end();
   bad += sector_summary(want_llr, first_sector, margin);
   bad += sp_hold_report();
+  bad += sp_gate_report();
   bad += slip_report();
   bad += spacing_report();
   if (top.fir_check) {

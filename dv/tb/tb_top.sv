@@ -369,6 +369,7 @@ module tb_top;
   int           apb_late = 0;
   int           poll_addr         [$];
   int           poll_next = 0;
+  int           poll_every = 64;
   int           reset_from = 0;
   int           reset_until = 16;
   int           ext_offered = 0;
@@ -597,6 +598,8 @@ module tb_top;
     void'($value$plusargs("llr=%d", want_llr));
     void'($value$plusargs("end_count=%d", end_count));
     void'($value$plusargs("mark_margin=%d", mark_margin));
+    void'($value$plusargs("poll_every=%d", poll_every));
+    if (poll_every < 1) $fatal(1, "+poll_every must be at least 1");
     void'($value$plusargs("llr_model=%d", llr_model));
     void'($value$plusargs("converge_zone=%d", converge_zone));
     void'($value$plusargs("converge_after=%d", converge_after));
@@ -647,7 +650,7 @@ module tb_top;
     // polled registers are read in turn while the run lasts
     while (cycle < run_cycles) begin
       @(posedge clk);
-      if (poll_addr.size() > 0 && cycle % 64 == 0 && apb_queue.size() == 0 && apb_phase == 0) begin
+      if (poll_addr.size() > 0 && cycle % poll_every == 0 && apb_queue.size() == 0 && apb_phase == 0) begin
         apb_push(-1, 0, poll_addr[poll_next], 0, 0);
         poll_next = (poll_next + 1) % poll_addr.size();
       end
