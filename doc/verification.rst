@@ -667,6 +667,25 @@ units outside the sample path.
      - Detector bank, Table pool
      - both pass on the merged design, where the pool keeps a sector 37
        cycles after the previous one
+   * - ``top_abort_least_gap``
+     - a first read in zone 0 (the channel's frequency word with LEARNED 0,
+       reset timing settings) whose gate is high for 15 cycles of its
+       preamble, so that its EOS word arrives at the load cycle and before the
+       last estimator window word, then the least gap of 16 cycles and a
+       512-bit sector, both runs counted on ``read_gate``: AFE codes and
+       every stream in both modes, every LLR beat against the detector
+       model, TR_LAST_FIT, IRQ_RAW, LAST_RESULT and ABORT_COUNT polled every
+       16 cycles (``+poll_every=4``), and ``irq`` with only TR_FIT_CLAMP
+       unmasked in every cycle
+     - Timing recovery, Window and block values and Phase load; interface
+       specification, Read gate and sector format
+     - fails, listed as known
+   * - ``top_abort_gap_sweep``
+     - the same for gates of 14 to 21 cycles, each followed by the least gap
+       and a 512-bit sector, so that the EOS word moves from the cycle before
+       the load cycle to the cycle before the last window word
+     - as ``top_abort_least_gap``
+     - fails, listed as known
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a

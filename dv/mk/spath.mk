@@ -110,3 +110,9 @@ target-slip-17db: det-top det-double
 	BUILD=$(BUILD) OUT=$(BUILD)/det/targets_slip_17_learned SNR=17 bash dv/targets/targets.sh slip; \
 	learned=$$?; \
 	test $$first = 0 -a $$learned = 0
+
+# a first read aborted in its preamble, between the load cycle and the last estimator window word, then
+# the least gap and a 512-bit sector; the sweep covers gates of 14 to 21 cycles
+TESTS += top_abort_least_gap top_abort_gap_sweep
+$(eval $(call sp_top_test,top_abort_least_gap,abort_least_gap.case,51,+test=stream +llr_model=1 +poll_every=4))
+$(eval $(call sp_top_test,top_abort_gap_sweep,abort_gap_sweep.case,52,+test=stream +llr_model=1 +poll_every=4))
