@@ -74,7 +74,9 @@ Bits outside sectors, the codeword and the postamble are random from the seed.
 The read gate is high in every cycle whose first sample falls between the
 start of the first preamble bit and the end of the last postamble bit. A
 sector can carry a chosen number of bit errors in each mark and a gate drop
-at a chosen codeword bit (the gate falls at the start of that bit). The tag
+at a chosen codeword bit (the gate falls at the start of that bit). A sector
+with a drop can also be cut there, as a write that stopped at that bit, so
+that its gap and the next sector follow the gate fall. The tag
 and zone are driven for the whole gate and can be randomized outside the
 rising cycle.
 
@@ -268,7 +270,13 @@ that aims at a boundary fails when it misses it. ``+pool_drop=t`` expects
 one ``evt_pool_exhausted`` with tag ``t`` outside reset (none for 256), no
 packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
 polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
-keeps a ``gap_bits`` below the format's 64.
+keeps a ``gap_bits`` below the format's 64. A case sector with ``cut=1`` is
+cut at its ``drop_bit``, and its ``gate_cycles`` and ``low_cycles`` give the
+cycles that ``read_gate`` must stay high for the sector and low after it. The
+testbench counts both runs on the port, takes the ``n``-th rise for the
+``n``-th sector of the case, and fails the run when a run differs or the
+rise carries another tag. Polls go out every 64 cycles, or every ``n``
+cycles with ``+poll_every=n``.
 
 Bound checkers watch the ports.
 
@@ -660,6 +668,28 @@ units outside the sample path.
      - Detector bank, Table pool
      - both pass on the merged design, where the pool keeps a sector 37
        cycles after the previous one
+   * - ``top_abort_least_gap``
+     - a first read in zone 0 (the channel's frequency word with LEARNED 0,
+       reset timing settings) whose gate is high for 15 cycles of its
+       preamble, so that its EOS word arrives at the load cycle and before the
+       last estimator window word, then the least gap of 16 cycles and a
+       512-bit sector, both runs counted on ``read_gate``: AFE codes and
+       every stream in both modes, every LLR beat against the detector
+       model, TR_LAST_FIT, IRQ_RAW, LAST_RESULT and ABORT_COUNT polled every
+       16 cycles (``+poll_every=4``), and ``irq`` with only TR_FIT_CLAMP
+       unmasked in every cycle
+     - Timing recovery, Window and block values and Phase load; interface
+       specification, Read gate and sector format
+     - failed on the design before the estimator judged a window with its
+       own sector's flags (TR_FIT_CLAMP raised and a phase load in the
+       aborted sector, VGA code 68 against 67), passes now
+   * - ``top_abort_gap_sweep``
+     - the same for gates of 14 to 21 cycles, each followed by the least gap
+       and a 512-bit sector, so that the EOS word moves from the cycle before
+       the load cycle to the cycle before the last window word
+     - as ``top_abort_least_gap``
+     - as ``top_abort_least_gap`` (gates of 15 to 20 cycles failed before,
+       each run alone)
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
