@@ -12,14 +12,14 @@ mkdir -p "$build"
 
 # each copy builds under the same relative paths as the tree, so ccache serves what the mutant left unchanged
 case $top_build in
-  /*) work_build=build ;;
-  *) work_build=$top_build ;;
+  /*) work_build=build top_path=$top_build ;;
+  *) work_build=$top_build top_path=$root/$top_build ;;
 esac
-export CCACHE_DIR=${CCACHE_DIR:-$root/$top_build/ccache}
+export CCACHE_DIR=${CCACHE_DIR:-$top_path/ccache}
 
 # the c model does not depend on the rtl, so every copy links the one library
 make -s sp-lib BUILD="$top_build" >"$build/sp-lib.log" 2>&1 || { cat "$build/sp-lib.log"; exit 1; }
-shared_lib=$root/$top_build/sp/libsp_model.a
+shared_lib=$top_path/sp/libsp_model.a
 
 # a row whose test ran on a model that make test shared rebuilds that whole model in its copy, so it
 # starts first and compiles with more jobs
