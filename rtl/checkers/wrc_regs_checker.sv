@@ -146,14 +146,18 @@ module wrc_regs_checker (
                      staging_changed[z] |-> (stage_write && (stage_zone == z)))
     else $error("wrc_regs: staging bank %0d changed without a write", z);
 
+    // a change seen after a reset cycle can only be to the reset value, because a reset of one
+    // cycle is already released when its change is seen
     a_generation_step :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         gen[z]
-    ) |-> ((gen[z] == $past(
+    ) |-> ($past(
+        rst_n
+    ) ? ((gen[z] == $past(
         gen[z]
     ) + 8'd1) && $past(
         copy[z]
-    )))
+    )) : (gen[z] == 8'd0)))
     else $error("wrc_regs: generation %0d changed without a copy", z);
 
     a_copy_clears_pending :
@@ -168,9 +172,11 @@ module wrc_regs_checker (
     a_noise_records_step :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         ns_records[z]
-    ) |-> ($past(
+    ) |-> (($past(
         ns_restart[z]
-    ) ? (ns_records[z] == 8'd0) : ($past(
+    ) || !$past(
+        rst_n
+    )) ? (ns_records[z] == 8'd0) : ($past(
         ns_apply && (ns_apply_zone == z)
     ) && (ns_records[z] == $past(
         ns_records[z]
@@ -181,10 +187,12 @@ module wrc_regs_checker (
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         ns_epoch[z]
     ) |-> ($past(
+        rst_n
+    ) ? ($past(
         ns_restart[z]
     ) && (ns_epoch[z] == $past(
         ns_epoch[z]
-    ) + 3'd1)))
+    ) + 3'd1)) : (ns_epoch[z] == 3'd0)))
     else $error("wrc_regs: noise epoch %0d changed without a restart", z);
 
     a_noise_restart_only_on_copy :

@@ -52,9 +52,13 @@ module wrc_table_pool_checker #(
       done_before && derived == derived_before && deriving_set == deriving_set_before)
   else $error("wrc_table_pool: derived set changed before its high half was written");
 
-  // one read port, low half in the grant cycle and high half in the next
+  // one read port, low half in the grant cycle and high half in the next unless a reset cuts in
   a_read_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) table_read == $past(|start_grant))
+  assert property (@(posedge clk) disable iff (!rst_n) table_read == ($past(
+      |start_grant
+  ) && $past(
+      rst_n
+  )))
   else $error("wrc_table_pool: table read does not follow its grant");
 
   logic [SET_W-1:0] granted_before;
