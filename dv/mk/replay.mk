@@ -29,6 +29,7 @@ TESTS += top_replay_basic top_replay_full top_replay_priors top_replay_stall_bot
 TESTS += top_replay_reserve top_replay_duplicate_tag top_replay_unknown_tag top_replay_length
 TESTS += top_replay_back_to_back top_replay_early top_replay_gate_drop top_replay_head_word
 TESTS += top_replay_snapshot top_replay_reset top_replay_reset_output top_replay_time top_replay_rule_broken
+TESTS += top_replay_reset_one_cycle
 
 $(eval $(call rp_top_test,top_replay_basic,replay_basic.case,41,+test=stream +rstall=20))
 $(eval $(call rp_top_test,top_replay_full,replay_full.case,42,+test=stream +rstall=10))
@@ -46,6 +47,7 @@ $(eval $(call rp_top_test,top_replay_head_word,replay_head_word.case,53,+test=st
 $(eval $(call rp_top_test,top_replay_snapshot,replay_snapshot.case,54,+test=stream))
 $(eval $(call rp_top_test,top_replay_reset,replay_reset.case,55,+test=reset +reset_at=3000 +reset_cycles=4))
 $(eval $(call rp_top_test,top_replay_reset_output,replay_reset_output.case,56,+test=reset +reset_at=3000 +reset_cycles=7 +rstall=60))
+$(eval $(call rp_top_test,top_replay_reset_one_cycle,replay_reset.case,72,+test=reset +reset_at=3000 +reset_cycles=1))
 $(eval $(call rp_top_test,top_replay_time,replay_time.case,57,+test=stream +stall=0 +rstall=0))
 $(eval $(call rp_top_test,top_replay_rule_broken,replay_rule_broken.case,59,+test=stream))
 

@@ -15,6 +15,7 @@ TESTS += channel_model sample_path_model unit_frontend unit_timing unit_aligner 
 TESTS += top_offset_minus top_offset_zero top_offset_plus top_sync_threshold top_gate_drop
 TESTS += top_idle_flush top_reset top_boundary_five top_boundary_three top_registers top_zone_race
 TESTS += top_wb_discard top_random_mix top_impairments
+TESTS += top_reset_one_cycle top_reset_apb top_reset_full top_reset_ns_records
 
 .PHONY: test-channel_model test-sample_path_model test-unit_frontend test-unit_timing test-unit_aligner test-unit_equalizer test-unit_framer sp-lib
 
@@ -92,3 +93,9 @@ $(eval $(call sp_top_test,top_wb_discard,wb_discard.case,31,+test=stream))
 $(eval $(call sp_top_test,top_boundary_three,boundary_three.case,32,+test=stream +end_count=3))
 $(eval $(call sp_top_test,top_random_mix,random_mix.case,33,+test=stream +mark_margin=1))
 $(eval $(call sp_top_test,top_impairments,impairments.case,34,+test=stream +mark_margin=1))
+
+# one-cycle resets, a reset with an apb transfer open and one with the line fifo full
+$(eval $(call sp_top_test,top_reset_one_cycle,reset.case,35,+test=reset +reset_at=4000 +reset_cycles=1))
+$(eval $(call sp_top_test,top_reset_apb,reset.case,36,+test=reset +reset_at=4000 +reset_cycles=2 +reset_apb=1))
+$(eval $(call sp_top_test,top_reset_full,reset.case,37,+test=reset +reset_at=4000 +reset_cycles=3 +reset_full=1200))
+$(eval $(call sp_top_test,top_reset_ns_records,reset_noise_records.case,38,+test=reset +reset_at=1500 +reset_cycles=1 +reset_zone=1 +llr_model=1 +asperities=0))

@@ -968,3 +968,18 @@ int sp_regs_list(int index, int *addr, int *access, int *reset) {
 
 /* a word of the register model, for the replay model's coefficient snapshot */
 uint32_t sp_top_live_word(int addr) { return top.regs ? wrc_regs_peek(top.regs, addr) : 0; }
+
+/* generation, applied noise records and noise epoch of a zone in the register model */
+void sp_top_zone_counts(int zone, int *generation, int *records, int *epoch) {
+  wrc_settings_t settings;
+  *generation = 0;
+  *records = 0;
+  *epoch = 0;
+  if (!top.regs || zone < 0 || zone >= WRC_ZONES) {
+    return;
+  }
+  wrc_regs_settings(top.regs, &settings);
+  *generation = (int)((wrc_regs_peek(top.regs, 0x010) >> (8 * zone)) & 0xff);
+  *records = (int)((wrc_regs_peek(top.regs, 0x1c4) >> (8 * zone)) & 0xff);
+  *epoch = settings.ns_gear[zone].epoch;
+}

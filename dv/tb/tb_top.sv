@@ -149,6 +149,12 @@ module tb_top;
     output int access,
     output int reset
   );
+  import "DPI-C" function void sp_top_zone_counts(
+    input  int zone,
+    output int generation,
+    output int records,
+    output int epoch
+  );
   import "DPI-C" function int sp_script_count();
   import "DPI-C" function int sp_script_entry(
     input  int index,
@@ -214,6 +220,11 @@ module tb_top;
   logic        ldpc_rllr_hold;
   assign m_axis_rllr_tready = rllr_sink_tready && !ldpc_rllr_hold;
 
+  // the line sink can be held off ahead of a reset, so that the line fifo fills
+  logic llr_sink_tready;
+  logic llr_hold = 1'b0;
+  assign m_axis_llr_tready = llr_sink_tready && !llr_hold;
+
   wrc_top dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -260,8 +271,8 @@ module tb_top;
   ) llr_sink (
       .clk   (clk),
       .rst_n (rst_n),
-      .tvalid(m_axis_llr_tvalid),
-      .tready(m_axis_llr_tready),
+      .tvalid(m_axis_llr_tvalid && !llr_hold),
+      .tready(llr_sink_tready),
       .tdata (m_axis_llr_tdata),
       .tkeep (m_axis_llr_tkeep),
       .tlast (m_axis_llr_tlast),
@@ -348,6 +359,8 @@ module tb_top;
     logic [3:0]  strb;
   } apb_request_t;
 
+  localparam int BOOT_CYCLES = 16;
+
   string        test_name;
   string        run_name;
   string        case_path;
@@ -370,11 +383,23 @@ module tb_top;
   int           poll_addr         [$];
   int           poll_next = 0;
   int           reset_from = 0;
-  int           reset_until = 16;
+  int           reset_until = BOOT_CYCLES;
   int           ext_offered = 0;
   int           ext_accepted = -1;
   int           ext_reset_first = 0;
   int           ext_reset_late = 0;
+  int           reset_low = 0;
+  int           reset_low_first = -1;
+  int           reset_apb = 0;
+  int           apb_start = -1;
+  int           reset_apb_done = -1;
+  int           reset_full = 0;
+  int           reset_full_level = -1;
+  int           llr_after_reset = -1;
+  int           reset_zone = -1;
+  int           zone_generation = 0;
+  int           zone_records = 0;
+  int           zone_epoch = 0;
   int           llr_model = 0;
   int           converge_zone = -1;
   int           converge_after = 0;
@@ -446,9 +471,30 @@ module tb_top;
       sector_zone <= zone[1:0];
       cycle++;
 
+      // cycles whose closing edge sees rst_n low, after the first release
+      if (!rst_n && cycle > BOOT_CYCLES) begin
+        if (reset_low == 0) reset_low_first = cycle - 1;
+        reset_low++;
+      end
+
+      // line fifo level and register model state in the last cycle before the reset
+      if (reset_from > 0 && cycle == reset_from) begin
+        reset_full_level = int'(dut.u_detector_bank.u_llr_out.count);
+        if (reset_zone >= 0)
+          sp_top_zone_counts(reset_zone, zone_generation, zone_records, zone_epoch);
+      end
+
+      // tag of the first line beat after the release
+      if (reset_from > 0 && cycle > reset_until && llr_after_reset < 0 && m_axis_llr_tvalid &&
+          m_axis_llr_tready) begin
+        llr_after_reset = int'(m_axis_llr_tuser[7:0]);
+      end
+
       // reset window, beats taken while it lasts, and one extrinsic beat offered from the first
       // cycle after it
       rst_n <= !(cycle >= reset_from && cycle < reset_until);
+      llr_hold <= reset_full > 0 && cycle >= BOOT_CYCLES + reset_at - reset_full &&
+          (reset_from == 0 || cycle < reset_until);
       if (s_axis_ext_tvalid && s_axis_ext_tready) begin
         if (!rst_n) begin
           if (cycle - 1 == reset_from) ext_reset_first++;
@@ -479,6 +525,8 @@ module tb_top;
           end
           apb_phase = 0;
           apb_done++;
+          if (reset_apb != 0 && reset_from > 0 && apb_start == reset_from - 1)
+            reset_apb_done = cycle - 1;
           s_apb_psel    <= 1'b0;
           s_apb_penable <= 1'b0;
         end
@@ -492,6 +540,7 @@ module tb_top;
         end
         apb_phase = 1;
         apb_wait  = 0;
+        apb_start = request.start;
         s_apb_psel    <= 1'b1;
         s_apb_penable <= 1'b0;
         s_apb_paddr   <= request.addr;
@@ -570,6 +619,10 @@ module tb_top;
   // stays on the port through the reset.
   task automatic run_reset_test();
     while (cycle < reset_until + reset_at) @(posedge clk);
+    if (reset_zone >= 0) begin
+      apb_push(-1, 0, 'h010, 0, 0);
+      apb_push(-1, 0, 'h1c4, 0, 0);
+    end
     apb_wait_idle();
     if (!ldpc.active) begin
       s_axis_ext_tvalid <= 1'b1;
@@ -582,7 +635,9 @@ module tb_top;
     reset_until = reset_from + reset_cycles;
     reset_end   = reset_until;
     ext_offered = 1;
+    if (reset_apb != 0) apb_push(reset_from - 1, 1, 'h004, 32'h5a5a_a5a5, 15);
     apb_push(reset_until, 0, 'h000, 0, 0);
+    if (reset_apb != 0) apb_push(-1, 0, 'h004, 0, 0);
     reapply_settings();
     while (cycle <= reset_until + 1) @(posedge clk);
   endtask
@@ -594,6 +649,9 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "no +case given");
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("reset_apb=%d", reset_apb));
+    void'($value$plusargs("reset_full=%d", reset_full));
+    void'($value$plusargs("reset_zone=%d", reset_zone));
     void'($value$plusargs("llr=%d", want_llr));
     void'($value$plusargs("end_count=%d", end_count));
     void'($value$plusargs("mark_margin=%d", mark_margin));
@@ -669,6 +727,56 @@ module tb_top;
         failures++;
       end else begin
         $display("reset: extrinsic beat offered in the first cycle after the release, accepted in the third");
+      end
+
+      if (reset_low != reset_cycles || reset_low_first != reset_from) begin
+        $display("RESET: rst_n low for %0d cycles from cycle %0d, expected %0d from cycle %0d",
+                 reset_low, reset_low_first, reset_cycles, reset_from);
+        failures++;
+      end else begin
+        $display("reset: rst_n low for %0d cycles from cycle %0d", reset_low, reset_low_first);
+      end
+
+      // an access phase in the first cycle of the reset completes at its edge
+      if (reset_apb != 0) begin
+        if (reset_apb_done != reset_from) begin
+          $display("RESET: write set up before the reset completed in cycle %0d, expected %0d",
+                   reset_apb_done, reset_from);
+          failures++;
+        end else begin
+          $display("reset: write set up before the reset completed in its first cycle");
+        end
+      end
+
+      // the line fifo is emptied, so the first beat after the release opens a sector read after it
+      if (reset_full > 0) begin
+        if (reset_full_level < 1023) begin
+          $display("RESET: line fifo held %0d beats before the reset, the case needs 1023 or more",
+                   reset_full_level);
+          failures++;
+        end else if (first_sector >= sp_sector_count()) begin
+          $display("RESET: no sector read after the release");
+          failures++;
+        end else if (llr_after_reset != sp_sector_field(first_sector, "tag")) begin
+          $display("RESET: first line beat after the release has tag %0d, expected %0d",
+                   llr_after_reset, sp_sector_field(first_sector, "tag"));
+          failures++;
+        end else begin
+          $display("reset: line fifo held %0d beats, first beat after the release has tag %0d",
+                   reset_full_level, llr_after_reset);
+        end
+      end
+
+      // the case must bring the zone's counters off zero before the reset
+      if (reset_zone >= 0) begin
+        if (zone_generation == 0 || zone_records == 0 || zone_epoch == 0) begin
+          $display("RESET: zone %0d generation %0d, records %0d, epoch %0d, expected nonzero",
+                   reset_zone, zone_generation, zone_records, zone_epoch);
+          failures++;
+        end else begin
+          $display("reset: zone %0d generation %0d, records %0d, epoch %0d before the reset",
+                   reset_zone, zone_generation, zone_records, zone_epoch);
+        end
       end
 
       // tready keeps its value for the first cycle of the reset, and the drain had it high
