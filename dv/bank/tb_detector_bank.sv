@@ -517,6 +517,26 @@ module tb_detector_bank;
     idle(400);
     while (expected.size() > 0) @(posedge clk);
 
+    // a reset of one cycle in the cycle of a window-start grant, then a sector at once
+    fork
+      send_sector(49, 0, 4096, 4096 + 63, 0, 0);
+      begin
+        repeat (300) @(posedge clk);
+        do @(negedge clk); while (dut.start_grant == '0);
+        rst_n <= 1'b0;
+        @(negedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    idle(0);
+    if (tvalid || ns_valid) begin
+      $display("ERROR: output left after reset");
+      errors++;
+    end
+    send_sector(50, 1, 1024, 1024 + 63, 0, 0);
+    idle(400);
+    while (expected.size() > 0) @(posedge clk);
+
     // sink stalled longer than a codeword
     overflow_phase = 1'b1;
     check_latency  = 1'b0;
