@@ -270,6 +270,20 @@ packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
 polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
 keeps a ``gap_bits`` below the format's 64.
 
+A reset test (``+test=reset``) holds ``rst_n`` low for ``+reset_cycles``
+cycles from ``+reset_at`` cycles after the first release, and fails unless
+the design saw exactly that many low cycles. Every reset test offers an APB
+read of ID and an extrinsic beat in the first cycle after the release. With
+``+reset_apb=1`` a write to SCRATCH starts its setup phase in the last cycle
+before the reset and must complete in the reset's first cycle, and SCRATCH is
+read after the release. ``+reset_full=n`` holds the line sink off from ``n``
+cycles before the reset is due until the release. The line FIFO must then
+hold 1,023 beats or more in the last cycle before the reset, and the first
+line beat after the release must carry the tag of the next sector read.
+``+reset_zone=z`` reads ZONE_GEN and NS_RECORDS just before the reset and
+requires the register model's generation, noise record count and noise epoch
+of zone ``z`` to be nonzero at the reset.
+
 Bound checkers watch the ports.
 
 .. list-table::
@@ -379,7 +393,9 @@ Tests
 Every test is a make target (``make test-<name>``) on a fixed seed, from
 random initial state, with assertions on. A top-level test fails on any
 assertion of any bound checker of the design, so it also depends on the
-units outside the sample path.
+units outside the sample path. A checker property that compares a value with
+an earlier cycle must hold across a reset of any length, one cycle included.
+After a reset cycle such a property expects the reset values.
 
 .. list-table::
    :header-rows: 1
@@ -522,6 +538,32 @@ units outside the sample path.
        completes without a wait state, the beat is accepted in the third
        cycle), later sectors read normally
      - interface specification, Reset
+     - passes
+   * - ``top_reset_one_cycle``
+     - the case of ``top_reset`` with ``rst_n`` low for exactly one cycle
+     - interface specification, Reset
+     - passes
+   * - ``top_reset_ns_records``
+     - CTRL.WB_NS set, one 512-bit sector of zone 1 that copies a staging
+       bank with a rewritten predictor (GEN1 and the noise epoch step to 1)
+       and has its record applied (NS_RECORDS ``0x00000100``), then a reset
+       of one cycle; the register checker's step properties across the reset
+       edge, and the registers against the model after the release
+     - interface specification, Reset; Register banks and write-back, Noise
+       gear and epoch
+     - passes
+   * - ``top_reset_apb``
+     - a write to SCRATCH whose setup phase is in the last cycle before a
+       reset completes in the reset's first cycle, and SCRATCH reads its reset
+       value after the release
+     - interface specification, Reset; Registers, APB access;
+       ``c_reset_apb_transfer``
+     - passes
+   * - ``top_reset_full``
+     - the line sink held off from 1,200 cycles before a reset, so that the
+       line FIFO holds 1,023 beats or more in the last cycle before it; the
+       first line beat after the release opens the next sector's packet
+     - interface specification, Reset; ``c_reset_full``
      - passes
    * - ``top_registers``
      - every listed register read, written with all ones under a random
@@ -1111,12 +1153,15 @@ saturation arms of the LMS target sum, the noise-statistics update and the
 timing loop filters, and seven entries of the timing unit's reciprocal table,
 so ``wrc_timing_dd.v`` alone is at 87.0 % of its lines. None is excluded.
 
-Of 111 cover points, 107 were hit. Four are not reached by any test and are
-listed in the exclusion file as known issues: the table pool at the detector
-chapter's 15 sets (``c_most_sets_in_use``), a reset with the line FIFO at
-1,023 beats or more (``c_reset_full``), a reset during an APB transfer
-(``c_reset_apb_transfer``) and a one-beat noise-statistics run at the top
-level (``c_n3_one_beat_noise_run``). The codeword-end points were hit 1, 431
+Of 111 cover points, 107 were hit. Four were not reached by any test in that
+run: the table pool at the detector chapter's 15 sets
+(``c_most_sets_in_use``), a reset with the line FIFO at 1,023 beats or more
+(``c_reset_full``), a reset during an APB transfer (``c_reset_apb_transfer``)
+and a one-beat noise-statistics run at the top level
+(``c_n3_one_beat_noise_run``). ``c_reset_full`` and ``c_reset_apb_transfer``
+are reached since by ``top_reset_full`` and ``top_reset_apb`` (see Merged
+design) and are no longer listed in the exclusion file. The other two stay
+listed as known issues. The codeword-end points were hit 1, 431
 and 5 times for groups of 3, 4 and 5 samples. Over the top-level tests, whose
 model counts the same groups, the model counted 1, 213 and 3 (the single
 group of 3 in ``top_boundary_three``). The other hits come from the target
@@ -1767,6 +1812,10 @@ Replay tests
        consumer; an extrinsic beat and an APB read in the first cycle after
        the release, later sectors replayed
      - interface specification, Reset
+   * - ``top_replay_reset_one_cycle``
+     - the case of ``top_replay_reset`` with ``rst_n`` low for exactly one
+       cycle
+     - interface specification, Reset
    * - ``top_replay_rule_broken``
      - a consumer that breaks the stream dependency rule holds
        ``m_axis_rllr`` from the start of a replay for 9,000 cycles;
@@ -1972,6 +2021,25 @@ events), ``top_zone_race`` (44), ``top_zone_targets`` (41),
 (2, at 15 dB), ``top_learned_hold`` (1) and ``top_lms_asperity`` (1) slip.
 These were not investigated. The failure of ``top_replay_gate_drop`` comes
 from the same drift, because its case runs the reset equalizer.
+
+Resets of one cycle were added to the reset tests afterwards
+(``top_reset_one_cycle``, ``top_replay_reset_one_cycle``,
+``top_reset_ns_records`` and a second reset in ``bank_detector``, placed in a
+window-start grant cycle), together with ``top_reset_apb`` and
+``top_reset_full``. On the checkers before that change,
+``top_reset_ns_records`` stopped in the cycle after its reset at
+``a_noise_epoch_step``, ``a_generation_step`` and ``a_noise_records_step`` of
+zone 1, and both seeds of ``bank_detector`` stopped at
+``a_read_follows_grant`` of the table-pool checker, because these properties
+compared a value across the reset edge.
+With the properties mended, the five new top-level tests, ``top_reset``,
+``top_replay_reset``, ``top_replay_reset_output``, ``top_ns_gear``,
+``top_ns_gear_reset``, ``regs_unit`` and ``bank_detector`` pass, and so does
+``make lint``. ``top_reset_apb`` and ``top_reset_full`` were then run alone
+in a coverage build (``make test COVERAGE=1``). Each hit its point once
+(``c_reset_apb_transfer`` and ``c_reset_full``), and the two exclusions were
+removed. ``make coverage`` was not run again, so the coverage figures above
+are those of the earlier run.
 
 Open points
 -----------

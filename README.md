@@ -147,7 +147,7 @@ Figures come from the make target named beside them. The results document
 | timing at 575 MHz, slow corner, before placement | no negative slack | met on the previous revision for every unit and the linked whole design (worst 69.1 ps, noise statistics); of this revision's changed units only `wrc_timing` was synthesized again (198 ps, 73,883 cells); the noise statistics, registers and table pool were not | `make synth`, `make synth-wrc_timing` |
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met, not finished: `make pnr` and its sign-off and summary exist, but only one of its 24 runs was started. `wrc_noise_stats_bits` (41,665 cells, whole) was still in detailed routing at the end of the session; after global routing its worst setup slack was -0.15 ps at WC (`used_reg` to `term_sum_reg`) and its worst hold slack 15.7 ps at BC. That path is cut in this revision's RTL and not yet laid out again | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.4% of line points (2,644 of 2,661) and 99.5% of branch points (1,190 of 1,196) over `make test`, every unit at 97.4% or above, one file under 90% of lines (`wrc_timing_dd.v`, 87.0%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
-| cover points | every point of the test plan reached | not met: 108 of 112 reached, the other 4 listed with their reasons | `make coverage` |
+| cover points | every point of the test plan reached | not met: 108 of 112 reached in the last whole run, the other 4 listed with their reasons; `c_reset_full` and `c_reset_apb_transfer` were reached since by `top_reset_full` and `top_reset_apb` in a coverage build of those two tests, so 2 stay listed | `make coverage`, `make test TESTS="top_reset_apb top_reset_full" COVERAGE=1` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); the line-window and replay progress bounds are not proved | `make formal` |
 | unit and top-level tests | all pass | 116 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail and are listed as known issues | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
@@ -210,11 +210,11 @@ Targets missed:
   (`a_start_bound`) or measured (`top_replay_time`). The reassembler order
   proof is bounded at 14 steps. The path-metric spread proof lies outside
   `make formal` for its run time.
-- Cover points: four points are not reached and are listed with their
-  reasons in `dv/coverage/exclusions.txt` (the table pool at 15 sets, a reset
-  with the line FIFO nearly full, a reset during an APB transfer, a one-beat
-  noise-statistics run at the top level). The review rows T1 to T6 of the
-  first-read change have tests but no cover points.
+- Cover points: two points are not reached and are listed with their
+  reasons in `dv/coverage/exclusions.txt` (the table pool at 15 sets, a
+  one-beat noise-statistics run at the top level). `make coverage` was not
+  run again after the two reset points were reached. The review rows T1 to
+  T6 of the first-read change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
   code ended `197 passed, 0 failed` in 1,691 s on the 8-core machine, with a
   layout of four threads running beside it for most of the run, inside the
