@@ -27,6 +27,10 @@ module wrc_noise_stats (
 
     input wire evt_pool_exhausted,
 
+    // sector starts at the front end
+    input wire       sos_pulse,
+    input wire [2:0] sos_seq,
+
     // zone fields and settings
     input wire [319:0] zone_np_p1,
     input wire [319:0] zone_np_p2,
@@ -64,7 +68,8 @@ module wrc_noise_stats (
     output wire [191:0] stat_mse,
     output wire         evt_done,
     output wire         evt_discard,
-    output wire         evt_withheld
+    output wire         evt_withheld,
+    output wire         evt_reused
 );
 
   // only some of the shared definitions are used here
@@ -106,7 +111,6 @@ module wrc_noise_stats (
   wire                    word_eos = fr_valid && fr_sb[WRC_SB_EOS];
   wire                    word_abort = fr_sb[WRC_SB_ABORT];
   wire [  WRC_ZONE_W-1:0] word_zone = fr_sb[WRC_SB_ZONE_LSB+:WRC_ZONE_W];
-  wire [            31:0] zone_index = {{(32 - WRC_ZONE_W) {1'b0}}, word_zone};
 
   reg                     drop_reg;
   reg                     taken_reg;
@@ -132,19 +136,20 @@ module wrc_noise_stats (
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [       ENTRY_W:0] free_entry_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      SLOT_W-1:0] entry_slot_reg                                       [0:ENTRIES-1];
-  reg  [     TAKES_W-1:0] entry_takes_reg                                      [0:ENTRIES-1];
-  reg                     entry_cwe_reg                                        [0:ENTRIES-1];
-  reg  [LINE_INDEX_W-1:0] entry_last_reg                                       [0:ENTRIES-1];
-  reg                     entry_lost_reg                                       [0:ENTRIES-1];
-  reg  [             2:0] entry_seq_reg                                        [0:ENTRIES-1];
-  reg                     entry_freeze_reg                                     [0:ENTRIES-1];
-  reg  [             2:0] entry_step_reg                                       [0:ENTRIES-1];
-  reg  [             3:0] entry_shift_reg                                      [0:ENTRIES-1];
-  reg                     entry_abort_reg                                      [0:ENTRIES-1];
-  reg  [  WRC_ZONE_W-1:0] entry_zone_reg                                       [0:ENTRIES-1];
-  reg  [    MARGIN_W-1:0] entry_margin_reg                                     [0:ENTRIES-1];
-  reg  [     EPOCH_W-1:0] entry_epoch_reg                                      [0:ENTRIES-1];
+  reg  [      SLOT_W-1:0] entry_slot_reg                                   [0:ENTRIES-1];
+  reg  [     TAKES_W-1:0] entry_takes_reg                                  [0:ENTRIES-1];
+  reg                     entry_cwe_reg                                    [0:ENTRIES-1];
+  reg  [LINE_INDEX_W-1:0] entry_last_reg                                   [0:ENTRIES-1];
+  reg                     entry_lost_reg                                   [0:ENTRIES-1];
+  reg  [             2:0] entry_seq_reg                                    [0:ENTRIES-1];
+  reg                     entry_freeze_reg                                 [0:ENTRIES-1];
+  reg  [             2:0] entry_step_reg                                   [0:ENTRIES-1];
+  reg  [             3:0] entry_shift_reg                                  [0:ENTRIES-1];
+  reg                     entry_abort_reg                                  [0:ENTRIES-1];
+  reg  [  WRC_ZONE_W-1:0] entry_zone_reg                                   [0:ENTRIES-1];
+  reg  [    MARGIN_W-1:0] entry_margin_reg                                 [0:ENTRIES-1];
+  reg  [     EPOCH_W-1:0] entry_epoch_reg                                  [0:ENTRIES-1];
+  reg                     entry_reused_reg                                 [0:ENTRIES-1];
 
   wire                    take = word_cws && !drop_reg;
   wire [     ENTRY_W-1:0] take_entry = write_entry_reg[ENTRY_W-1:0];
@@ -165,6 +170,18 @@ module wrc_noise_stats (
       if (take) begin
         taken_reg       <= 1'b1;
         write_entry_reg <= write_entry_reg + 1'b1;
+      end
+    end
+  end
+
+  // a sector start that takes the seq of a queued sector makes its record stale
+  always @(posedge clk) begin : p_reused
+    integer entry;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (take && (take_entry == entry[ENTRY_W-1:0])) begin
+        entry_reused_reg[entry] <= sos_pulse && (sos_seq == stage_seq_reg);
+      end else if (sos_pulse && (sos_seq == entry_seq_reg[entry])) begin
+        entry_reused_reg[entry] <= 1'b1;
       end
     end
   end
@@ -221,24 +238,46 @@ module wrc_noise_stats (
     end
   end
 
-  // sector start commits the zone fields
+  // sector start, fields of the word
   always @(posedge clk) begin
     if (word_sos) begin
-      stage_p1_reg <= zone_np_p1[zone_index*COEF_STRIDE+:COEF_W];
-      stage_p2_reg <= zone_np_p2[zone_index*COEF_STRIDE+:COEF_W];
-      stage_var_reg <= zone_np_var[zone_index*VAR_STRIDE+:VAR_W];
       stage_g1_reg <= fr_desc[WRC_DESC_G1_LSB+:WRC_TARGET_W];
       stage_g2_reg <= fr_desc[WRC_DESC_G2_LSB+:WRC_TARGET_W];
       stage_state_reg <= fr_desc[WRC_DESC_STATE_LSB+:WRC_STATE_W];
       stage_seq_reg <= fr_sb[WRC_SB_SEQ_LSB+:WRC_SEQ_W];
-      stage_freeze_reg <= cfg_ns_freeze;
-      stage_step_reg   <= zone_ns_coarse[word_zone] ? zone_ns_coarse_step[zone_index*STEP_STRIDE+:STEP_W] :
-          zone_ns_fine_step[zone_index*STEP_STRIDE+:STEP_W];
-      stage_epoch_reg <= zone_ns_epoch[zone_index*EPOCH_STRIDE+:EPOCH_W];
-      stage_shift_reg <= cfg_ns_var_shift;
       stage_zone_reg <= word_zone;
+    end
+  end
+
+  // the register fields are committed two cycles after the sos word, in the cycle in which the
+  // detector bank takes its table set, so that a record landing in between reaches both
+  reg commit_reg;
+  wire [31:0] commit_index = {{(32 - WRC_ZONE_W) {1'b0}}, stage_zone_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_reg <= 1'b0;
+    end else begin
+      commit_reg <= sos_seen_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_reg) begin
+      stage_p1_reg <= zone_np_p1[commit_index*COEF_STRIDE+:COEF_W];
+      stage_p2_reg <= zone_np_p2[commit_index*COEF_STRIDE+:COEF_W];
+      stage_var_reg <= zone_np_var[commit_index*VAR_STRIDE+:VAR_W];
+      stage_freeze_reg <= cfg_ns_freeze;
+      stage_step_reg <= zone_ns_coarse[stage_zone_reg] ?
+          zone_ns_coarse_step[commit_index*STEP_STRIDE+:STEP_W] :
+          zone_ns_fine_step[commit_index*STEP_STRIDE+:STEP_W];
+      stage_epoch_reg <= zone_ns_epoch[commit_index*EPOCH_STRIDE+:EPOCH_W];
+      stage_shift_reg <= cfg_ns_var_shift;
       stage_margin_reg <= cfg_ns_snr_margin;
     end
+  end
+
+  always @(posedge clk) begin
     if (word_head && !word_cws) begin
       stage_history_reg <= fr_data[31:16];
     end
@@ -508,6 +547,7 @@ module wrc_noise_stats (
   // block updates and the sector report
   wire               report_now;
   wire [ENTRY_W-1:0] report_entry;
+  wire               report_reused;
   wire [ENTRY_W-1:0] bound_entry;
   wire               report_check;
   wire [BOUND_W-1:0] report_bound;
@@ -543,6 +583,7 @@ module wrc_noise_stats (
       .report_abort (entry_abort_reg[report_entry] || entry_lost_reg[report_entry]),
       .report_freeze(entry_freeze_reg[report_entry]),
       .report_seq   (entry_seq_reg[report_entry]),
+      .report_reused(report_reused),
       .bound_entry  (bound_entry),
       .report_check (report_check),
       .report_bound (report_bound),
@@ -558,8 +599,13 @@ module wrc_noise_stats (
       .stat_mse     (stat_mse),
       .evt_done     (evt_done),
       .evt_discard  (evt_discard),
-      .evt_withheld (evt_withheld)
+      .evt_withheld (evt_withheld),
+      .evt_reused   (evt_reused)
   );
+
+  // a start in the report cycle counts too, one in the cycle of the record is the register block's
+  assign report_reused = entry_reused_reg[report_entry] ||
+      (sos_pulse && (sos_seq == entry_seq_reg[report_entry]));
 
   always @(posedge clk) begin
     if (!rst_n) begin

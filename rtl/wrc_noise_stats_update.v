@@ -37,6 +37,7 @@ module wrc_noise_stats_update #(
     input  wire               report_abort,
     input  wire               report_freeze,
     input  wire [        2:0] report_seq,
+    input  wire               report_reused,
 
     // withholding bound of the reported sector, looked up a cycle ahead
     output wire [ENTRY_W-1:0] bound_entry,
@@ -55,7 +56,8 @@ module wrc_noise_stats_update #(
     output reg [191:0] stat_mse,
     output reg         evt_done,
     output reg         evt_discard,
-    output reg         evt_withheld
+    output reg         evt_withheld,
+    output reg         evt_reused
 );
 
   localparam PATTERNS = 8;
@@ -316,12 +318,14 @@ module wrc_noise_stats_update #(
       evt_done    <= 1'b0;
       evt_discard <= 1'b0;
       evt_withheld <= 1'b0;
+      evt_reused  <= 1'b0;
     end else begin
-      wb_valid    <= last_2_reg && !report_abort && !report_freeze && !withheld;
+      wb_valid    <= last_2_reg && !report_abort && !report_freeze && !withheld && !report_reused;
       stat_valid  <= last_2_reg && !report_abort;
       evt_done    <= last_2_reg && !report_abort;
       evt_discard <= last_2_reg && report_abort;
       evt_withheld <= last_2_reg && !report_abort && !report_freeze && withheld;
+      evt_reused  <= last_2_reg && !report_abort && !report_freeze && !withheld && report_reused;
     end
   end
 

@@ -109,6 +109,8 @@ module wrc_regs (
     input wire [ 79:0] wb_ns_p1,
     input wire [ 79:0] wb_ns_p2,
     input wire [ 55:0] wb_ns_var,
+    // the noise record of the reported sector was dropped because a later start took its seq
+    input wire         wb_ns_reused,
 
     // noise statistics report
     input wire         ns_stat_valid,
@@ -374,6 +376,7 @@ module wrc_regs (
       .wb_ns_p1            (wb_ns_p1),
       .wb_ns_p2            (wb_ns_p2),
       .wb_ns_var           (wb_ns_var),
+      .wb_ns_reused        (wb_ns_reused),
       .zone_vga_init       (zone_vga_init),
       .zone_offset_init    (zone_offset_init),
       .zone_dc_fine        (zone_dc_fine),

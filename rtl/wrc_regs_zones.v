@@ -54,6 +54,7 @@ module wrc_regs_zones (
     input wire [ 79:0] wb_ns_p1,
     input wire [ 79:0] wb_ns_p2,
     input wire [ 55:0] wb_ns_var,
+    input wire         wb_ns_reused,
 
     // live banks, four zones side by side
     output wire [ 27:0] zone_vga_init,
@@ -168,6 +169,9 @@ module wrc_regs_zones (
   reg [1:0] seq_code_reg[0:SEQS-1];
   reg [SEQS-1:0] seq_active_reg;
   reg [SEQS-1:0] seq_done_reg;
+  reg [SEQS-1:0] seq_clash_reg;
+  wire seq_clash = sos_pulse && seq_active_reg[sos_seq] && !seq_done_reg[sos_seq] &&
+      !(res_valid && (res_seq == sos_seq));
 
   // held records
   reg [WB_UNITS-1:0] hold_valid_reg;
@@ -232,8 +236,11 @@ module wrc_regs_zones (
 
       assign apply_zone[u] = zone;
       assign decide[u] = hold_valid_reg[u] && seq_done_reg[seq];
+      // a noise record can come after a start that found its seq without a result, and the
+      // row then holds the later sector
       assign apply[u] = decide[u] && wb_enable[u] && (seq_code_reg[seq] == RES_HIT) &&
-          (seq_gen_reg[seq] == gen_reg[zone]) && !copy[zone];
+          (seq_gen_reg[seq] == gen_reg[zone]) && !copy[zone] &&
+          !((u == WB_NS) && seq_clash_reg[seq]);
 
       // a new record, or a restart of the held record's seq, ends a record still waiting
       assign stale[u] = sos_pulse && (new_seq == sos_seq);
@@ -350,6 +357,7 @@ module wrc_regs_zones (
     if (!rst_n) begin
       seq_active_reg <= {SEQS{1'b0}};
       seq_done_reg   <= {SEQS{1'b0}};
+      seq_clash_reg  <= {SEQS{1'b0}};
       for (seq = 0; seq < SEQS; seq = seq + 1) begin
         seq_zone_reg[seq] <= {ZONE_W{1'b0}};
         seq_gen_reg[seq]  <= {ZONE_GEN_W{1'b0}};
@@ -363,6 +371,7 @@ module wrc_regs_zones (
       if (sos_pulse) begin
         seq_active_reg[sos_seq] <= 1'b1;
         seq_done_reg[sos_seq] <= 1'b0;
+        seq_clash_reg[sos_seq] <= seq_clash;
         seq_zone_reg[sos_seq] <= sos_zone;
         seq_gen_reg[sos_seq] <= gen_reg[sos_zone] + {{(ZONE_GEN_W - 1) {1'b0}}, copy[sos_zone]};
       end
@@ -412,9 +421,8 @@ module wrc_regs_zones (
       evt_wb_overrun  <= 1'b0;
       evt_seq_overrun <= 1'b0;
     end else begin
-      evt_wb_overrun <= |overrun;
-      evt_seq_overrun <= sos_pulse && seq_active_reg[sos_seq] && !seq_done_reg[sos_seq] &&
-          !(res_valid && (res_seq == sos_seq));
+      evt_wb_overrun  <= |overrun || wb_ns_reused;
+      evt_seq_overrun <= seq_clash;
     end
   end
 

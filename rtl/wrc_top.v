@@ -177,6 +177,7 @@ module wrc_top (
     wire [2:0] wb_ns_seq;
     wire wb_ns_valid;
     wire [55:0] wb_ns_var;
+    wire wb_ns_reused;
     wire [15:0] wb_tr_freq;
     wire [2:0] wb_tr_seq;
     wire wb_tr_valid;
@@ -711,6 +712,7 @@ module wrc_top (
         .wb_ns_p1(wb_ns_p1),
         .wb_ns_p2(wb_ns_p2),
         .wb_ns_var(wb_ns_var),
+        .wb_ns_reused(wb_ns_reused),
         .ns_stat_valid(ns_stat_valid),
         .ns_stat_seq(ns_stat_seq),
         .ns_stat_zone(ns_stat_zone),
@@ -767,6 +769,8 @@ module wrc_top (
         .ns_last(ns_last),
         .ns_tag(ns_tag),
         .evt_pool_exhausted(evt_pool_exhausted),
+        .sos_pulse(sos_pulse),
+        .sos_seq(sos_seq),
         .zone_np_p1(zone_np_p1),
         .zone_np_p2(zone_np_p2),
         .zone_np_var(zone_np_var),
@@ -797,7 +801,8 @@ module wrc_top (
         .stat_mse(ns_stat_mse),
         .evt_done(evt_ns_done),
         .evt_discard(evt_ns_discard),
-        .evt_withheld(evt_ns_withheld)
+        .evt_withheld(evt_ns_withheld),
+        .evt_reused(wb_ns_reused)
     );
 
     // outputs kept for later units and for the testbench probes

@@ -626,6 +626,9 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   take_slot(reset, &loop->fr.word);
   wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, settings->ns_gear, &settings->ns,
               reset, &ns_out);
+  if (!reset && loop->fe.sos_pulse) {
+    wrc_ns_sector_start(nt.ns, loop->fe.sos_seq);
+  }
   if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
     int z = wrc_sb_zone(loop->fr.word.sb);
     int gear = settings->ns_gear[z].coarse ? 2 : 1;
@@ -681,7 +684,8 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   events->ns_stat = presented.stat;
   events->events |= (uint32_t)loop->fe.evt_ta << WRC_IRQ_TA | (uint32_t)presented.evt_done << WRC_IRQ_NS_DONE |
                     (uint32_t)presented.evt_discard << WRC_IRQ_NS_DISCARD |
-                    (uint32_t)presented.evt_withheld << WRC_IRQ_NS_WITHHELD;
+                    (uint32_t)presented.evt_withheld << WRC_IRQ_NS_WITHHELD |
+                    (uint32_t)presented.evt_reused << WRC_IRQ_WB_OVERRUN;
   if (nt.known && !reset) {
     log_cycle(sp, loop, fe_rtl, vga, offset);
     if (presented.stat.valid && nt.seq_zone[presented.stat.seq & 7] == want.converge_zone) {
@@ -717,6 +721,10 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     if (presented.lost) {
       printf("noise stats: cycle %lld, a sector lost its slot to a later sector before its decisions arrived, "
              "discarded\n", (long long)nt.cycle);
+    }
+    if (presented.evt_reused) {
+      printf("noise stats: cycle %lld, record of seq %d dropped, a later sector start took its seq\n",
+             (long long)nt.cycle, presented.stat.seq);
     }
     if (presented.withheld) {
       printf("noise stats: cycle %lld, record of seq %d (zone %d, snr %d/16 dB) withheld\n", (long long)nt.cycle,

@@ -36,6 +36,7 @@ typedef struct {
   int64_t id;               /* order of its sos word */
   int overwritten;          /* words of its slot completed since by later sectors */
   int lost;
+  int reused;               /* a later sector start took its seq before its record left */
 } ns_sector_t;
 
 /* the state of one run of decisions */
@@ -64,6 +65,7 @@ typedef struct {
   int zone;
   int margin;
   int epoch;
+  int reused;
   wrc_ns_out_t out;
 } ns_pending_t;
 
@@ -74,6 +76,7 @@ struct wrc_ns_model {
   int count;
   ns_sector_t *open;        /* sector between its sos and cws words */
   int open_dropped;
+  int64_t commit_cycle;     /* the open sector takes its register fields in this cycle */
   ns_sector_t *filling;     /* taken sector whose fr_ words still arrive */
   int previous_lanes[2];
   ns_run_t run;
@@ -205,8 +208,22 @@ static void store_sample(ns_sector_t *s, int value) {
   s->y[s->samples++] = value;
 }
 
-static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t zone[WRC_ZONES],
-                    const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg, int pool_event) {
+/* the register fields are taken two cycles after the sos word, when the detector bank takes them */
+static void commit(wrc_ns_model_t *m, const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES],
+                   const wrc_ns_cfg_t *cfg) {
+  ns_sector_t *s = m->open;
+  if (!s || m->cycle != m->commit_cycle) {
+    return;
+  }
+  s->coef = zone[s->zone];
+  s->cfg = *cfg;
+  const wrc_ns_gear_t *g = &gear[s->zone];
+  s->coarse = g->coarse != 0;
+  s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
+  s->epoch = g->epoch & 7;
+}
+
+static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, int pool_event) {
   uint32_t sb = w->valid ? w->sb : 0;
   if (wrc_sb_flag(sb, WRC_SB_SOS)) {
     if (m->open) {
@@ -218,12 +235,6 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     s->g1 = wrc_desc_g1(w->desc);
     s->g2 = wrc_desc_g2(w->desc);
     s->state = wrc_desc_state(w->desc);
-    s->coef = zone[wrc_sb_zone(sb)];
-    s->cfg = *cfg;
-    const wrc_ns_gear_t *g = &gear[wrc_sb_zone(sb)];
-    s->coarse = g->coarse != 0;
-    s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
-    s->epoch = g->epoch & 7;
     s->slot = m->next_slot;
     s->id = ++m->sectors;
     m->writing_slot = m->next_slot;
@@ -232,6 +243,7 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     m->writing = 1;
     m->open = s;
     m->open_dropped = 0;
+    m->commit_cycle = m->cycle + 2;
   }
 
   /* a pool drop from the sos cycle to the cycle before cws */
@@ -380,6 +392,7 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     p->zone = s->zone;
     p->margin = s->cfg.snr_margin & 15;
     p->epoch = s->epoch;
+    p->reused = s->reused;
   }
   if (!s->closed) {
     fail(m, "a run ended before the last fr_ word of its sector");
@@ -473,6 +486,10 @@ static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out)
     out->evt_withheld = 1;
   }
   out->fresh = out->wb.valid && m->known[z] && !holds && below;
+  if (out->wb.valid && p->reused) {
+    memset(&out->wb, 0, sizeof(out->wb));
+    out->evt_reused = 1;
+  }
   if (out->stat.bits > 0) {
     int moved = m->estimate[z] + (int)floor_shift(snr - m->estimate[z], 2);
     m->estimate[z] = holds ? wrc_signed((uint32_t)moved, 16) : snr;
@@ -511,7 +528,22 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
     }
   }
   lose_line(m, beat);
-  fr_word(m, fr, zone, gear, cfg, pool_event);
+  commit(m, zone, gear, cfg);
+  fr_word(m, fr, pool_event);
   ns_beat(m, beat);
   m->cycle++;
+}
+
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq) {
+  for (int i = 0; i < m->count; i++) {
+    ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
+    if (q->seq == (seq & 7)) {
+      q->reused = 1;
+    }
+  }
+  for (int i = 0; i < m->pending_count; i++) {
+    if (m->pending[i].cycle >= m->cycle && m->pending[i].out.stat.seq == (seq & 7)) {
+      m->pending[i].reused = 1;
+    }
+  }
 }

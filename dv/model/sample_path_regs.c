@@ -133,6 +133,7 @@ typedef struct {
   int started;
   int has_result;
   int code;
+  int clash;                /* started while the seq still had a sector without a result */
 } sector_entry_t;
 
 typedef struct {
@@ -488,7 +489,7 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     }
     int enabled = (m->global[WRC_REG_CTRL >> 2] >> unit) & 1;
     if (enabled && sec->code == WRC_RES_HIT && m->generation[sec->zone] == sec->generation &&
-        copy_zone != sec->zone) {
+        copy_zone != sec->zone && !(unit == UNIT_NS && sec->clash)) {
       apply_record(m, unit, &h->record, sec->zone);
       if (unit == UNIT_NS && m->ns_records[sec->zone] < 255) {
         m->ns_records[sec->zone]++;
@@ -511,7 +512,8 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
   if (in->sos_pulse) {
     sector_entry_t *sec = &m->sectors[in->sos_seq & 7];
-    if (sec->started && !sec->has_result) {
+    sec->clash = sec->started && !sec->has_result && !(in->res_valid && (in->res_seq & 7) == (in->sos_seq & 7));
+    if (sec->clash) {
       events |= 1u << WRC_IRQ_SEQ_OVERRUN;
     }
     for (int unit = 0; unit < UNITS; unit++) {

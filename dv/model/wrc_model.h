@@ -549,6 +549,7 @@ typedef struct {
   int evt_done;
   int evt_discard;
   int evt_withheld;
+  int evt_reused;           /* the record was dropped because a later sector start took its seq */
   int withheld;             /* a record was due and held back; not a port */
   int fresh;                /* the zone's estimate of an earlier epoch would have withheld it; not a port */
   int coarse;               /* the sector committed in its zone's coarse gear; not a port */
@@ -564,6 +565,8 @@ void wrc_ns_reset(wrc_ns_model_t *m);
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
                  const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg,
                  int reset, wrc_ns_out_t *out);
+/* a sector start at the front end with this seq, in the cycle that wrc_ns_step has just run */
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq);
 const char *wrc_ns_error(const wrc_ns_model_t *m);
 /* the sample-buffer slot of the sector whose sos word is on fr_ in the next step, or -1 */
 void wrc_ns_slot(wrc_ns_model_t *m, int slot);

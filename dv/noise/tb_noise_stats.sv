@@ -38,6 +38,8 @@ module tb_noise_stats;
   logic         ns_last = 0;
   logic [  7:0] ns_tag = '0;
   logic         evt_pool_exhausted = 0;
+  logic         sos_pulse = 0;
+  logic [  2:0] sos_seq = '0;
   logic [319:0] zone_np_p1 = '0;
   logic [319:0] zone_np_p2 = '0;
   logic [223:0] zone_np_var = '0;
@@ -63,6 +65,7 @@ module tb_noise_stats;
   wire          evt_done;
   wire          evt_discard;
   wire          evt_withheld;
+  wire          evt_reused;
 
   // sample buffer, with replay reads competing for its port
   wire          rb_valid;
@@ -140,6 +143,8 @@ module tb_noise_stats;
       .ns_last           (ns_last),
       .ns_tag            (ns_tag),
       .evt_pool_exhausted(evt_pool_exhausted),
+      .sos_pulse         (sos_pulse),
+      .sos_seq           (sos_seq),
       .zone_np_p1        (zone_np_p1),
       .zone_np_p2        (zone_np_p2),
       .zone_np_var       (zone_np_var),
@@ -170,7 +175,8 @@ module tb_noise_stats;
       .stat_mse          (stat_mse),
       .evt_done          (evt_done),
       .evt_withheld      (evt_withheld),
-      .evt_discard       (evt_discard)
+      .evt_discard       (evt_discard),
+      .evt_reused        (evt_reused)
   );
 
   // one sector of the stimulus
@@ -207,6 +213,7 @@ module tb_noise_stats;
     int          zone;
     int          margin;
     int          epoch;
+    int          take;
     int          p1[PATTERNS];
     int          p2[PATTERNS];
     int          var_code[PATTERNS];
@@ -220,6 +227,8 @@ module tb_noise_stats;
   int checks = 0;
   int reports_seen = 0;
   int records_seen = 0;
+  int reused_seen = 0;
+  int commits_moved = 0;
 
   task automatic fail(string message);
     errors++;
@@ -400,8 +409,6 @@ module tb_noise_stats;
                                           int noise);
     sector_t s;
     s.zone = $urandom_range(0, 3);
-    s.seq = seq_count;
-    seq_count = (seq_count + 1) % 8;
     s.tag = $urandom_range(0, 255);
     s.g1 = $urandom_range(0, 1) ? $urandom_range(0, 40) : -$urandom_range(0, 128);
     s.g2 = $urandom_range(0, 127) - 64;
@@ -428,6 +435,72 @@ module tb_noise_stats;
     end
     return s;
   endfunction
+
+  // sector starts at the front end take the seq values in turn, and each is logged
+  int start_cycle[$];
+  int start_seq[$];
+  int take_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && sos_pulse) begin
+      start_cycle.push_back(cycle);
+      start_seq.push_back(sos_seq);
+    end
+  end
+
+  task automatic next_start(output int seq);
+    seq = seq_count;
+    seq_count = (seq_count + 1) % 8;
+    sos_pulse = 1;
+    sos_seq = 3'(seq);
+  endtask
+
+  // read-gate pulses that fall before bit 0 start a sector that never reaches the unit
+  task automatic short_starts(int count);
+    int seq;
+    for (int n = 0; n < count; n++) begin
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+      next_start(seq);
+      @(negedge clk);
+      sos_pulse = 0;
+    end
+  endtask
+
+  function automatic bit seq_restarted(int seq, int from, int to);
+    for (int i = 0; i < start_cycle.size(); i++)
+    if (start_seq[i] == seq && start_cycle[i] >= from && start_cycle[i] <= to) return 1;
+    return 0;
+  endfunction
+
+  // the register fields are committed two cycles after the sos word, like the detector bank's set
+  int commit_index = -1;
+  int commit_cycle = -1;
+
+  always @(posedge clk) begin : p_commit
+    sector_t s;
+    int step;
+    bit moved;
+    if (rst_n && commit_index >= 0 && cycle == commit_cycle) begin
+      s = sectors[commit_index];
+      moved = 0;
+      for (int c = 0; c < PATTERNS; c++) begin
+        if (s.var_code[c] != zone_np_var[7*(8*s.zone+c)+:7]) moved = 1;
+        s.p1[c] = $signed(zone_np_p1[10*(8*s.zone+c)+:10]);
+        s.p2[c] = $signed(zone_np_p2[10*(8*s.zone+c)+:10]);
+        s.var_code[c] = zone_np_var[7*(8*s.zone+c)+:7];
+      end
+      s.freeze = cfg_ns_freeze;
+      step = zone_ns_coarse[s.zone] ? zone_ns_coarse_step[3*s.zone+:3] :
+          zone_ns_fine_step[3*s.zone+:3];
+      s.step = step;
+      s.shift = cfg_ns_var_shift;
+      s.margin = cfg_ns_snr_margin;
+      s.epoch = zone_ns_epoch[3*s.zone+:3];
+      sectors[commit_index] = s;
+      commits_moved += moved;
+      commit_index = -1;
+    end
+  end
 
   // steps and gear of every zone, and now and then a new epoch for one of them
   task automatic set_gear_fields();
@@ -474,19 +547,14 @@ module tb_noise_stats;
         set_gear_fields();
         cfg_ns_var_shift = 4'($urandom_range(0, 15));
         cfg_ns_snr_margin = $urandom_range(0, 3) == 0 ? 4'($urandom_range(0, 15)) : 4'd4;
-        for (int c = 0; c < PATTERNS; c++) begin
-          s.p1[c] = $signed(zone_np_p1[10*(8*s.zone+c)+:10]);
-          s.p2[c] = $signed(zone_np_p2[10*(8*s.zone+c)+:10]);
-          s.var_code[c] = zone_np_var[7*(8*s.zone+c)+:7];
-        end
-        s.freeze = cfg_ns_freeze;
-        s.step = zone_ns_coarse[s.zone] ? zone_ns_coarse_step[3*s.zone+:3] :
-            zone_ns_fine_step[3*s.zone+:3];
-        s.shift = cfg_ns_var_shift;
-        s.margin = cfg_ns_snr_margin;
-        s.epoch = zone_ns_epoch[3*s.zone+:3];
+        // the values at the sos word, to count the sectors whose commit sees a later change
+        for (int c = 0; c < PATTERNS; c++) s.var_code[c] = zone_np_var[7*(8*s.zone+c)+:7];
+        next_start(s.seq);
         sectors[index] = s;
+        commit_index = index;
+        commit_cycle = cycle + 2;
       end
+      if (k == 8) take_cycle[index] = cycle;
       sb[SB_SOS] = (k == 0);
       sb[SB_HEAD] = (k < 8);
       sb[SB_CWS] = (k == 8);
@@ -507,6 +575,7 @@ module tb_noise_stats;
       @(negedge clk);
       fr_valid = 0;
       fr_sb = '0;
+      sos_pulse = 0;
       // words between valid ones carry no meaning
       fr_data = $urandom();
       // the loader drops the sector two cycles after its start word
@@ -560,6 +629,7 @@ module tb_noise_stats;
           r.record = 0;
           lost_seen++;
         end
+        r.take = take_cycle[index];
         expected.push_back(r);
         expected_due.push_back(cycle + REPORT_DELAY);
       end
@@ -599,10 +669,11 @@ module tb_noise_stats;
       bit due;
       bit estimate_holds;
       bit withheld;
+      bit reused;
       report_t r;
       due = expected_due.size() > 0 && expected_due[0] == cycle;
       if (!due) begin
-        if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld)
+        if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld || evt_reused)
           fail($sformatf("report with none expected in this cycle (next due %0d)", expected_due.size() ? expected_due[0] : -1));
       end else begin
         r = expected.pop_front();
@@ -614,6 +685,20 @@ module tb_noise_stats;
           r.record = 0;
           withheld_seen++;
         end
+        // a start with the seq from the take to the cycle before the report replaces the sector
+        reused = r.record && seq_restarted(r.seq, r.take, cycle - 1);
+        if ($test$plusargs("trace"))
+          $display("cycle %0d: report seq %0d taken %0d record %0d reused %0d, last start %0d seq %0d",
+                   cycle, r.seq, r.take, r.record, reused,
+                   start_cycle.size() ? start_cycle[start_cycle.size()-1] : -1,
+                   start_seq.size() ? start_seq[start_seq.size()-1] : -1);
+        if (reused) begin
+          r.record = 0;
+          reused_seen++;
+        end
+        checks++;
+        if (evt_reused !== reused)
+          fail($sformatf("seq %0d: reused event %0d, expected %0d", r.seq, evt_reused, reused));
         if (r.status && r.bits != 0) begin
           if (estimate_known[r.zone] && !estimate_holds) epoch_changes_seen++;
           estimate[r.zone] = estimate_holds ?
@@ -667,7 +752,7 @@ module tb_noise_stats;
   end
 
   task automatic run_sectors(int count, int min_length, int max_length, int erase_percent,
-                             int pause = -1);
+                             int pause = -1, bit short_pulses = 0);
     int first = sectors.size();
     pause_sector = pause < 0 ? -1 : first + pause;
     for (int i = 0; i < count; i++) begin
@@ -686,7 +771,9 @@ module tb_noise_stats;
       begin
         for (int i = first; i < first + count; i++) begin
           drive_sector(i);
-          repeat ($urandom_range(0, 30)) @(negedge clk);
+          // six or seven short sectors bring the seq round to this sector's, or one short of it
+          if (short_pulses) short_starts($urandom_range(6, 7));
+          repeat ($urandom_range(0, short_pulses ? 10 : 30)) @(negedge clk);
         end
       end
       begin
@@ -714,6 +801,8 @@ module tb_noise_stats;
     run_sectors(10, 512, 1200, 25);
     // decisions that come too late for the slot
     run_sectors(6, 512, 600, 0, 1);
+    // short read-gate pulses between sectors, so a seq is taken again before its record leaves
+    run_sectors(16, 512, 900, 0, -1, 1);
 
     // a reset in mid-traffic drops the sector in flight
     sectors.push_back(make_sector(800, 0, 0, 1, 10));
@@ -738,22 +827,29 @@ module tb_noise_stats;
     estimate_known = '{default: 0};
     rotation_count = 0;
     seq_count = 0;
+    sos_pulse = 0;
+    commit_index = -1;
+    start_cycle.delete();
+    start_seq.delete();
     repeat (3) @(negedge clk);
     checks++;
-    if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld) fail("report during reset");
+    if (wb_valid || stat_valid || evt_done || evt_discard || evt_withheld || evt_reused)
+      fail("report during reset");
     rst_n = 1;
     running = 1;
     run_sectors(12, 64, 900, 3);
 
     if (errors == 0 && reports_seen > 30 && records_seen > 20 && withheld_seen > 2 &&
-        lost_seen > 0 && epoch_changes_seen > 0)
+        lost_seen > 0 && epoch_changes_seen > 0 && reused_seen > 2 && commits_moved > 2)
       $display(
-          "PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs",
-          checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen);
+          "PASS tb_noise_stats: %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs, %0d reused, %0d late commits",
+          checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen,
+          reused_seen, commits_moved);
     else
       $display(
-          "FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs",
-          errors, checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen);
+          "FAIL tb_noise_stats: %0d errors in %0d checks, %0d reports, %0d records, %0d withheld, %0d lost, %0d new epochs, %0d reused, %0d late commits",
+          errors, checks, reports_seen, records_seen, withheld_seen, lost_seen, epoch_changes_seen,
+          reused_seen, commits_moved);
     $finish;
   end
 

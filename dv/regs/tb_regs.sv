@@ -178,6 +178,7 @@ module tb_regs;
   logic [79:0] wb_ns_p1 = '0;
   logic [79:0] wb_ns_p2 = '0;
   logic [55:0] wb_ns_var = '0;
+  logic wb_ns_reused = 0;
 
   logic [26:0] evt = '0;
   logic ns_stat_valid = 0;
@@ -319,6 +320,7 @@ module tb_regs;
       .wb_ns_p1               (wb_ns_p1),
       .wb_ns_p2               (wb_ns_p2),
       .wb_ns_var              (wb_ns_var),
+      .wb_ns_reused           (wb_ns_reused),
       .ns_stat_valid          (ns_stat_valid),
       .ns_stat_seq            (ns_stat_seq),
       .ns_stat_zone           (ns_stat_zone),

@@ -5,6 +5,7 @@ int seq_zone[8];
 int seq_gen[8];
 bit seq_started[8];
 bit seq_done[8];
+bit seq_clash[8];
 int seq_code[8];
 int seq_done_cycle[8];
 bit held_valid[4];
@@ -58,7 +59,9 @@ function automatic void model_settle(int now, int copy_zone);
       discarded_count++;
       continue;
     end
-    if (((model[A_CTRL] >> u) & 1) && seq_code[s] == 0 && seq_gen[s] == gen_of(seq_zone[s])) begin
+    // after a start that found the seq without a result no noise record of it is applied
+    if (((model[A_CTRL] >> u) & 1) && seq_code[s] == 0 && seq_gen[s] == gen_of(seq_zone[s]) &&
+        !(u == 3 && seq_clash[s])) begin
       model_apply(u, seq_zone[s], held_record[u]);
       applied_count++;
     end else begin
@@ -116,6 +119,7 @@ function automatic void model_step(int now, bit start_on, int start_zone, int st
   end
   if (start_on) begin
     if (seq_overrun) model_irq(1 << IRQ_SEQ_OVERRUN);
+    seq_clash[start_seq] = seq_overrun;
     seq_started[start_seq] = 1;
     seq_done[start_seq] = 0;
     seq_zone[start_seq] = start_zone;
@@ -151,6 +155,7 @@ task automatic end_cycle();
   wb_tr_valid = 0;
   wb_eq_valid = 0;
   wb_ns_valid = 0;
+  wb_ns_reused = 0;
   ns_stat_valid = 0;
   evt = '0;
   release_time = $time;
@@ -661,6 +666,49 @@ task automatic test_overrun();
   checks++;
   if (!model[A_IRQ_RAW][IRQ_SEQ_OVERRUN]) fail("model expected a seq overrun");
   $display("test overrun: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
+endtask
+
+// a noise record after its seq was taken again: dropped by the unit with its event, or after a
+// start that found the seq without a result
+task automatic test_noise_seq_reuse();
+  int errors_at_start = errors;
+  int applied_before;
+  model_and_write(A_CTRL, 'hf);
+  model_and_write(A_IRQ_RAW, IRQ_ALL);
+  begin_cycle();
+  wb_ns_reused = 1;
+  model_irq(1 << IRQ_WB_OVERRUN);
+  end_cycle();
+  settle_and_check("noise record dropped by the unit");
+  check_read(A_IRQ_RAW, model[A_IRQ_RAW], "raw status after a dropped noise record");
+  checks++;
+  if (!model[A_IRQ_RAW][IRQ_WB_OVERRUN]) fail("model expected a write-back overrun");
+
+  for (int z = 0; z < 2; z++) begin
+    model_and_write(A_IRQ_RAW, IRQ_ALL);
+    applied_before = applied_count;
+    start_sector(0, 5);
+    start_sector(1, 5);
+    result(5, 0);
+    send_record(3, 5, random_record());
+    send_record(0, 5, random_record());
+    settle_and_check("noise record of a seq started twice without a result");
+    checks++;
+    if (applied_count != applied_before + 1)
+      fail($sformatf("%0d records applied after the second start, expected the front end's only",
+                     applied_count - applied_before));
+    if (!model[A_IRQ_RAW][IRQ_SEQ_OVERRUN]) fail("model expected a seq overrun");
+  end
+
+  // the next start of the seq that finds its result clears the condition
+  applied_before = applied_count;
+  start_sector(2, 5);
+  result(5, 0);
+  send_record(3, 5, random_record());
+  settle_and_check("noise record after a clean restart of the seq");
+  checks++;
+  if (applied_count != applied_before + 1) fail("noise record after a clean restart not applied");
+  $display("test noise_seq_reuse: %0s", (errors == errors_at_start) ? "ok" : "FAILED");
 endtask
 
 // raw, mask, status, clear and irq for every source
@@ -1236,6 +1284,7 @@ initial begin
   test_discard();
   test_in_flight();
   test_overrun();
+  test_noise_seq_reuse();
   test_interrupts();
   test_counters();
   test_noise_status();

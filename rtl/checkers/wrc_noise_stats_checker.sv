@@ -7,6 +7,9 @@ module wrc_noise_stats_checker (
     input logic        ns_first,
     input logic        ns_last,
     input logic        take,
+    input logic [ 2:0] take_seq,
+    input logic        sos_pulse,
+    input logic [ 2:0] sos_seq,
     input logic        rb_valid,
     input logic        rb_ready,
     input logic [ 1:0] rb_slot,
@@ -17,9 +20,12 @@ module wrc_noise_stats_checker (
     input logic [ 5:0] beat_entry,
     input logic [ 5:0] free_entry,
     input logic        report_now,
+    input logic [ 4:0] report_entry,
     input logic        report_abort,
     input logic        report_freeze,
     input logic        wb_valid,
+    input logic [ 2:0] wb_seq,
+    input logic        evt_reused,
     input logic        stat_valid,
     input logic        evt_done,
     input logic        evt_discard,
@@ -133,6 +139,35 @@ module wrc_noise_stats_checker (
   ))))
   else $error("wrc_noise_stats: record for an aborted or frozen sector");
 
+  // starts of each seq, counted apart from the design's flags; a record whose count moved since
+  // its take names a sector that a later start has replaced
+  logic [4:0] start_count [8];
+  logic [4:0] taken_count [32];
+  logic [4:0] reported_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int seq = 0; seq < 8; seq++) start_count[seq] <= '0;
+    end else if (sos_pulse) begin
+      start_count[sos_seq] <= start_count[sos_seq] + 5'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) taken_count[write_entry[4:0]] <= start_count[take_seq];
+    if (report_now) reported_count <= taken_count[report_entry];
+  end
+
+  a_record_seq_not_reused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid |-> (start_count[wb_seq] == reported_count))
+  else $error("wrc_noise_stats: record for a seq that a later sector start has taken");
+
+  a_reused_without_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_reused |-> (stat_valid && !wb_valid && !evt_withheld))
+  else $error("wrc_noise_stats: reused event without a status or with a record");
+
   a_withheld_with_status :
   assert property (@(posedge clk) disable iff (!rst_n) evt_withheld |-> (stat_valid && !wb_valid))
   else $error("wrc_noise_stats: withheld event without a status or with a record");
@@ -144,7 +179,7 @@ module wrc_noise_stats_checker (
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {wb_valid, stat_valid, evt_done, evt_discard, evt_withheld}
+      {wb_valid, stat_valid, evt_done, evt_discard, evt_withheld, evt_reused}
   ))
   else $error("wrc_noise_stats: unknown control output");
 
@@ -159,6 +194,9 @@ bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
     .ns_first     (ns_first),
     .ns_last      (ns_last),
     .take         (take),
+    .take_seq     (stage_seq_reg),
+    .sos_pulse    (sos_pulse),
+    .sos_seq      (sos_seq),
     .rb_valid     (rb_valid),
     .rb_ready     (rb_ready),
     .rb_slot      (rb_slot),
@@ -169,9 +207,12 @@ bind wrc_noise_stats wrc_noise_stats_checker u_noise_stats_checker (
     .beat_entry   (beat_entry_reg),
     .free_entry   (free_entry_reg),
     .report_now   (report_now),
+    .report_entry (report_entry),
     .report_abort (entry_abort_reg[report_entry] || entry_lost_reg[report_entry]),
     .report_freeze(entry_freeze_reg[report_entry]),
     .wb_valid     (wb_valid),
+    .wb_seq       (wb_seq),
+    .evt_reused   (evt_reused),
     .stat_valid   (stat_valid),
     .evt_done     (evt_done),
     .evt_discard  (evt_discard),

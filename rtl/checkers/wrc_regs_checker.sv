@@ -11,6 +11,10 @@ module wrc_regs_checker (
     input logic        s_apb_pslverr,
     input logic        irq,
     input logic        sos_pulse,
+    input logic [ 2:0] sos_seq,
+    input logic        res_valid,
+    input logic [ 2:0] res_seq,
+    input logic [ 2:0] ns_apply_seq,
     input logic [26:0] irq_raw_reg,
     input logic [26:0] irq_mask_reg,
     input logic [ 3:0] copy,
@@ -135,6 +139,32 @@ module wrc_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ((applied_to & copy) == 0))
   else $error("wrc_regs: record applied in the cycle its bank was copied");
 
+  // a start that finds its seq without a result leaves the row to two sectors, and no noise
+  // record may land for that seq until the next start
+  logic [7:0] seq_started;
+  logic [7:0] seq_result;
+  logic [7:0] seq_shared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_started <= '0;
+      seq_result  <= '0;
+      seq_shared  <= '0;
+    end else begin
+      if (res_valid) seq_result[res_seq] <= 1'b1;
+      if (sos_pulse) begin
+        seq_started[sos_seq] <= 1'b1;
+        seq_result[sos_seq]  <= 1'b0;
+        seq_shared[sos_seq]  <= seq_started[sos_seq] && !seq_result[sos_seq] &&
+            !(res_valid && (res_seq == sos_seq));
+      end
+    end
+  end
+
+  a_no_noise_record_on_shared_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) ns_apply |-> !seq_shared[ns_apply_seq])
+  else $error("wrc_regs: noise record applied for a seq that a later sector start has taken");
+
   for (genvar z = 0; z < 4; z++) begin : g_zone
     a_live_changes_by_copy_or_record :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -207,6 +237,10 @@ bind wrc_regs wrc_regs_checker u_regs_checker (
     .s_apb_pslverr   (s_apb_pslverr),
     .irq             (irq),
     .sos_pulse       (sos_pulse),
+    .sos_seq         (sos_seq),
+    .res_valid       (res_valid),
+    .res_seq         (res_seq),
+    .ns_apply_seq    (u_zones.hold_seq_reg[3]),
     .irq_raw_reg     (u_status.irq_raw_reg),
     .irq_mask_reg    (u_status.irq_mask_reg),
     .copy            (u_zones.copy),
