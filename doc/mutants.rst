@@ -429,7 +429,7 @@ numbers below are those of the current RTL.
    * - M15
      - regs
      - control
-     - ``wrc_regs_zones.v:447``
+     - ``wrc_regs_zones.v:455``
      - ``if (read_word == zone_field_word(field)) begin``
      - ``if (read_word != zone_field_word(field)) begin``
      - ``test-regs_unit``
@@ -437,7 +437,7 @@ numbers below are those of the current RTL.
    * - M16
      - regs
      - data
-     - ``wrc_regs_zones.v:351``
+     - ``wrc_regs_zones.v:358``
      - ``seq_active_reg <= {SEQS{1'b0}};``
      - ``seq_active_reg <= {SEQS{1'b1}};``
      - ``test-regs_unit``
@@ -549,7 +549,7 @@ numbers below are those of the current RTL.
    * - M51
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:136``
+     - ``wrc_noise_stats_update.v:138``
      - ``if (v_sum > V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``if (v_sum >= V_MAX) v_next[pattern*V_W+:V_W] = V_MAX[V_W-1:0];``
      - ``test-noise_unit_stats``
@@ -557,7 +557,7 @@ numbers below are those of the current RTL.
    * - M52
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:565``
+     - ``wrc_noise_stats.v:611``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-noise_unit_stats``
@@ -589,7 +589,7 @@ numbers below are those of the current RTL.
    * - M57
      - noise_stats
      - control
-     - ``wrc_noise_stats_update.v:187``
+     - ``wrc_noise_stats_update.v:189``
      - ``shifted = ($signed({state[Q_W-1], state}) + 19'sd128) >>> 8;``
      - ``shifted = ($signed({state[Q_W-1], state}) - 19'sd128) >>> 8;``
      - ``test-noise_unit_stats``
@@ -677,7 +677,7 @@ numbers below are those of the current RTL.
    * - M71
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:242``
+     - ``wrc_noise_stats.v:281``
      - ``if (word_head && !word_cws) begin``
      - ``if (word_head || !word_cws) begin``
      - ``test-noise_unit_stats``
@@ -685,7 +685,7 @@ numbers below are those of the current RTL.
    * - M72
      - noise_stats
      - control
-     - ``wrc_noise_stats.v:262``
+     - ``wrc_noise_stats.v:301``
      - ``if (word_cwe && (take || taken_reg)) begin``
      - ``if (word_cwe || (take || taken_reg)) begin``
      - ``test-noise_unit_stats``
@@ -693,7 +693,7 @@ numbers below are those of the current RTL.
    * - M74
      - noise_stats
      - data
-     - ``wrc_noise_stats.v:328``
+     - ``wrc_noise_stats.v:367``
      - ``stage_write_reg <= {STAGE_W{1'b0}};``
      - ``stage_write_reg <= {STAGE_W{1'b1}};``
      - ``test-noise_unit_stats``
@@ -861,7 +861,7 @@ numbers below are those of the current RTL.
    * - M93
      - regs
      - control
-     - ``wrc_regs_zones.v:190``
+     - ``wrc_regs_zones.v:194``
      - ``assign copy[z] = sos_pulse && (sos_zone == z) && pending_reg[z];``
      - ``assign copy[z] = sos_pulse && (sos_zone != z) && pending_reg[z];``
      - ``test-regs_unit``
@@ -869,7 +869,7 @@ numbers below are those of the current RTL.
    * - M94
      - regs
      - data
-     - ``wrc_regs_zones.v:448``
+     - ``wrc_regs_zones.v:456``
      - ``read_data = read_data | placed[REG_W*field+:REG_W];``
      - ``read_data = read_data & placed[REG_W*field+:REG_W];``
      - ``test-regs_unit``
