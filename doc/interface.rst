@@ -333,6 +333,27 @@ follows.
    * - replay and line windows need an engine in the same cycle
      - the line window takes it (Detector bank, Replay windows)
 
+The noise statistics resolve two more cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a new sector takes the slot of a sector whose decisions are still
+       arriving
+     - once the new sector has completed the slot word that a later beat of
+       the earlier sector needs, or has ended, before that beat, the earlier
+       sector's statistics are discarded with NS_DISCARD, also when its
+       result is 0, and it gives no NS_DONE and no noise record (Noise
+       statistics, Sample read-back)
+   * - a sector start takes the SEQ of a sector whose noise record has not
+       been applied
+     - the record is never applied to the new sector. It is discarded with
+       WB_OVERRUN when the earlier sector had its result, and no noise record
+       of the SEQ is applied until its next start when the start raised
+       SEQ_OVERRUN (Register banks and write-back, Write-back)
+
 Reset
 -----
 

@@ -461,10 +461,14 @@ and it is low from the first clock edge of a reset until the release.
      - an extrinsic packet was short or long
    * - 13
      - WB_OVERRUN
-     - a write-back record was discarded before its sector result arrived
+     - a write-back record was discarded before it was decided, because the
+       unit's next record arrived or a later sector start took its SEQ; for
+       the noise statistics this includes a record dropped before it left
+       the unit (register chapter, Write-back)
    * - 14
      - SEQ_OVERRUN
-     - a sector started with the SEQ of a sector that had no result yet
+     - a sector started with the SEQ of a sector that had no result yet; no
+       noise record of that SEQ is applied until its next start
    * - 15
      - FREQ_SAT
      - the timing loop integrator saturated
@@ -490,7 +494,10 @@ and it is low from the first clock edge of a reset until the release.
      - the noise statistics reported a sector in NS_SNR, NS_BITS and NS_MSE
    * - 22
      - NS_DISCARD
-     - the noise statistics discarded the statistics of an aborted sector
+     - the noise statistics discarded the statistics of an aborted sector,
+       or of a sector whose slot a later sector took before its decisions
+       arrived, which can be a sector with result 0 (Noise statistics, Sample
+       read-back)
    * - 23
      - TR_FIT_CLAMP
      - a first-read frequency fit was clamped to FREQ_PROG plus or minus

@@ -53,6 +53,10 @@ Ports
      - in
      - 1
      - the detector bank dropped the sector whose SOS word it took last
+   * - ``sos_pulse``, ``sos_seq``
+     - in
+     - 1, 3
+     - sector start from the front end, as on ``wrc_regs``
    * - ``rb_valid``, ``rb_slot``, ``rb_word``
      - out
      - 1, 2, 11
@@ -102,10 +106,11 @@ Ports
      - 1, 3, 2, 16, 17, 192
      - status of a reported sector, ``stat_mse`` holding ``MSE(c)`` in bits
        ``24c+23:24c``
-   * - ``evt_done``, ``evt_discard``, ``evt_withheld``
+   * - ``evt_done``, ``evt_discard``, ``evt_withheld``, ``evt_reused``
      - out
-     - 1, 1, 1
-     - one-cycle events, see `Status and events`_
+     - 1, 1, 1, 1
+     - one-cycle events, see `Status and events`_, ``evt_reused`` connected
+       to ``wb_ns_reused`` of ``wrc_regs``
 
 Sectors
 -------
@@ -120,17 +125,23 @@ the sectors were taken. Beat ``n`` of a run (``ns_first`` on beat 0,
 ``ns_last`` on the last) holds bits ``4n`` to ``4n + 3``, bit ``4n + i`` in
 lane ``i`` when ``ns_keep[i]`` is set.
 
-In the cycle in which a sector's SOS word is on ``fr_*``, the unit commits:
-it latches ``np_p1``, ``np_p2`` and ``np_var`` of the zone named by the
-word's ZONE field from ``zone_np_*``, the SEQ, the target ``g1`` and ``g2``
-from ``fr_desc[15:0]``, the start state ``fr_desc[35:32]``, the ZONE field,
-the three settings, the zone's epoch from ``zone_ns_epoch`` and the
-predictor step that the zone's gear selects (see `Gear shifting`_). These are the same coefficients that the detector bank
-derives its table set from for the sector. The committed values of a taken
-sector are used when its decisions arrive, however many sectors are in flight.
+Let ``s`` be the cycle in which a sector's SOS word is on ``fr_*``. In cycle
+``s`` the unit latches the fields of the word: the SEQ, the ZONE field, the
+target ``g1`` and ``g2`` from ``fr_desc[15:0]`` and the start state
+``fr_desc[35:32]``. In cycle ``s + 2`` it commits the register fields of that
+zone: ``np_p1``, ``np_p2`` and ``np_var`` from ``zone_np_*``, the predictor
+step that the zone's gear selects (see `Gear shifting`_), the zone's epoch
+from ``zone_ns_epoch`` and the three settings. The detector bank takes its
+``zone_np_*`` fields for the sector's table set in the same cycle (detector
+chapter, Table pool), so both units work with the same coefficients even
+when a noise record of the zone lands in ``s`` or ``s + 1``. The committed
+values of a taken sector are used when its decisions arrive, however many
+sectors are in flight.
 
 The unit reads the samples of the words from CWS to CWE back from the sample
-buffer (see `Sample read-back`_) and keeps lanes 2 and 3 of the word before
+buffer (see `Sample read-back`_). CWE is on the word of bit ``L - 1``, or on
+the last word when the gate fell before that bit (framer chapter, Output
+words) and keeps lanes 2 and 3 of the word before
 CWS from ``fr_*`` as ``y[-2]`` and ``y[-1]``. Decisions
 ``a[-1]`` to ``a[-4]`` are bits 0 to 3 of the start state (the alternate
 mark's last four bits). The tail words are not stored. A sector aborts when
@@ -233,7 +244,7 @@ since the previous copy. At its commit a sector latches
 ``t = ns_fine_step`` of its zone,
 
 so the gear of a sector is decided by the records that have landed before its
-SOS word is on ``fr_*``. In back-to-back reading of one zone with every
+commit in cycle ``s + 2``. In back-to-back reading of one zone with every
 record applied, sector ``n`` after a restart commits with ``max(0, n - 1)``
 records counted, because the record of sector ``n`` is first used by sector
 ``n + 2`` (see `Write-back and timing`_). With ``K = ns_coarse_records``,
@@ -287,10 +298,11 @@ Write-back and timing
 Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
 ``ns_*`` inputs. In cycle ``t + 12``:
 
-* a sector that did not abort, did not commit with ``cfg_ns_freeze`` set and
-  is not withheld (see `Record withholding`_) presents its record,
-  ``wb_valid`` high with ``wb_seq`` the committed SEQ and ``wb_p1``,
-  ``wb_p2`` and ``wb_var`` the results above;
+* a sector that did not abort, did not commit with ``cfg_ns_freeze`` set, is
+  not withheld (see `Record withholding`_) and whose SEQ was not taken again
+  (see `Reuse of SEQ`_) presents its record, ``wb_valid`` high with
+  ``wb_seq`` the committed SEQ and ``wb_p1``, ``wb_p2`` and ``wb_var`` the
+  results above;
 * a sector that did not abort presents its status, ``stat_valid`` and
   ``evt_done`` high with ``stat_seq``, ``stat_zone`` (the ZONE field of its
   SOS word), ``stat_snr``, ``stat_bits`` and ``stat_mse``, whether frozen or
@@ -302,11 +314,40 @@ Let ``t`` be the cycle in which the run's ``ns_last`` beat is on the
 register chapter, so CTRL.WB_NS, the sector's result and the zone generation
 decide whether it lands. With the framer's result long known, the record is
 decided in cycle ``t + 13`` and the live bank carries it from ``t + 14``. A
-sector of the same zone whose SOS word reaches the detector bank and this unit
-from ``t + 14`` on takes the new values. The next sector is usually already
+sector of the same zone whose SOS word is on ``fr_*`` from ``t + 12`` on
+commits in ``t + 14`` or later, so the detector bank and this unit both take
+the new values. The next sector is usually already
 committed by then, so in back-to-back reading of one zone the results of
 sector ``n`` are first used by sector ``n + 2``, and the zone adapts as two
 interleaved chains of sectors.
+
+Reuse of SEQ
+------------
+
+SEQ has eight values, and the front end gives each sector start the next
+one. A noise record leaves long after its sector's gate has fallen, and short
+read-gate pulses that fall before codeword bit 0 take SEQ values without
+reaching this unit, so a later sector can take the SEQ of a sector whose
+record has not left yet. The register block then keeps the later sector's
+zone and generation for that SEQ, and the record must not reach it.
+
+The unit therefore watches ``sos_pulse``. Each queued sector has a flag that
+is cleared when the sector is taken and set by every ``sos_pulse`` with its
+SEQ from the cycle of the take on. A sector whose flag is set by cycle
+``t + 11`` (a pulse in ``t + 11`` itself counts) and that would present a
+record presents its status and ``evt_done`` as usual, keeps ``wb_valid`` low
+and raises ``evt_reused`` in cycle ``t + 12``. The register block counts the
+event as a discarded record (WB_OVERRUN). A pulse in ``t + 12`` or later is
+resolved by the register block, which discards a record that arrives with the
+SEQ of a start in the same cycle and a record still waiting when its SEQ
+starts again (register chapter, Write-back). A withheld, frozen or aborted
+sector has no record and raises no ``evt_reused``.
+
+A start that takes the SEQ between the sector's own start and its take is
+not seen here. A sector that can have a record did not abort, so its framer
+result comes after its CWS word, and such a start finds the SEQ without a
+result. The register block raises SEQ_OVERRUN for it and applies no noise
+record of that SEQ until the SEQ's next start.
 
 Record withholding
 ------------------
@@ -510,8 +551,9 @@ a run takes lanes ``4 (n mod 8)`` to ``4 (n mod 8) + 3`` of word
 ``1 + floor(n / 8)``. For every taken sector, in the order in which the
 sectors were taken, the unit requests words 1 to ``floor(c / 8)`` of its
 slot in ascending order, where ``c`` is the index of the sector's CWE word
-(the SOS word has index 0). These are exactly the words that its run needs.
-The words arrive into a staging buffer of four words, in request order, and a
+(the SOS word has index 0). These are exactly the words that its run needs,
+also for a sector that aborted inside its codeword, whose CWE word is its
+last word. The words arrive into a staging buffer of four words, in request order, and a
 word leaves it with the last beat that uses it. A request is made only while
 fewer than four words are staged or requested, and only once the word is in
 the buffer: the second cycle after the ``fr_*`` word that completes it
@@ -520,16 +562,33 @@ then and a write wins the port. At most one request is presented at a time,
 and a new one can follow in the cycle after a grant.
 
 The read-back shares the buffer's port with its writes and the two replay
-streams and comes last (Sample buffer, Port arbitration). A request is granted
-within 11 cycles and its word is staged 3 cycles after the grant. A beat needs
-its word staged when it arrives, so the decisions of a bit must come at least
-24 cycles after the ``fr_*`` word that completes the bit's slot word. The
-detector bank meets this with a wide margin, because the decisions of a
-window come only after the 16 words of its tail, which complete every slot
-word that holds bits of the window, and then need at least the 44 cycles of
-engine and reassembly. The staging buffer lets the requests run up to three
-words ahead of the beats, so the read-back keeps up with one beat a cycle.
-The results keep their cycle ``t + 12``.
+streams and comes last (Sample buffer, Port arbitration). It is granted in
+every cycle in which neither a write nor a replay read takes the port, and its
+next request is presented in the cycle after a grant, so while words are
+ready to be requested it takes every free cycle of the port. A granted word
+is staged 3 cycles after the grant. A beat needs its word staged when it
+arrives, and the decisions of a bit must come at least 24 cycles after the
+``fr_*`` word that completes the bit's slot word.
+
+The budget rests on the load of the port over a span of cycles, not on the
+longest single wait. A slot word is completed by every eighth ``fr_*`` word,
+and the EOS word completes a last, partial word, which can follow a full one
+in the next cycle. The next sector completes its first slot word eight words
+after its SOS word, so in any 24 cycles the writes take at most four cycles.
+Each replay stream takes at most three reads in any 12 cycles, one in 16 once
+running and two at once when it starts (Sample buffer, Port arbitration), at
+most five in 24. At least 10 of any 24 cycles, and 5 of any 19, are therefore
+free for the read-back. Each word is then granted within 19 cycles from the
+second cycle after its completing word. At that cycle at most three earlier
+words can still wait, because a word completed 24 or more cycles earlier has
+been granted, and four grants fit in the five free cycles. The word is staged
+3 cycles after its grant, by the 24th cycle after its completing word. When
+the beats run behind, the staging limit holds a request back until a beat
+frees an entry, and the requested word is needed no earlier than eight beats
+later. The checker asserts that a request waits fewer than 12 cycles and that
+every beat finds its word staged. At the top level the detector bank's
+decisions come later than the 24 cycles, which every top-level test checks
+through the same assertion. The results keep their cycle ``t + 12``.
 
 A sector's slot can be taken by a later sector before its decisions have all
 arrived, when the sectors are short or the replays hold the other two slots.
@@ -541,17 +600,25 @@ completes its own word ``j`` or its EOS word. A later sector that has ended
 therefore counts as having written every word, whatever its length. The rule
 is kept this simple on purpose, because it is reached only by sectors that are
 still being decided when the slot comes round again. A lock or reservation of
-the slot by a replay plays no part.
+the slot by a replay plays no part. A lost sector can have framer result 0,
+for example a complete sector whose slot is taken by a sector that aborts
+just after its codeword bit 0 while replays hold the other two slots. Its
+loss then raises NS_DISCARD with no ABORT for it, and it adds no status and
+no record.
 
 The read-back replaces a ring of 1,024 words of four samples that the unit
 kept of its own (32,768 bits in eight fakeregfile_128x64). In its place the
 unit holds the staging buffer (1,024 flip-flops), a slot, a take count and a
 last word index for each of the 32 queue entries (17 bits each, instead of
 the 10-bit ring base of each entry) and a take count and a written-word count
-for each of the three slots. The committed values of up to 32 taken sectors
-are kept in a ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits, six
-fakeregfile_32x46). The detector bank holds at most 16 table sets, so at most
-17 sectors can be taken and not yet reported.
+for each of the three slots. The coefficients of up to 32 taken
+sectors are kept in a ``wrc_ram_1r1w`` of 32 by 252 bits (8,064 bits, six
+fakeregfile_32x46): ``np_p1``, ``np_p2`` and ``np_var`` (216 bits), ``g1``
+and ``g2`` (16), the start state (4) and ``y[-2]`` and ``y[-1]`` (16). The
+rest of a queue entry is in flip-flops: SEQ (3), ZONE (2), the three settings
+(9), epoch (3), step (3) and the abort, loss and reuse flags. The detector
+bank holds at most 16 table sets, so at most 17 sectors can be taken and not
+yet reported.
 
 Status and events
 -----------------
@@ -572,9 +639,13 @@ Status and events
    * - ``stat_zone``
      - zone of the reported sector
    * - ``evt_discard``
-     - the statistics of an aborted sector were discarded
+     - the statistics of a sector that aborted or lost its slot were
+       discarded
    * - ``evt_withheld``
      - the record of the reported sector was withheld
+   * - ``evt_reused``
+     - the record of the reported sector was dropped because a later sector
+       start took its SEQ
 
 Configuration fields
 --------------------
@@ -627,8 +698,8 @@ from the staging bank like every other zone field. The zone fields ``np_p1``,
 Reset
 -----
 
-``rst_n`` clears the queue of taken sectors, the read-back request, the
-staging buffer, the slot counts, the pipeline, the ``KNOWN`` flags of the
+``rst_n`` clears the queue of taken sectors, the pending commit, the
+read-back request, the staging buffer, the slot counts, the pipeline, the ``KNOWN`` flags of the
 zone SNR estimates and every output. The register block's reset restarts the
 gear of every zone and sets every epoch to 0. A sector whose SOS word or decisions
 are in flight at the reset is not reported. The first ``fr_*`` word after the release is taken as
@@ -671,7 +742,10 @@ a staged word, that no sector is taken while 32 are queued, that every
 ``ns_last`` beat, that ``wb_valid``, ``stat_valid``, ``evt_done`` and
 ``evt_discard`` come exactly 12 cycles after an ``ns_last`` beat, that a
 record is never sent for an aborted or frozen sector, and that
-``evt_withheld`` comes only with ``stat_valid`` and never with ``wb_valid``.
+``evt_withheld`` and ``evt_reused`` come only with ``stat_valid`` and never
+with ``wb_valid``. It counts the ``sos_pulse`` of every SEQ apart from the
+unit's flags and asserts that no record leaves for a SEQ that a start has
+taken since the sector was taken.
 
 Verification
 ------------
@@ -686,14 +760,18 @@ at any bit (down to a single beat), sectors dropped by the pool event, erased
 samples (up to a quarter of them), full-scale samples, extreme targets,
 random predictor and variance codes that change after every commit, frozen
 sectors, every step and shift setting, random gear states and epochs at
-the commit, and random SNR margins, so that records are withheld, each with
+the commit (changed between the SOS word and the commit two cycles later, so
+that a commit in the wrong cycle is seen), and random SNR margins, so that records are withheld, each with
 ``evt_withheld`` and its zone compared. A group of sectors in one zone
 changes the epoch between them, so that an estimate of an old epoch must not
 withhold a record. Each beat comes at least 24 cycles after the word that
 completes its slot word, with random further delays, so runs of one sector
 overlap the words of the next. In one group of sectors the decisions of one
 sector wait 1,500 cycles, so that later sectors take its slot and the next
-one's, which are then lost. A reset in the middle of a sector is followed by
-more sectors. The top-level
+one's, which are then lost. In a group of 16 sectors each is followed by
+six or seven one-cycle sector starts that never reach the unit, so that the
+next sector takes the SEQ of one whose record has not left, and those records
+must be dropped with ``evt_reused``. A reset in the middle of a sector is
+followed by more sectors. The top-level
 tests of the noise statistics use the C model and are listed in the
 verification plan.

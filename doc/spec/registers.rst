@@ -75,6 +75,11 @@ Ports
      - 1, 3, 80, 80, 56
      - noise-statistics record, pattern ``c`` in bits ``10c+9:10c`` of
        ``wb_ns_p1`` and ``wb_ns_p2`` and ``7c+6:7c`` of ``wb_ns_var``
+   * - ``wb_ns_reused``
+     - in
+     - 1
+     - the noise statistics dropped a record because a later sector start
+       took its SEQ (``evt_reused`` of the unit)
    * - ``ns_stat_valid``, ``ns_stat_seq``, ``ns_stat_zone``,
        ``ns_stat_snr``, ``ns_stat_bits``, ``ns_stat_mse``
      - in
@@ -102,8 +107,12 @@ SOS word is in its first stage, with the sector's zone and SEQ. For each SEQ
 value, ``wrc_regs`` keeps the zone and the generation of that zone's live bank
 at the sector start (after a copy made in the same cycle), and the sector's
 result once the framer has reported it. A sector start clears the result of
-its SEQ. Eight SEQ values cover the sectors in flight, because the pipeline
-holds far fewer than eight sectors.
+its SEQ. A noise record comes much later than the other records of its
+sector, up to 17 sectors can be taken by the noise statistics and not yet reported, and short
+read-gate pulses that fall before codeword bit 0 take SEQ values too. A SEQ
+can therefore be taken again before the noise record of its previous sector
+has arrived, and the rules of Write-back keep such a record from the later
+sector.
 
 Bank copy
 ---------
@@ -158,12 +167,33 @@ a waiting record also discards it with WB_OVERRUN, because the SEQ now names
 a new sector, and a record that arrives in the cycle of a sector start with
 its own SEQ is discarded the same way. A sector start whose SEQ has a sector
 without a result raises SEQ_OVERRUN. None of these happens with the sector
-format of the architecture.
+format of the architecture when no short read-gate pulses come between
+sectors.
+
+A noise record is exposed for longer, from its sector's codeword start to its
+arrival, and three rules cover that time.
+
+* A sector start that takes the SEQ after the noise statistics have taken
+  the sector and before they present its record makes them drop the record.
+  They raise ``evt_reused`` instead (``wb_ns_reused``), which raises
+  WB_OVERRUN like a discarded record (Noise statistics, Reuse of SEQ).
+* A start in the cycle of the record, or while the record waits, discards
+  it by the rules above.
+* A start that finds its SEQ without a result raises SEQ_OVERRUN, and no
+  noise record of that SEQ is applied until the SEQ's next start. The row
+  then holds the later sector, while the result and a noise record can still
+  belong to the earlier one.
+
+A noise record is therefore never applied to a sector other than its own.
+Seven short pulses between two sectors bring a SEQ round again, so the first
+two rules can fire in normal reading, and the record of the earlier sector is
+then lost.
 
 A copy reaches every unit whose SOS word of the sector arrives after the copy
 cycle. The units of one sector therefore take the same set as long as the
-sector's SOS word reaches the last committing unit (the detector bank, then
-the noise statistics) before the next sector start of the same zone. Every
+sector's SOS word reaches the last committing units (the detector bank and
+the noise statistics, which both commit two cycles after their SOS word) before
+the next sector start of the same zone. Every
 sector with a codeword satisfies this in the reference format. A sector that
 aborts just after codeword bit 0 and is followed at the minimum gap by a
 sector of the same zone with a copy pending can give the detector bank the new
@@ -393,7 +423,8 @@ address, direction, data and strobes through the access phase, and that
 of a reset on. For the banks it asserts that only a ``sos_pulse`` copies a
 bank, at most one a cycle, that a live bank changes only by a copy or an
 applied record and a staging bank only by a write, that no record is applied
-in the cycle of a copy of its zone, that a generation steps by one with each
+in the cycle of a copy of its zone, that no noise record is applied for a SEQ
+whose last start found it without a result, that a generation steps by one with each
 copy, that an update request is never lost, and that a noise record count
 and epoch change only by a restart or an applied noise record. The checker of
 the RAM
@@ -409,7 +440,9 @@ access types from this specification, and checks every register's reset value
 and access type, every undefined and unaligned address, partial strobes, the
 copy at a sector start and not before, every collision of the table above,
 the cycle in which an applied record becomes visible, records discarded after
-a copy, after a failed sector and with write-back off, the noise record count,
+a copy, after a failed sector and with write-back off, noise records of a
+SEQ started twice without a result and a record dropped by the noise
+statistics, the noise record count,
 gear and epoch through restarts with writes in and around the copy cycle and
 in the deciding cycle of a noise record, eight sectors in flight
 over alternating zones, both overruns, every interrupt source with mask and
