@@ -374,11 +374,24 @@ chapters and ran nothing.
        17 sectors taken and not yet reported and the detector chapter 13
        line sectors holding table sets.
      - high
-     - open
-     - ``top_ns_seq_reuse`` (to be written): the sequence above with B
-       complete and with B aborted, comparing the live banks of zones 0 and
-       1 and NS_RECORDS with the model, and a ``wrc_regs`` checker that no
-       record arrives for a SEQ that a later sector start has taken.
+     - Confirmed in the RTL. The noise statistics now watch ``sos_pulse``
+       and drop the record of a queued sector whose SEQ a start has taken
+       since the sector was taken, up to the cycle before the record, with
+       ``evt_reused``, which ``wrc_regs`` counts as WB_OVERRUN. A start in
+       the record's cycle or later was already covered by the record
+       holder. A start that finds its SEQ without a result (SEQ_OVERRUN)
+       now bars noise records of that SEQ until its next start. The register
+       chapter gives the 17 sectors and the three rules, and the register
+       map the status bits.
+     - ``noise_unit_stats`` (16 sectors, each followed by six or seven
+       one-cycle sector starts, records dropped with ``evt_reused``),
+       ``regs_unit`` (a dropped record, and noise records of a SEQ started
+       twice without a result), the noise-statistics checker's
+       ``a_record_seq_not_reused`` (starts counted apart from the unit's
+       flags) and the register checker's
+       ``a_no_noise_record_on_shared_seq``. ``top_ns_seq_reuse`` (the
+       sequence above with B complete and with B aborted) is to be
+       written.
    * - N5
      - The chapter bounds the read-back of a sector by the index of its CWE
        word, but a sector whose gate falls inside its codeword sends a run
@@ -390,10 +403,13 @@ chapters and ran nothing.
        taken sector is requested, and the first beat of that sector finds no
        staged word.
      - medium
-     - open
-     - ``noise_unit_stats`` (aborts inside the codeword, each followed by a
-       sector whose report is compared), once the chapter states the words
-       requested for an aborted sector.
+     - Refuted. The framer sets CWE on the last word of a sector whose gate
+       falls before bit ``L - 1`` (framer chapter, Output words), so word
+       138 carries CWE with ABORT and the unit requests words 1 to 17. The
+       chapter now says so.
+     - ``noise_unit_stats`` (aborts at any bit, the abort word carrying CWE
+       as the framer sends it, each followed by sectors whose reports are
+       compared)
    * - N6
      - A complete sector is discarded although none of the samples it needs
        was overwritten, and neither the interface specification nor the
@@ -412,10 +428,16 @@ chapters and ran nothing.
        outcome for a new sector that takes a slot whose samples the noise
        statistics still read.
      - medium
-     - open
-     - ``top_ns_slot_taken`` with the sequence above (to be written),
-       comparing NS_DISCARD, NS_DONE and NS_RECORDS with the interface
-       specification once it states the outcome.
+     - Confirmed. The RTL discards S, because a later sector that has ended
+       counts as having written every word. The rule is kept, since it costs
+       only the statistics of a sector in a rare case and keeps one simple
+       rule for the RTL and the model. The register map (NS_DISCARD), the
+       chapter's status table and the interface specification (Sample
+       buffer slots, Requests that meet) now give the outcome, also for a
+       sector with result 0.
+     - ``noise_unit_stats`` (decisions held back 1,500 cycles, later sectors
+       lost), ``top_ns_slot_taken``. The sequence above at the top level is
+       to be written.
    * - N7
      - The unit commits a sector's noise coefficients in the cycle ``s`` of
        its SOS word on ``fr_*``, and the detector bank takes them in
@@ -431,10 +453,16 @@ chapters and ran nothing.
        record later replaces the earlier result with values adapted from
        before it.
      - low
-     - open
-     - ``noise_unit_stats`` (to be written: a noise record of the zone
-       decided in the SOS cycle and in the cycle after, compared with the
-       model).
+     - Confirmed. The unit now commits its register fields (``zone_np_*``,
+       gear step, epoch and settings) in ``s + 2``, the cycle in which the
+       detector bank takes its table set, and still takes the fields of the
+       SOS word in ``s``. A record decided in ``s`` or ``s + 1`` now reaches
+       both units. The chapter and the register chapter say so, and the
+       model commits in ``s + 2`` too.
+     - ``noise_unit_stats`` (zone fields changed between the SOS word and
+       the commit, compared at the commit two cycles later), the
+       ``top_ns_*`` tests against the model. A record landing in exactly
+       these cycles at the top level is not set up by any test.
    * - N8
      - The budget figures of the read-back do not hold as stated. With
        ``L`` = 36,864 and the gate falling after bit 515, ``fr_*`` word 135
@@ -456,18 +484,28 @@ chapters and ran nothing.
        at the top level is still about 50 cycles by the detector's latency
        figures.
      - low
-     - open
-     - ``noise_unit_stats`` (to be written: this abort with beats exactly
-       24 cycles after the completing word and both replay streams starting
-       in that window).
+     - Confirmed for the reasoning, not for the RTL. The chapter now derives
+       the budget from the load of the port over 24 cycles (at most four
+       writes, including the partial word of an EOS word, and five reads per
+       replay stream) and from the read-back taking every free cycle, and it
+       no longer gives the tail words as the reason for the detector's lead.
+       The sample buffer chapter's one write in eight cycles does not hold
+       at an EOS word either, and is left to that chapter.
+     - ``noise_unit_stats`` (random replay reads on both streams, beats
+       from 24 cycles after their completing word, checker assertions on the
+       wait and the staging). The abort above with both replay streams
+       starting in that window is not set up by any test.
    * - N9
      - The values latched at the commit (``np_p1``, ``np_p2`` and
        ``np_var`` in 216 bits, SEQ 3, ``g1`` and ``g2`` 16, start state 4,
        ZONE 2, the three settings 9, epoch 3 and step 3) come to 256 bits,
        while the chapter keeps them in a RAM of 32 words of 252 bits.
      - low
-     - open
-     - ``noise_unit_stats`` (random values in every committed field).
+     - Refuted. The RAM holds ``np_p1``, ``np_p2``, ``np_var``, ``g1``,
+       ``g2``, the start state and ``y[-2]`` and ``y[-1]`` (252 bits), and
+       SEQ, ZONE, the settings, epoch and step sit in flip-flops of each
+       queue entry. The chapter now lists both.
+     - ``noise_unit_stats`` (random values in every committed field)
 
 First-read pull-in
 ------------------
