@@ -147,8 +147,11 @@ sectors that formed it, and withholds a record as the chapter's section
 Record withholding states. It decides when the status is presented, so the
 order of statuses alone fixes each decision. The report's zone and
 ``evt_ns_withheld`` are compared with the rest of the status. A sector takes
-its predictor step and its epoch from the gear and epoch that the register
-model gives its zone in the cycle of its SOS word on ``fr_*``. The register
+its coefficients, settings, predictor step and epoch from the register model
+two cycles after its SOS word on ``fr_*``, the cycle in which the detector
+bank takes its table set. The model is told every front-end sector start, and
+drops the record of a sector whose SEQ a start has taken from its take to
+cycle ``t + 11`` of its run, as the chapter's section Reuse of SEQ states. The register
 model counts the records applied to each zone, restarts a zone at a copy
 after a write to its noise-predictor or variance registers, and keeps
 NS_WITHHELD, the four counts, NS_RECORDS and the new fields of NS_SNR as the
