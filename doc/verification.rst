@@ -1976,6 +1976,18 @@ events), ``top_zone_race`` (44), ``top_zone_targets`` (41),
 These were not investigated. The failure of ``top_replay_gate_drop`` comes
 from the same drift, because its case runs the reset equalizer.
 
+The noise statistics then took their register fields two cycles after the
+SOS word, with the detector bank, and began to drop the record of a sector
+whose SEQ a later sector start has taken (noise-statistics chapter, Reuse of
+SEQ). On that design ``noise_unit_stats`` (three records dropped, 22 sectors
+whose fields changed between the SOS word and the commit), ``noise_unit_ta``,
+``regs_unit``, ``regs_map``, ``noise_model``, every ``top_ns_*`` test,
+``top_registers``, ``top_wb_discard`` and ``top_zone_race`` pass. With the
+commit moved back to the cycle of the SOS word, ``noise_unit_stats`` fails
+with 392 errors in the records and reports of sectors whose fields changed,
+and with the drop disabled it fails at the first record it should drop, on
+the testbench's check and on the checker's ``a_record_seq_not_reused``.
+
 Open points
 -----------
 
