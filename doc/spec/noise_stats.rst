@@ -340,8 +340,8 @@ and raises ``evt_reused`` in cycle ``t + 12``. The register block counts the
 event as a discarded record (WB_OVERRUN). A pulse in ``t + 12`` or later is
 resolved by the register block, which discards a record that arrives with the
 SEQ of a start in the same cycle and a record still waiting when its SEQ
-starts again (register chapter, Write-back). A withheld, frozen or aborted
-sector has no record and raises no ``evt_reused``.
+starts again (register chapter, Write-back). A withheld, frozen, aborted or
+lost sector has no record and raises no ``evt_reused``.
 
 A start that takes the SEQ between the sector's own start and its take is
 not seen here. A sector that can have a record did not abort, so its framer
