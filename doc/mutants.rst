@@ -300,6 +300,17 @@ testbench held ``fr_data`` between words, so the testbench now drives random
 data in cycles without a word. With that testbench ``bash dv/mutants/run.sh``
 killed M71, and then M52, M72 and M74 again.
 
+The noise statistics then began to watch the sector starts and to commit
+their register fields two cycles after the SOS word, and the register block
+to bar noise records of a SEQ started without its result. The rows on
+``wrc_noise_stats.v``, ``wrc_noise_stats_update.v`` and ``wrc_regs_zones.v``
+only moved, and were run on that RTL with ``bash dv/mutants/run.sh M52 M71
+M72 M74 M51 M57`` and ``bash dv/mutants/run.sh M15 M16 M93 M94``. M15, M16,
+M52, M57, M71, M72, M74, M93 and M94 were killed, and M51 is waived as
+before. The first run of M15 did not finish its build within the 1,200 s
+time-out on the loaded machine, and its rerun alone with
+``MUTANT_TIMEOUT=3000`` killed it.
+
 A row is applied only while its line still holds the old text, so the line
 numbers below are those of the current RTL.
 
