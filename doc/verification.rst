@@ -149,8 +149,11 @@ sectors that formed it, and withholds a record as the chapter's section
 Record withholding states. It decides when the status is presented, so the
 order of statuses alone fixes each decision. The report's zone and
 ``evt_ns_withheld`` are compared with the rest of the status. A sector takes
-its predictor step and its epoch from the gear and epoch that the register
-model gives its zone in the cycle of its SOS word on ``fr_*``. The register
+its coefficients, settings, predictor step and epoch from the register model
+two cycles after its SOS word on ``fr_*``, the cycle in which the detector
+bank takes its table set. The model is told every front-end sector start, and
+drops the record of a sector whose SEQ a start has taken from its take to
+cycle ``t + 11`` of its run, as the chapter's section Reuse of SEQ states. The register
 model counts the records applied to each zone, restarts a zone at a copy
 after a write to its noise-predictor or variance registers, and keeps
 NS_WITHHELD, the four counts, NS_RECORDS and the new fields of NS_SNR as the
@@ -2127,6 +2130,18 @@ in a coverage build (``make test COVERAGE=1``). Each hit its point once
 (``c_reset_apb_transfer`` and ``c_reset_full``), and the two exclusions were
 removed. ``make coverage`` was not run again, so the coverage figures above
 are those of the earlier run.
+
+The noise statistics then took their register fields two cycles after the
+SOS word, with the detector bank, and began to drop the record of a sector
+whose SEQ a later sector start has taken (noise-statistics chapter, Reuse of
+SEQ). On that design ``noise_unit_stats`` (three records dropped, 22 sectors
+whose fields changed between the SOS word and the commit), ``noise_unit_ta``,
+``regs_unit``, ``regs_map``, ``noise_model``, every ``top_ns_*`` test,
+``top_registers``, ``top_wb_discard`` and ``top_zone_race`` pass. With the
+commit moved back to the cycle of the SOS word, ``noise_unit_stats`` fails
+with 392 errors in the records and reports of sectors whose fields changed,
+and with the drop disabled it fails at the first record it should drop, on
+the testbench's check and on the checker's ``a_record_seq_not_reused``.
 
 Open points
 -----------
