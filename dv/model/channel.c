@@ -237,6 +237,13 @@ int wrc_channel_add_sector(wrc_channel_t *ch, const wrc_sector_cfg_t *cfg) {
   sec->cw_bit = sec->alternate_bit + WRC_CHANNEL_MARK_BITS;
   sec->post_bit = sec->cw_bit + sec->cw_len;
   sec->end_bit = sec->post_bit + WRC_CHANNEL_POSTAMBLE_BITS;
+
+  /* a pulse holds only the start of its preamble, so the gate falls before the marks */
+  if (cfg->gate_bits > 0 && start + cfg->gate_bits < sec->primary_bit) {
+    sec->end_bit = start + cfg->gate_bits;
+    sec->dropped = 1;
+    sec->drop_bit = (int32_t)(sec->end_bit - sec->cw_bit);
+  }
   sec->next_bit = sec->end_bit + gap;
   ch->layout_bit = sec->next_bit;
 

@@ -56,6 +56,7 @@ typedef struct {
   int primary_errors;       /* bits flipped in the written mark */
   int alternate_errors;
   int32_t drop_bit;         /* gate falls at the cell start of this codeword bit */
+  int gate_bits;            /* above 0, a gate pulse of this many preamble bits, the next sector after it */
   uint64_t data_seed;       /* 0 derives one from the channel seed */
   const uint8_t *data;      /* optional codeword bits, copied */
 } wrc_sector_cfg_t;

@@ -158,6 +158,8 @@ static int set_sector_field(wrc_sector_cfg_t *sec, const char *key, double value
     sec->data_seed = (uint64_t)value;
   } else if (!strcmp(key, "short_gap")) {
     sec->short_gap = (int)value;
+  } else if (!strcmp(key, "gate_bits")) {
+    sec->gate_bits = (int)value;
   } else {
     return -1;
   }
