@@ -415,6 +415,14 @@ static int resolve_gaps(void) {
   return 0;
 }
 
+/* counts of noise-statistics events that a case must produce */
+extern int wrc_noise_case_expect(const char *key, int value);
+
+static int apply_expect(void *target, const char *key, double value) {
+  (void)target;
+  return wrc_noise_case_expect(key, (int)value);
+}
+
 static int apply_run(void *target, const char *key, double value) {
   if (strcmp(key, "cycles")) {
     return -1;
@@ -460,9 +468,10 @@ long long sp_asperity_bit(int index) {
 
 /*
  * A case file holds lines of "channel", "sector", "sectors" (random ones),
- * "asperity", "write", "poll", "hold", "moves", "race" and "run", each followed by key=value
- * pairs. Channel lines come first; the channel opens at the first sector or
- * asperity line. Returns the run length in cycles, or -1.
+ * "asperity", "write", "poll", "hold", "moves", "race", "expect" and "run",
+ * each followed by key=value pairs. Channel lines come first; the channel
+ * opens at the first sector or asperity line. Returns the run length in
+ * cycles, or -1.
  */
 int sp_case_load(const char *path) {
   FILE *file = fopen(path, "r");
@@ -512,6 +521,8 @@ int sp_case_load(const char *path) {
       /* decoder model lines, read by the replay testbench */
     } else if (!strcmp(keyword, "run")) {
       status = parse_pairs(rest, apply_run, &state.run_cycles);
+    } else if (!strcmp(keyword, "expect")) {
+      status = parse_pairs(rest, apply_expect, NULL);
     } else if (!strcmp(keyword, "gap")) {
       if (state.gap_count == GAP_MAX) {
         status = -1;

@@ -13,6 +13,8 @@
 #define RESULTS_DUE 8
 /* cycles by which the design may present a result after the chapter's t + 12 */
 #define RESULT_LATE 0
+/* cycles from a run's ns_last beat to its results, the noise-statistics chapter's t + 12 */
+#define NS_RESULT_DELAY 12
 #define QUEUE 16
 #define MAX_WORDS (WRC_CW_MAX / 4 + 64)
 
@@ -106,6 +108,13 @@ static struct {
   wrc_rp_table_t slots;
   int writing_slot;
   long long lost;
+  long long lost_unwritten;
+
+  /* sector starts of each seq as the register block sees them */
+  int seq_starts[8];
+  int seq_start_zone[8];
+  int64_t seq_start_cycle[8];
+  long long stale;
 
   /* model results not yet presented by the design, oldest first */
   wrc_ns_out_t due[RESULTS_DUE];
@@ -156,6 +165,8 @@ static struct {
   int min_fine;             /* records made in a fine gear, or -1 */
   int min_regear;           /* commits in a coarse gear after one in the fine gear of the same zone, or -1 */
   int min_fresh;            /* records sent because the estimate was of an earlier epoch, or -1 */
+  int min_stale;            /* records whose last beat comes after a later sector took their seq, or -1 */
+  int min_lost_unwritten;   /* sectors lost although the word their beat needed was not written again, or -1 */
 } want;
 
 int wrc_noise_expect_none(int tag) { return want.expect_none >= 0 && tag == want.expect_none; }
@@ -174,6 +185,19 @@ void sp_noise_configure(int llr_model, int converge_zone, int converge_after, in
   want.min_fine = -1;
   want.min_regear = -1;
   want.min_fresh = -1;
+  want.min_stale = -1;
+  want.min_lost_unwritten = -1;
+}
+
+int wrc_noise_case_expect(const char *key, int value) {
+  if (!strcmp(key, "stale")) {
+    want.min_stale = value;
+  } else if (!strcmp(key, "lost_unwritten")) {
+    want.min_lost_unwritten = value;
+  } else {
+    return -1;
+  }
+  return 0;
 }
 
 void sp_noise_expect(int min_withheld, int min_lost) {
@@ -624,6 +648,24 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   wrc_ns_beat_t beat = {nt.ns_valid, nt.ns_dec, nt.ns_keep, nt.ns_first, nt.ns_last};
   wrc_ns_out_t ns_out;
   take_slot(reset, &loop->fr.word);
+
+  /* the sector start that a committing sector's record belongs to */
+  if (reset) {
+    memset(nt.seq_starts, 0, sizeof(nt.seq_starts));
+  } else if (loop->fe.sos_pulse) {
+    int seq = loop->fe.sos_seq & 7;
+    nt.seq_starts[seq]++;
+    nt.seq_start_zone[seq] = loop->fe.sos_zone & 3;
+    nt.seq_start_cycle[seq] = nt.cycle;
+  }
+  if (!reset && loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
+    int seq = wrc_sb_seq(loop->fr.word.sb);
+    if (nt.known && nt.seq_starts[seq] > 0) {
+      ns_check("zone of the latest sector start with the committing seq", -1, wrc_sb_zone(loop->fr.word.sb),
+               nt.seq_start_zone[seq]);
+    }
+    wrc_ns_start(nt.ns, nt.seq_starts[seq]);
+  }
   wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, settings->ns_gear, &settings->ns,
               reset, &ns_out);
   if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
@@ -706,6 +748,19 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.discards += presented.evt_discard;
     nt.withheld += presented.withheld;
     nt.lost += presented.lost;
+    nt.lost_unwritten += presented.lost_unwritten;
+    if (presented.wb.valid && presented.wb.start != nt.seq_starts[presented.wb.seq & 7]) {
+      int seq = presented.wb.seq & 7;
+      nt.stale += nt.cycle - NS_RESULT_DELAY > nt.seq_start_cycle[seq];
+      printf("noise stats: cycle %lld, record of seq %d (zone %d) presented, its last decision beat in cycle %lld, "
+             "after the sector start of cycle %lld took seq %d for zone %d\n",
+             (long long)nt.cycle, seq, presented.stat.zone, (long long)nt.cycle - NS_RESULT_DELAY,
+             (long long)nt.seq_start_cycle[seq], seq, nt.seq_start_zone[seq]);
+    }
+    if (presented.lost_unwritten) {
+      printf("noise stats: cycle %lld, the lost sector's beat needed a slot word that the later sector had not "
+             "written\n", (long long)nt.cycle);
+    }
     nt.fresh += presented.fresh;
     nt.coarse_records += presented.wb.valid && presented.coarse;
     nt.fine_records += presented.wb.valid && !presented.coarse;
@@ -1047,6 +1102,19 @@ int wrc_noise_top_end(void) {
   printf("noise stats: %lld records, %lld withheld, %lld reports, %lld discards (%lld of them lost slots), %lld "
          "asperities, %lld fields compared, %lld mismatches\n",
          nt.records, nt.withheld, nt.reports, nt.discards, nt.lost, nt.ta_events, nt.ns_compared, nt.ns_mismatches);
+  printf("noise stats: %lld records whose last decision beat came after a later sector start took their seq, %lld "
+         "sectors lost their slot although the word their beat needed was not written again\n", nt.stale,
+         nt.lost_unwritten);
+  if (want.min_stale >= 0 && nt.stale < want.min_stale) {
+    printf("noise stats: %lld records whose last decision beat came after their seq was taken again, the case needs "
+           "at least %d\n", nt.stale, want.min_stale);
+    bad++;
+  }
+  if (want.min_lost_unwritten >= 0 && nt.lost_unwritten < want.min_lost_unwritten) {
+    printf("noise stats: %lld sectors lost their slot to words not written again, the case needs at least %d\n",
+           nt.lost_unwritten, want.min_lost_unwritten);
+    bad++;
+  }
   if (want.min_lost >= 0 && nt.lost < want.min_lost) {
     printf("noise stats: %lld sectors lost their slot, the case needs at least %d to exercise the rule\n", nt.lost,
            want.min_lost);

@@ -31,6 +31,7 @@ typedef struct {
   int valid;
   int seq;
   wrc_ns_coef_t coef;
+  int start;                /* starts of its seq counted at its own sector start, 0 when not known; not a port */
 } wrc_ns_wb_t;
 
 typedef struct {

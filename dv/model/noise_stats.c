@@ -34,8 +34,11 @@ typedef struct {
   int aborted;
   int slot;                 /* of the sample buffer, or -1 when not known */
   int64_t id;               /* order of its sos word */
-  int overwritten;          /* words of its slot completed since by later sectors */
+  int start;                /* starts of its seq counted at its own sector start */
+  int overwritten;          /* words of its slot completed since by later sectors, all once one has ended */
+  int written;              /* words of its slot that later sectors really completed */
   int lost;
+  int lost_unwritten;
 } ns_sector_t;
 
 /* the state of one run of decisions */
@@ -85,6 +88,7 @@ struct wrc_ns_model {
 
   /* the sector whose words the sample buffer is writing */
   int next_slot;
+  int next_start;
   int64_t sectors;
   int writing_slot;
   int64_t writing_id;
@@ -138,6 +142,8 @@ wrc_ns_model_t *wrc_ns_new(void) {
 
 void wrc_ns_slot(wrc_ns_model_t *m, int slot) { m->next_slot = slot; }
 
+void wrc_ns_start(wrc_ns_model_t *m, int start) { m->next_start = start; }
+
 static void free_sector(ns_sector_t *s) {
   if (s) {
     free(s->y);
@@ -185,14 +191,19 @@ static void overwrite(wrc_ns_model_t *m, uint32_t sb) {
   }
   m->writing_words++;
   int lines = m->writing_words / 8;
+  int written = lines;
   if (wrc_sb_flag(sb, WRC_SB_EOS)) {
     lines = INT_MAX;
+    written = (m->writing_words + 7) / 8;
     m->writing = 0;
   }
   for (int i = 0; i < m->count; i++) {
     ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
     if (q->slot == m->writing_slot && q->id < m->writing_id && q->overwritten < lines) {
       q->overwritten = lines;
+    }
+    if (q->slot == m->writing_slot && q->id < m->writing_id && q->written < written) {
+      q->written = written;
     }
   }
 }
@@ -225,6 +236,7 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
     s->epoch = g->epoch & 7;
     s->slot = m->next_slot;
+    s->start = m->next_start;
     s->id = ++m->sectors;
     m->writing_slot = m->next_slot;
     m->writing_id = s->id;
@@ -387,11 +399,13 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
   if (p && (s->aborted || s->lost)) {
     p->out.evt_discard = 1;
     p->out.lost = s->lost && !s->aborted;
+    p->out.lost_unwritten = p->out.lost && s->lost_unwritten;
   } else if (p) {
     wrc_ns_out_t *o = &p->out;
     if (!s->cfg.freeze) {
       o->wb.valid = 1;
       o->wb.seq = s->seq;
+      o->wb.start = s->start;
     }
     o->stat.valid = 1;
     o->stat.seq = s->seq;
@@ -488,8 +502,9 @@ static void lose_line(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
   }
   ns_sector_t *s = m->queue[m->head];
   int64_t n = beat->first ? 0 : m->run.bit / WRC_LANES;
-  if (s->slot >= 0 && s->overwritten > 1 + n / 8) {
+  if (s->slot >= 0 && s->overwritten > 1 + n / 8 && !s->lost) {
     s->lost = 1;
+    s->lost_unwritten = s->written <= 1 + n / 8;
   }
 }
 

@@ -131,6 +131,7 @@ typedef struct {
   int zone;
   int generation;
   int started;
+  int starts;               /* sector starts with this seq since reset */
   int has_result;
   int code;
 } sector_entry_t;
@@ -521,6 +522,7 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
       }
     }
     sec->started = 1;
+    sec->starts++;
     sec->zone = in->sos_zone & 3;
     sec->generation = m->generation[sec->zone];
     sec->has_result = 0;
@@ -577,6 +579,17 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     }
     /* a record for the seq that a sector starts with in this cycle names an old sector */
     if (in->sos_pulse && (seqs[unit] & 7) == (in->sos_seq & 7)) {
+      h->waiting = 0;
+      events |= 1u << WRC_IRQ_WB_OVERRUN;
+      continue;
+    }
+
+    /*
+     * A noise record can come back after a later sector has taken its seq.
+     * It names an old sector as in the case above, so it is discarded the
+     * same way and never reaches the zone of the sector that holds the seq now.
+     */
+    if (unit == UNIT_NS && in->ns.start > 0 && in->ns.start != m->sectors[seqs[unit] & 7].starts) {
       h->waiting = 0;
       events |= 1u << WRC_IRQ_WB_OVERRUN;
       continue;

@@ -553,6 +553,7 @@ typedef struct {
   int fresh;                /* the zone's estimate of an earlier epoch would have withheld it; not a port */
   int coarse;               /* the sector committed in its zone's coarse gear; not a port */
   int lost;                 /* discarded because a later sector overwrote its slot; not a port */
+  int lost_unwritten;       /* lost, although the later sector had not written the word the beat needed; not a port */
 } wrc_ns_out_t;
 
 typedef struct wrc_ns_model wrc_ns_model_t;
@@ -567,6 +568,8 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
 const char *wrc_ns_error(const wrc_ns_model_t *m);
 /* the sample-buffer slot of the sector whose sos word is on fr_ in the next step, or -1 */
 void wrc_ns_slot(wrc_ns_model_t *m, int slot);
+/* the count of sector starts of its seq that the sector whose sos word is on fr_ next carries to its record */
+void wrc_ns_start(wrc_ns_model_t *m, int start);
 int wrc_ns_log(uint64_t x);
 int wrc_ns_code(int64_t q);
 int wrc_ns_vcode(int64_t v);

@@ -380,20 +380,92 @@ int main(void) {
     }
     int presented = 0;
     int discarded = 0;
+    int unwritten = 0;
     for (int n = 0; n < 128 + 20; n++) {
       wrc_ns_beat_t beat = {n < 128, 0, n < 128 ? 15 : 0, n == 0, n == 127};
       for (int b = 0; b < 4 && n < 128; b++) beat.dec |= first.bits[4 * n + b + 4] << b;
       wrc_ns_step(m, &none, &beat, 0, zones, plain_gear, &plain, 0, &out);
       presented += out.stat.valid;
       discarded += out.evt_discard && !out.stat.valid && !out.wb.valid;
+      unwritten += out.lost_unwritten;
     }
     int ok = overwrite_plan[i].lost ? discarded == 1 && presented == 0 : presented == 1 && discarded == 0;
+    ok = ok && unwritten == 0;
     char text[160];
     snprintf(text, sizeof(text), "%s: the first sector is %s", overwrite_plan[i].what,
              overwrite_plan[i].lost ? "discarded" : "reported");
     check(ok && wrc_ns_error(m) == NULL, text);
     free_sector(&first);
     free_sector(&later);
+    wrc_ns_free(m);
+  }
+
+  /*
+   * A later sector of the same slot that ends after two words, as a sector
+   * whose gate falls just after codeword bit 0 does, counts as having written
+   * every word. The first sector is lost at its first beat after that end,
+   * although the word the beat needs was not written again, and the model
+   * says so.
+   */
+  {
+    m = wrc_ns_new();
+    sector_data_t first;
+    sector_data_t later;
+    make_sector(&first, 512, 56, 16);
+    make_sector(&later, 512, 56, 16);
+    wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+    wrc_word_t none;
+    memset(&none, 0, sizeof(none));
+    int total = 8 + 128 + 16;
+    for (int w = 0; w < total; w++) {
+      wrc_word_t word = sector_word(&first, 1, w, 0);
+      wrc_ns_slot(m, 2);
+      wrc_ns_step(m, &word, &idle, 0, zones, plain_gear, &plain, 0, &out);
+    }
+    int presented = 0;
+    int discarded = 0;
+    int unwritten = 0;
+    for (int n = 0; n < 128 + 20; n++) {
+      if (n == 64) {
+        for (int w = 0; w < 10; w++) {
+          wrc_word_t word = sector_word(&later, 2, w, 0);
+          if (w == 9) word.sb |= 1u << WRC_SB_EOS | 1u << WRC_SB_ABORT;
+          wrc_ns_slot(m, 2);
+          wrc_ns_step(m, &word, &idle, 0, zones, plain_gear, &plain, 0, &out);
+        }
+      }
+      wrc_ns_beat_t beat = {n < 128, 0, n < 128 ? 15 : 0, n == 0, n == 127};
+      for (int b = 0; b < 4 && n < 128; b++) beat.dec |= first.bits[4 * n + b + 4] << b;
+      wrc_ns_step(m, &none, &beat, 0, zones, plain_gear, &plain, 0, &out);
+      presented += out.stat.valid;
+      discarded += out.evt_discard && !out.stat.valid && !out.wb.valid;
+      unwritten += out.lost && out.lost_unwritten;
+    }
+    check(presented == 0 && discarded == 1 && unwritten == 1 && wrc_ns_error(m) == NULL,
+          "a later sector of the same slot that ends after two words: the first sector is discarded at its next "
+          "beat, whose word was not written again");
+    free_sector(&first);
+    free_sector(&later);
+    wrc_ns_free(m);
+  }
+
+  /* the count of sector starts given at the sos word comes back with the record, and not with a frozen one */
+  {
+    m = wrc_ns_new();
+    sector_data_t d;
+    make_sector(&d, 512, 56, 16);
+    wrc_ns_out_t result;
+    memset(&result, 0, sizeof(result));
+    wrc_ns_start(m, 5);
+    run_sector(m, &d, 3, &coef, &plain, 0, &result);
+    int sent = result.wb.valid && result.wb.seq == 3 && result.wb.start == 5;
+    wrc_ns_cfg_t frozen = {1, 8, 0};
+    memset(&result, 0, sizeof(result));
+    wrc_ns_start(m, 6);
+    run_sector(m, &d, 4, &coef, &frozen, 0, &result);
+    check(sent && result.stat.valid && !result.wb.valid && result.wb.start == 0 && wrc_ns_error(m) == NULL,
+          "a record carries the count of starts of its seq given at its sos word");
+    free_sector(&d);
     wrc_ns_free(m);
   }
 

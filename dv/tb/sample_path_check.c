@@ -322,6 +322,114 @@ static void check_closed_loop(double offset, uint64_t seed) {
   wrc_channel_free(ch);
 }
 
+/* one register-model cycle with the given events and an optional register write */
+static void regs_cycle(wrc_regs_model_t *m, const wrc_regs_in_t *in, int write_addr, uint32_t write_data) {
+  wrc_apb_t access;
+  memset(&access, 0, sizeof(access));
+  if (write_addr >= 0) {
+    access.valid = 1;
+    access.write = 1;
+    access.addr = write_addr;
+    access.wdata = write_data;
+    access.strb = 15;
+  }
+  wrc_regs_step(m, NULL, &access, in);
+}
+
+/*
+ * A noise record is applied only to its own sector's zone. Zone 0 starts a
+ * sector with seq 0 and gets its result, and a noise record of that sector
+ * arrives either before the next start with seq 0 or after a sector of zone 1
+ * has taken seq 0. The late record names an old sector, so it is discarded
+ * with WB_OVERRUN and neither zone changes, whatever the later result.
+ */
+static void check_seq_reuse(void) {
+  static const struct {
+    int later;              /* a sector of zone 1 takes seq 0 before the record arrives */
+    int later_code;         /* its result */
+    int record_start;       /* starts of seq 0 that the record carries, 0 when not known */
+    int applied_zone;       /* -1 when discarded */
+    const char *what;
+  } plan[] = {
+      {0, 0, 1, 0, "a record that arrives before its seq is taken again is applied to its zone"},
+      {1, WRC_RES_HIT, 1, -1, "a record whose seq a complete sector of another zone took is discarded"},
+      {1, WRC_RES_ABORT, 1, -1, "a record whose seq an aborted sector of another zone took is discarded"},
+      {1, WRC_RES_HIT, 2, 1, "a record of the sector that holds the seq now is applied to that sector's zone"},
+      {0, 0, 0, 0, "a record without a start count is applied by its seq"},
+  };
+  for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
+    wrc_regs_model_t *m = wrc_regs_new();
+    wrc_regs_in_t in;
+    regs_cycle(m, memset(&in, 0, sizeof(in)), WRC_REG_CTRL, 0x8);
+
+    /* sector of zone 0 with seq 0, complete */
+    memset(&in, 0, sizeof(in));
+    in.sos_pulse = 1;
+    regs_cycle(m, &in, -1, 0);
+    memset(&in, 0, sizeof(in));
+    in.res_valid = 1;
+    in.res_code = WRC_RES_HIT;
+    regs_cycle(m, &in, -1, 0);
+
+    /* seven pulses with seq 1 to 7, then the later sector of zone 1 with seq 0 */
+    for (int seq = 1; seq < 8 && plan[i].later; seq++) {
+      memset(&in, 0, sizeof(in));
+      in.sos_pulse = 1;
+      in.sos_seq = seq;
+      in.sos_zone = 2;
+      regs_cycle(m, &in, -1, 0);
+      memset(&in, 0, sizeof(in));
+      in.res_valid = 1;
+      in.res_seq = seq;
+      in.res_code = WRC_RES_ABORT_EARLY;
+      regs_cycle(m, &in, -1, 0);
+    }
+    if (plan[i].later) {
+      memset(&in, 0, sizeof(in));
+      in.sos_pulse = 1;
+      in.sos_zone = 1;
+      regs_cycle(m, &in, -1, 0);
+    }
+
+    /* the noise record, then the result of the sector that holds seq 0 */
+    memset(&in, 0, sizeof(in));
+    in.ns.valid = 1;
+    in.ns.start = plan[i].record_start;
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+      in.ns.coef.p1[c] = 100 + c;
+      in.ns.coef.p2[c] = -50 - c;
+      in.ns.coef.var[c] = 70 + c;
+    }
+    regs_cycle(m, &in, -1, 0);
+    memset(&in, 0, sizeof(in));
+    if (plan[i].later) {
+      in.res_valid = 1;
+      in.res_code = plan[i].later_code;
+    }
+    regs_cycle(m, &in, -1, 0);
+    memset(&in, 0, sizeof(in));
+    regs_cycle(m, &in, -1, 0);
+    regs_cycle(m, &in, -1, 0);
+
+    /* live NP_PRED0 and NP_VAR0 of zones 0 and 1, NS_RECORDS and WB_OVERRUN */
+    const uint32_t pred = 100u | (uint32_t)(-50 & 0x3ff) << 16;
+    const uint32_t var = 70u | 71u << 8 | 72u << 16 | 73u << 24;
+    int ok = 1;
+    for (int z = 0; z < 2; z++) {
+      int applied = plan[i].applied_zone == z;
+      ok &= wrc_regs_peek(m, WRC_REG_LIVE + 0x100 * z + 0xa0) == (applied ? pred : 0u);
+      ok &= wrc_regs_peek(m, WRC_REG_LIVE + 0x100 * z + 0xc0) == (applied ? var : 0x38383838u);
+    }
+    uint32_t records = plan[i].applied_zone < 0 ? 0u : 1u << (8 * plan[i].applied_zone);
+    ok &= wrc_regs_peek(m, 0x1c4) == records;
+    int overrun = (wrc_regs_peek(m, 0x100) >> WRC_IRQ_WB_OVERRUN) & 1;
+    ok &= overrun == (plan[i].applied_zone < 0);
+    check(ok, plan[i].what, (double)wrc_regs_peek(m, 0x1c4), (double)records);
+    printf("register model: %s: %s\n", plan[i].what, ok ? "ok" : "FAIL");
+    wrc_regs_free(m);
+  }
+}
+
 int main(void) {
   check_interpolator();
   check_cordic();
@@ -329,6 +437,7 @@ int main(void) {
   check_closed_loop(-0.003, 21);
   check_closed_loop(0.0, 22);
   check_closed_loop(0.003, 23);
+  check_seq_reuse();
   printf("sample-path model: %d checks, %d failed\n", checks, failures);
   printf("%s\n", failures ? "FAIL sample_path_model" : "PASS sample_path_model");
   return failures ? 1 : 0;
