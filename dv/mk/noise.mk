@@ -93,6 +93,15 @@ test-top_ns_replay_reset: $$(SP_TOP_BIN)
 		+case=dv/tests/cases/noise_replay_reset.case +test=reset +reset_at=2300 +reset_cycles=5 +llr_model=1 \
 		+asperities=0
 
+# a noise record that comes back after a later sector has taken its seq, with that sector complete
+# and aborted, and a complete sector whose slot is taken by a sector that aborts just after codeword
+# bit 0 while replays hold the other two slots
+TESTS += top_ns_seq_reuse top_ns_seq_reuse_abort top_ns_slot_taken_abort
+
+$(eval $(call noise_top_test,top_ns_seq_reuse,noise_seq_reuse.case,72,+asperities=0))
+$(eval $(call noise_top_test,top_ns_seq_reuse_abort,noise_seq_reuse_abort.case,73,+asperities=0))
+$(eval $(call noise_top_test,top_ns_slot_taken_abort,noise_slot_taken_abort.case,74,+ldpc_seed=74 +asperities=0 +min_lost=1))
+
 # the double-precision model and the target harness take the noise estimate too
 DET_DOUBLE_C += dv/model/noise_double.c
 DET_TOP_C += dv/model/noise_double.c
