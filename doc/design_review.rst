@@ -375,10 +375,12 @@ chapters and ran nothing.
        line sectors holding table sets.
      - high
      - open
-     - ``top_ns_seq_reuse`` (to be written): the sequence above with B
-       complete and with B aborted, comparing the live banks of zones 0 and
-       1 and NS_RECORDS with the model, and a ``wrc_regs`` checker that no
-       record arrives for a SEQ that a later sector start has taken.
+     - ``top_ns_seq_reuse`` and ``top_ns_seq_reuse_abort``: the sequence
+       above with an 8,192-bit A and B complete or aborted, then a complete
+       sector of zone 1, comparing the live banks of zones 0 and 1,
+       NS_RECORDS and IRQ_RAW with the model. Both fail and are listed as
+       known issues. The ``wrc_regs`` checker that no record arrives for a
+       SEQ that a later sector start has taken is not written.
    * - N5
      - The chapter bounds the read-back of a sector by the index of its CWE
        word, but a sector whose gate falls inside its codeword sends a run
@@ -413,9 +415,11 @@ chapters and ran nothing.
        statistics still read.
      - medium
      - open
-     - ``top_ns_slot_taken`` with the sequence above (to be written),
-       comparing NS_DISCARD, NS_DONE and NS_RECORDS with the interface
-       specification once it states the outcome.
+     - ``top_ns_slot_taken_abort``: the sequence above with 512-bit sectors
+       and T's gate falling at codeword bit 2, comparing NS_DISCARD, NS_DONE,
+       NS_RECORDS and IRQ_RAW with the model, which discards S by the
+       chapter's rule. It passes, and it will follow the outcome that the
+       interface specification states.
    * - N7
      - The unit commits a sector's noise coefficients in the cycle ``s`` of
        its SOS word on ``fr_*``, and the detector bank takes them in

@@ -74,9 +74,11 @@ Bits outside sectors, the codeword and the postamble are random from the seed.
 The read gate is high in every cycle whose first sample falls between the
 start of the first preamble bit and the end of the last postamble bit. A
 sector can carry a chosen number of bit errors in each mark and a gate drop
-at a chosen codeword bit (the gate falls at the start of that bit). The tag
-and zone are driven for the whole gate and can be randomized outside the
-rising cycle.
+at a chosen codeword bit (the gate falls at the start of that bit). A sector
+can also be a gate pulse of a few preamble bits (``gate_bits``), and the next
+sector is then laid out after the pulse and its gap, so that pulses one cycle
+high can follow each other with the gate low for 16 cycles. The tag and zone
+are driven for the whole gate and can be randomized outside the rising cycle.
 
 AFE and ADC
 ~~~~~~~~~~~
@@ -160,7 +162,24 @@ records made in a coarse and in a fine gear (``+min_coarse``,
 zone committed in the fine gear (``+min_regear``), and of records sent
 because the zone's estimate was of an earlier epoch although it would have
 withheld them (``+min_fresh``), so that a test written for a rule keeps
-exercising it.
+exercising it. An ``expect`` line of the case does the same for records
+whose last decision beat came after a later sector start took their SEQ
+(``stale``) and for
+lost sectors whose beat needed a slot word that the later sector had not
+written (``lost_unwritten``).
+
+The register model keeps the number of sector starts of every SEQ, and the
+noise-statistics model gives each record the count of its SEQ at its own
+sector's start. A record whose SEQ a later sector start has taken before the
+record is presented names an old sector, so the register model discards it
+with WB_OVERRUN, as the register chapter (Write-back) does for a record whose
+SEQ a sector start takes while the record waits or in the cycle it arrives.
+The chapter holds that eight SEQ values cover the sectors in flight and gives
+no rule of its own for a record that comes back later than that. The model
+takes this one so that a record never reaches the zone of the sector that
+holds its SEQ now, and every read of the live banks, NS_RECORDS and IRQ_RAW
+checks it. The testbench logs each such record with the cycle of its last
+decision beat and the cycle of the sector start that took its SEQ.
 
 The model also gives every sector the slot that the sample buffer gives it at
 its SOS word. It keeps its own slot table by the rules of the interface
@@ -790,6 +809,37 @@ units outside the sample path.
      - interface specification, Sample buffer slots; Noise statistics,
        Sample read-back
      - see Status
+   * - ``top_ns_slot_taken_abort``
+     - the replays of ``top_ns_slot_taken`` hold slots 0 and 1, a complete
+       512-bit sector takes slot 2, and the next sector, at the shortest
+       gap, has its gate fall at codeword bit 2 and takes slot 2 while the
+       last decisions of the complete sector are still on their way. The
+       complete sector is lost at its first beat after the aborted sector's
+       EOS word, whose slot word the aborted sector had not written (the case
+       requires one such loss with ``expect lost_unwritten=1``). NS_DISCARD,
+       NS_DONE, NS_RECORDS, IRQ_RAW, RP_SLOTS, records and reports against
+       the model
+     - Noise statistics, Sample read-back; interface specification, Sample
+       buffer slots; design review N6
+     - see Status
+   * - ``top_ns_seq_reuse``
+     - a complete 8,192-bit sector of zone 0, seven gate pulses one cycle high
+       after 16 low, each falling in the preamble and taking the next SEQ,
+       and a complete sector of zone 1 that starts with the first sector's
+       SEQ 135 cycles after its gate fell, then a complete sector of zone 1.
+       The first sector's last decision beat must come after the sector
+       start that took its SEQ (``expect stale=1``). WB_OVERRUN is cleared
+       100 cycles after that start, and IRQ_RAW, NS_RECORDS, NS_SNR,
+       NS_BITS, ABORT_COUNT and the live noise fields of zones 0 and 1 are
+       polled against the model, with records, reports and every LLR beat
+     - Register banks and write-back, Sector table and Write-back; design
+       review N4
+     - fails, see Status
+   * - ``top_ns_seq_reuse_abort``
+     - the same with the gate of the zone-1 sector falling at codeword bit
+       3,000
+     - Register banks and write-back, Write-back; design review N4
+     - fails, see Status
    * - ``top_ns_replay_discard``
      - with replays running, a sector without sync, one aborted at codeword
        bit 1,700 and one with an asperity at codeword bit 2,000 between
@@ -1973,6 +2023,34 @@ events), ``top_zone_race`` (44), ``top_zone_targets`` (41),
 These were not investigated. The failure of ``top_replay_gate_drop`` comes
 from the same drift, because its case runs the reset equalizer.
 
+Late noise records and retaken slots
+------------------------------------
+
+The tests of design review rows N4 and N6 were run on the merged design from
+the shared top-level binary, with the models changed as described under
+Noise statistics, asperities and the LLR stream. Both cases of row N4 produce
+the late record: the first sector's last decision beat is on ``ns_*`` in
+cycle 2,508, and the sector start that took its SEQ for zone 1 was in cycle
+2,391. ``top_ns_seq_reuse`` fails. The design holds the late record for the
+zone-1 sector's result and applies it to zone 1, so NS_RECORDS reads 512
+where the model gives 256 (cycle 5,890), IRQ_RAW lacks the WB_OVERRUN of the
+discard (from cycle 3,330), the next zone-1 sector commits the first
+sector's predictors, and its LLR beats (from cycle 4,795), its record (cycle
+6,879) and the live noise fields of zone 1 (from cycle 6,914) differ from the
+model. ``top_ns_seq_reuse_abort`` fails on WB_OVERRUN alone. The design drops
+the late record without a status when the zone-1 sector aborts, and every
+live field, record and LLR beat equals the model. Both are listed in
+``dv/known_issues.txt``. ``top_ns_slot_taken_abort`` passes. The complete
+sector is lost at its first beat after the aborted sector's EOS word,
+although that sector had not written the slot word the beat needed, and the
+design and the model discard it with NS_DISCARD as the chapter's section
+Sample read-back states. ``noise_model``, ``sample_path_model``,
+``channel_model``,
+``top_ns_slot_taken``, ``top_ns_status``, ``top_ns_discard`` and
+``top_ns_replay_reset`` pass with the changed models. The directed cases of
+the register model fail as the row describes when the model's rule for a
+late record is taken out, because the record then lands in zone 1.
+
 Open points
 -----------
 
@@ -1993,3 +2071,12 @@ the model gives a sector uses the replay model's lock flags, whose release
 the ports show only to within a few cycles, so a test that places a sector
 start next to the end of a replay's loading can find the model and the design
 on different slots.
+
+The register chapter holds that eight SEQ values cover the sectors in flight
+and states no outcome for a noise record that comes back after a later
+sector start has taken its SEQ. The model discards it with WB_OVERRUN, so
+the two tests of design review row N4 judge the design by a rule that the
+specification does not yet state. The register map describes NS_DISCARD as
+the discard of an aborted sector, while the noise-statistics chapter also
+discards a complete sector that has lost its slot, as in
+``top_ns_slot_taken_abort``. The tests follow the chapter.
