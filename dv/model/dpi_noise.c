@@ -657,6 +657,7 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.seq_starts[seq]++;
     nt.seq_start_zone[seq] = loop->fe.sos_zone & 3;
     nt.seq_start_cycle[seq] = nt.cycle;
+    wrc_ns_sector_start(nt.ns, seq);
   }
   if (!reset && loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
     int seq = wrc_sb_seq(loop->fr.word.sb);
@@ -720,6 +721,7 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.due_count = 0;
   }
   events->ns = presented.wb;
+  events->ns_reused = presented.evt_reused;
   events->ns_stat = presented.stat;
   events->events |= (uint32_t)loop->fe.evt_ta << WRC_IRQ_TA | (uint32_t)presented.evt_done << WRC_IRQ_NS_DONE |
                     (uint32_t)presented.evt_discard << WRC_IRQ_NS_DISCARD |
@@ -749,13 +751,14 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
     nt.withheld += presented.withheld;
     nt.lost += presented.lost;
     nt.lost_unwritten += presented.lost_unwritten;
-    if (presented.wb.valid && presented.wb.start != nt.seq_starts[presented.wb.seq & 7]) {
-      int seq = presented.wb.seq & 7;
+    if (presented.evt_reused ||
+        (presented.wb.valid && presented.wb.start != nt.seq_starts[presented.wb.seq & 7])) {
+      int seq = presented.stat.seq & 7;
       nt.stale += nt.cycle - NS_RESULT_DELAY > nt.seq_start_cycle[seq];
-      printf("noise stats: cycle %lld, record of seq %d (zone %d) presented, its last decision beat in cycle %lld, "
-             "after the sector start of cycle %lld took seq %d for zone %d\n",
-             (long long)nt.cycle, seq, presented.stat.zone, (long long)nt.cycle - NS_RESULT_DELAY,
-             (long long)nt.seq_start_cycle[seq], seq, nt.seq_start_zone[seq]);
+      printf("noise stats: cycle %lld, record of seq %d (zone %d) %s, its last decision beat in cycle %lld, after "
+             "the sector start of cycle %lld took seq %d for zone %d\n",
+             (long long)nt.cycle, seq, presented.stat.zone, presented.evt_reused ? "dropped" : "presented",
+             (long long)nt.cycle - NS_RESULT_DELAY, (long long)nt.seq_start_cycle[seq], seq, nt.seq_start_zone[seq]);
     }
     if (presented.lost_unwritten) {
       printf("noise stats: cycle %lld, the lost sector's beat needed a slot word that the later sector had not "

@@ -39,6 +39,7 @@ typedef struct {
   int written;              /* words of its slot that later sectors really completed */
   int lost;
   int lost_unwritten;
+  int reused;               /* a sector start has taken its seq since it was taken */
 } ns_sector_t;
 
 /* the state of one run of decisions */
@@ -65,8 +66,10 @@ typedef struct {
 typedef struct {
   int64_t cycle;
   int zone;
+  int seq;
   int margin;
   int epoch;
+  int reused;
   wrc_ns_out_t out;
 } ns_pending_t;
 
@@ -89,6 +92,8 @@ struct wrc_ns_model {
   /* the sector whose words the sample buffer is writing */
   int next_slot;
   int next_start;
+  int start_pulse;          /* sos_pulse of this step and its seq */
+  int start_seq;
   int64_t sectors;
   int writing_slot;
   int64_t writing_id;
@@ -143,6 +148,11 @@ wrc_ns_model_t *wrc_ns_new(void) {
 void wrc_ns_slot(wrc_ns_model_t *m, int slot) { m->next_slot = slot; }
 
 void wrc_ns_start(wrc_ns_model_t *m, int start) { m->next_start = start; }
+
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq) {
+  m->start_pulse = 1;
+  m->start_seq = seq & 7;
+}
 
 static void free_sector(ns_sector_t *s) {
   if (s) {
@@ -390,6 +400,8 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     memset(p, 0, sizeof(*p));
     p->cycle = m->cycle + NS_DELAY;
     p->zone = s->zone;
+    p->seq = s->seq;
+    p->reused = s->reused;
     p->margin = s->cfg.snr_margin & 15;
     p->epoch = s->epoch;
   }
@@ -486,6 +498,12 @@ static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out)
     out->withheld = 1;
     out->evt_withheld = 1;
   }
+
+  /* a record whose seq a later sector start has taken by t + 11 never leaves */
+  if (out->wb.valid && p->reused) {
+    memset(&out->wb, 0, sizeof(out->wb));
+    out->evt_reused = 1;
+  }
   out->fresh = out->wb.valid && m->known[z] && !holds && below;
   if (out->stat.bits > 0) {
     int moved = m->estimate[z] + (int)floor_shift(snr - m->estimate[z], 2);
@@ -528,5 +546,17 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
   lose_line(m, beat);
   fr_word(m, fr, zone, gear, cfg, pool_event);
   ns_beat(m, beat);
+
+  /* a sector start marks the taken sectors of its seq, from the take cycle to t + 11 */
+  if (m->start_pulse) {
+    for (int i = 0; i < m->count; i++) {
+      ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
+      q->reused |= q->seq == m->start_seq;
+    }
+    for (int i = 0; i < m->pending_count; i++) {
+      m->pending[i].reused |= m->pending[i].seq == m->start_seq;
+    }
+    m->start_pulse = 0;
+  }
   m->cycle++;
 }

@@ -131,7 +131,7 @@ typedef struct {
   int zone;
   int generation;
   int started;
-  int starts;               /* sector starts with this seq since reset */
+  int ns_blocked;           /* started without a result, so no noise record of the seq lands */
   int has_result;
   int code;
 } sector_entry_t;
@@ -488,6 +488,9 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
       continue;
     }
     int enabled = (m->global[WRC_REG_CTRL >> 2] >> unit) & 1;
+    if (unit == UNIT_NS && sec->ns_blocked) {
+      enabled = 0;
+    }
     if (enabled && sec->code == WRC_RES_HIT && m->generation[sec->zone] == sec->generation &&
         copy_zone != sec->zone) {
       apply_record(m, unit, &h->record, sec->zone);
@@ -512,7 +515,9 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
   if (in->sos_pulse) {
     sector_entry_t *sec = &m->sectors[in->sos_seq & 7];
-    if (sec->started && !sec->has_result) {
+    /* the row now holds the later sector, while a noise record can still be the earlier one's */
+    sec->ns_blocked = sec->started && !sec->has_result;
+    if (sec->ns_blocked) {
       events |= 1u << WRC_IRQ_SEQ_OVERRUN;
     }
     for (int unit = 0; unit < UNITS; unit++) {
@@ -522,7 +527,6 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
       }
     }
     sec->started = 1;
-    sec->starts++;
     sec->zone = in->sos_zone & 3;
     sec->generation = m->generation[sec->zone];
     sec->has_result = 0;
@@ -566,6 +570,11 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     memset(m->ns_withheld_count, 0, sizeof(m->ns_withheld_count));
   }
 
+  /* a noise record dropped by the unit counts as a discarded one */
+  if (in->ns_reused) {
+    events |= 1u << WRC_IRQ_WB_OVERRUN;
+  }
+
   /* records and results of this cycle are stored for the next */
   const int valid[UNITS] = {in->fe.valid, in->tr.valid, in->eq.valid, in->ns.valid};
   const int seqs[UNITS] = {in->fe.seq, in->tr.seq, in->eq.seq, in->ns.seq};
@@ -579,17 +588,6 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
     }
     /* a record for the seq that a sector starts with in this cycle names an old sector */
     if (in->sos_pulse && (seqs[unit] & 7) == (in->sos_seq & 7)) {
-      h->waiting = 0;
-      events |= 1u << WRC_IRQ_WB_OVERRUN;
-      continue;
-    }
-
-    /*
-     * A noise record can come back after a later sector has taken its seq.
-     * It names an old sector as in the case above, so it is discarded the
-     * same way and never reaches the zone of the sector that holds the seq now.
-     */
-    if (unit == UNIT_NS && in->ns.start > 0 && in->ns.start != m->sectors[seqs[unit] & 7].starts) {
       h->waiting = 0;
       events |= 1u << WRC_IRQ_WB_OVERRUN;
       continue;

@@ -502,6 +502,7 @@ typedef struct {
   wrc_tr_wb_t tr;
   wrc_eq_wb_t eq;
   wrc_ns_wb_t ns;
+  int ns_reused;            /* the noise statistics dropped a record whose seq a later start took */
   wrc_ns_stat_t ns_stat;
 } wrc_regs_in_t;
 
@@ -549,6 +550,7 @@ typedef struct {
   int evt_done;
   int evt_discard;
   int evt_withheld;
+  int evt_reused;           /* the record was dropped because a later sector start took its seq */
   int withheld;             /* a record was due and held back; not a port */
   int fresh;                /* the zone's estimate of an earlier epoch would have withheld it; not a port */
   int coarse;               /* the sector committed in its zone's coarse gear; not a port */
@@ -570,6 +572,8 @@ const char *wrc_ns_error(const wrc_ns_model_t *m);
 void wrc_ns_slot(wrc_ns_model_t *m, int slot);
 /* the count of sector starts of its seq that the sector whose sos word is on fr_ next carries to its record */
 void wrc_ns_start(wrc_ns_model_t *m, int start);
+/* a sector start with this seq (sos_pulse) in the next step */
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq);
 int wrc_ns_log(uint64_t x);
 int wrc_ns_code(int64_t q);
 int wrc_ns_vcode(int64_t v);

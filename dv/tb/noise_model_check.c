@@ -150,6 +150,55 @@ static int run_sector(wrc_ns_model_t *m, const sector_data_t *d, int seq, const 
   return got;
 }
 
+/*
+ * One sector with a sector start of pulse_seq in one cycle: at fr_ word
+ * pulse_word, or pulse_after cycles after the ns_last beat. Returns the
+ * outputs that carried the sector's status.
+ */
+static wrc_ns_out_t run_with_start(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_cfg_t *cfg,
+                                   int pulse_word, int pulse_after, int pulse_seq) {
+  wrc_ns_coef_t zone[WRC_ZONES];
+  wrc_ns_gear_t gear[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    memset(&zone[z], 0, sizeof(zone[z]));
+    for (int c = 0; c < WRC_NS_PATTERNS; c++) zone[z].var[c] = 56;
+    gear[z] = sector_gear;
+  }
+  int cw_words = (d->length + 3) / 4;
+  int words = 8 + cw_words + 16;
+  wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+  wrc_word_t none;
+  memset(&none, 0, sizeof(none));
+  wrc_ns_out_t out;
+  wrc_ns_out_t result;
+  memset(&result, 0, sizeof(result));
+  for (int w = 0; w < words; w++) {
+    wrc_word_t word = sector_word(d, seq, w, 0);
+    if (w == pulse_word) wrc_ns_sector_start(m, pulse_seq);
+    wrc_ns_step(m, &word, &idle, 0, zone, gear, cfg, 0, &out);
+  }
+  int beats = (d->length + 3) / 4;
+  for (int n = 0; n < beats + 20; n++) {
+    wrc_ns_beat_t beat = {0, 0, 0, 0, 0};
+    if (n < beats) {
+      beat.valid = 1;
+      beat.first = n == 0;
+      beat.last = n == beats - 1;
+      for (int i = 0; i < 4; i++) {
+        int b = 4 * n + i;
+        if (b < d->length) {
+          beat.keep |= 1 << i;
+          beat.dec |= d->bits[b + 4] << i;
+        }
+      }
+    }
+    if (pulse_after >= 0 && n == beats - 1 + pulse_after) wrc_ns_sector_start(m, pulse_seq);
+    wrc_ns_step(m, &none, &beat, 0, zone, gear, cfg, 0, &out);
+    if (out.evt_done || out.evt_discard) result = out;
+  }
+  return result;
+}
+
 int main(void) {
   setvbuf(stdout, NULL, _IOLBF, 0);
 
@@ -467,6 +516,44 @@ int main(void) {
           "a record carries the count of starts of its seq given at its sos word");
     free_sector(&d);
     wrc_ns_free(m);
+  }
+
+  /*
+   * A sector start with the seq of a taken sector, from the take to t + 11,
+   * drops its record with evt_reused and leaves the status. A start before
+   * the take (between the sos and cws words), in t + 12, or with another seq
+   * leaves the record, and a frozen sector has none to drop.
+   */
+  {
+    static const struct {
+      int word;             /* fr_ word of the start, or -1 */
+      int after;            /* cycles after the ns_last beat, or -1 */
+      int seq;
+      int freeze;
+      int dropped;
+      const char *what;
+    } reuse_plan[] = {
+        {20, -1, 5, 0, 1, "a start with the sector's seq after its take drops the record"},
+        {-1, 0, 5, 0, 1, "a start with the sector's seq in the cycle of the ns_last beat drops the record"},
+        {-1, 11, 5, 0, 1, "a start with the sector's seq in t + 11 drops the record"},
+        {-1, 12, 5, 0, 0, "a start with the sector's seq in t + 12 leaves the record to the register block"},
+        {3, -1, 5, 0, 0, "a start with the sector's seq before its take is not seen"},
+        {20, -1, 6, 0, 0, "a start with another seq leaves the record"},
+        {20, -1, 5, 1, 0, "a frozen sector has no record to drop"},
+    };
+    sector_data_t d;
+    make_sector(&d, 512, 56, 16);
+    for (unsigned i = 0; i < sizeof(reuse_plan) / sizeof(reuse_plan[0]); i++) {
+      m = wrc_ns_new();
+      wrc_ns_cfg_t cfg = {reuse_plan[i].freeze, 8, 0};
+      wrc_ns_out_t r = run_with_start(m, &d, 5, &cfg, reuse_plan[i].word, reuse_plan[i].after, reuse_plan[i].seq);
+      int record = !reuse_plan[i].dropped && !reuse_plan[i].freeze;
+      check(r.stat.valid && r.evt_done && r.stat.seq == 5 && r.wb.valid == record &&
+                r.evt_reused == reuse_plan[i].dropped && wrc_ns_error(m) == NULL,
+            reuse_plan[i].what);
+      wrc_ns_free(m);
+    }
+    free_sector(&d);
   }
 
   printf("noise model check: %s\n", failures ? "FAIL" : "PASS");

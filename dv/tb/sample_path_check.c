@@ -338,63 +338,79 @@ static void regs_cycle(wrc_regs_model_t *m, const wrc_regs_in_t *in, int write_a
 
 /*
  * A noise record is applied only to its own sector's zone. Zone 0 starts a
- * sector with seq 0 and gets its result, and a noise record of that sector
- * arrives either before the next start with seq 0 or after a sector of zone 1
- * has taken seq 0. The late record names an old sector, so it is discarded
- * with WB_OVERRUN and neither zone changes, whatever the later result.
+ * sector with seq 0, seven pulses take seq 1 to 7, and a sector of zone 1 may
+ * then take seq 0 again. A record that the noise statistics dropped for that
+ * reason arrives as the reused event. A start that finds seq 0 without a
+ * result blocks every noise record of the seq until its next start.
  */
+static void regs_start(wrc_regs_model_t *m, int seq, int zone) {
+  wrc_regs_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.sos_pulse = 1;
+  in.sos_seq = seq;
+  in.sos_zone = zone;
+  regs_cycle(m, &in, -1, 0);
+}
+
+static void regs_result(wrc_regs_model_t *m, int seq, int code) {
+  wrc_regs_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.res_valid = 1;
+  in.res_seq = seq;
+  in.res_code = code;
+  regs_cycle(m, &in, -1, 0);
+}
+
 static void check_seq_reuse(void) {
   static const struct {
-    int later;              /* a sector of zone 1 takes seq 0 before the record arrives */
-    int later_code;         /* its result */
-    int record_start;       /* starts of seq 0 that the record carries, 0 when not known */
-    int applied_zone;       /* -1 when discarded */
+    int first_result;       /* the zone-0 sector's result comes before the seq is taken again */
+    int later;              /* a sector of zone 1 takes seq 0 again */
+    int later_code;         /* its result, or -1 for none before the record */
+    int reused;             /* the record arrives as the reused event */
+    int again;              /* seq 0 starts a third time, with its result known, before a second record */
+    int applied_zone;       /* zone of the last record, -1 when none lands */
+    int overrun;            /* WB_OVERRUN expected */
+    int seq_overrun;        /* SEQ_OVERRUN expected */
     const char *what;
   } plan[] = {
-      {0, 0, 1, 0, "a record that arrives before its seq is taken again is applied to its zone"},
-      {1, WRC_RES_HIT, 1, -1, "a record whose seq a complete sector of another zone took is discarded"},
-      {1, WRC_RES_ABORT, 1, -1, "a record whose seq an aborted sector of another zone took is discarded"},
-      {1, WRC_RES_HIT, 2, 1, "a record of the sector that holds the seq now is applied to that sector's zone"},
-      {0, 0, 0, 0, "a record without a start count is applied by its seq"},
+      {1, 0, -1, 0, 0, 0, 0, 0, "a record that arrives before its seq is taken again is applied to its zone"},
+      {1, 1, WRC_RES_HIT, 1, 0, -1, 1, 0,
+       "a record dropped because a complete sector of zone 1 took its seq raises WB_OVERRUN and lands nowhere"},
+      {1, 1, WRC_RES_ABORT, 1, 0, -1, 1, 0,
+       "a record dropped because an aborted sector of zone 1 took its seq raises WB_OVERRUN and lands nowhere"},
+      {1, 1, WRC_RES_HIT, 0, 0, 1, 0, 0, "a record of the sector that holds the seq now lands in that sector's zone"},
+      {0, 1, WRC_RES_HIT, 0, 0, -1, 0, 1,
+       "a start that finds the seq without a result blocks the noise records of the seq"},
+      {0, 1, WRC_RES_HIT, 0, 1, 1, 0, 1, "the next start of the seq with its result known lifts the block"},
   };
   for (unsigned i = 0; i < sizeof(plan) / sizeof(plan[0]); i++) {
     wrc_regs_model_t *m = wrc_regs_new();
     wrc_regs_in_t in;
     regs_cycle(m, memset(&in, 0, sizeof(in)), WRC_REG_CTRL, 0x8);
 
-    /* sector of zone 0 with seq 0, complete */
-    memset(&in, 0, sizeof(in));
-    in.sos_pulse = 1;
-    regs_cycle(m, &in, -1, 0);
-    memset(&in, 0, sizeof(in));
-    in.res_valid = 1;
-    in.res_code = WRC_RES_HIT;
-    regs_cycle(m, &in, -1, 0);
-
-    /* seven pulses with seq 1 to 7, then the later sector of zone 1 with seq 0 */
+    /* sector of zone 0 with seq 0, then the pulses and the later sector */
+    regs_start(m, 0, 0);
+    if (plan[i].first_result) {
+      regs_result(m, 0, WRC_RES_HIT);
+    }
     for (int seq = 1; seq < 8 && plan[i].later; seq++) {
-      memset(&in, 0, sizeof(in));
-      in.sos_pulse = 1;
-      in.sos_seq = seq;
-      in.sos_zone = 2;
-      regs_cycle(m, &in, -1, 0);
-      memset(&in, 0, sizeof(in));
-      in.res_valid = 1;
-      in.res_seq = seq;
-      in.res_code = WRC_RES_ABORT_EARLY;
-      regs_cycle(m, &in, -1, 0);
+      regs_start(m, seq, 2);
+      regs_result(m, seq, WRC_RES_ABORT_EARLY);
     }
     if (plan[i].later) {
-      memset(&in, 0, sizeof(in));
-      in.sos_pulse = 1;
-      in.sos_zone = 1;
-      regs_cycle(m, &in, -1, 0);
+      regs_start(m, 0, 1);
+    }
+    if (!plan[i].first_result) {
+      regs_result(m, 0, WRC_RES_HIT);
+    }
+    if (plan[i].later_code >= 0 && plan[i].first_result) {
+      regs_result(m, 0, plan[i].later_code);
     }
 
-    /* the noise record, then the result of the sector that holds seq 0 */
+    /* the noise record, or the event that replaced it */
     memset(&in, 0, sizeof(in));
-    in.ns.valid = 1;
-    in.ns.start = plan[i].record_start;
+    in.ns.valid = !plan[i].reused;
+    in.ns_reused = plan[i].reused;
     for (int c = 0; c < WRC_NS_PATTERNS; c++) {
       in.ns.coef.p1[c] = 100 + c;
       in.ns.coef.p2[c] = -50 - c;
@@ -402,16 +418,31 @@ static void check_seq_reuse(void) {
     }
     regs_cycle(m, &in, -1, 0);
     memset(&in, 0, sizeof(in));
-    if (plan[i].later) {
-      in.res_valid = 1;
-      in.res_code = plan[i].later_code;
-    }
-    regs_cycle(m, &in, -1, 0);
-    memset(&in, 0, sizeof(in));
     regs_cycle(m, &in, -1, 0);
     regs_cycle(m, &in, -1, 0);
 
-    /* live NP_PRED0 and NP_VAR0 of zones 0 and 1, NS_RECORDS and WB_OVERRUN */
+    /* seq 0 once more, with its result, and a second record of zone 1 */
+    if (plan[i].again) {
+      for (int seq = 1; seq < 8; seq++) {
+        regs_start(m, seq, 2);
+        regs_result(m, seq, WRC_RES_ABORT_EARLY);
+      }
+      regs_start(m, 0, 1);
+      regs_result(m, 0, WRC_RES_HIT);
+      memset(&in, 0, sizeof(in));
+      in.ns.valid = 1;
+      for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+        in.ns.coef.p1[c] = 100 + c;
+        in.ns.coef.p2[c] = -50 - c;
+        in.ns.coef.var[c] = 70 + c;
+      }
+      regs_cycle(m, &in, -1, 0);
+      memset(&in, 0, sizeof(in));
+      regs_cycle(m, &in, -1, 0);
+      regs_cycle(m, &in, -1, 0);
+    }
+
+    /* live NP_PRED0 and NP_VAR0 of zones 0 and 1, NS_RECORDS and both overruns */
     const uint32_t pred = 100u | (uint32_t)(-50 & 0x3ff) << 16;
     const uint32_t var = 70u | 71u << 8 | 72u << 16 | 73u << 24;
     int ok = 1;
@@ -422,8 +453,9 @@ static void check_seq_reuse(void) {
     }
     uint32_t records = plan[i].applied_zone < 0 ? 0u : 1u << (8 * plan[i].applied_zone);
     ok &= wrc_regs_peek(m, 0x1c4) == records;
-    int overrun = (wrc_regs_peek(m, 0x100) >> WRC_IRQ_WB_OVERRUN) & 1;
-    ok &= overrun == (plan[i].applied_zone < 0);
+    uint32_t raw = wrc_regs_peek(m, 0x100);
+    ok &= (int)((raw >> WRC_IRQ_WB_OVERRUN) & 1) == plan[i].overrun;
+    ok &= (int)((raw >> WRC_IRQ_SEQ_OVERRUN) & 1) == plan[i].seq_overrun;
     check(ok, plan[i].what, (double)wrc_regs_peek(m, 0x1c4), (double)records);
     printf("register model: %s: %s\n", plan[i].what, ok ? "ok" : "FAIL");
     wrc_regs_free(m);
