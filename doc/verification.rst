@@ -168,18 +168,18 @@ whose last decision beat came after a later sector start took their SEQ
 lost sectors whose beat needed a slot word that the later sector had not
 written (``lost_unwritten``).
 
-The register model keeps the number of sector starts of every SEQ, and the
-noise-statistics model gives each record the count of its SEQ at its own
-sector's start. A record whose SEQ a later sector start has taken before the
-record is presented names an old sector, so the register model discards it
-with WB_OVERRUN, as the register chapter (Write-back) does for a record whose
-SEQ a sector start takes while the record waits or in the cycle it arrives.
-The chapter holds that eight SEQ values cover the sectors in flight and gives
-no rule of its own for a record that comes back later than that. The model
-takes this one so that a record never reaches the zone of the sector that
-holds its SEQ now, and every read of the live banks, NS_RECORDS and IRQ_RAW
-checks it. The testbench logs each such record with the cycle of its last
-decision beat and the cycle of the sector start that took its SEQ.
+The noise-statistics model also takes the front end's sector starts. A start
+whose SEQ is that of a taken sector, from the cycle of the take to cycle
+``t + 11`` of its run, drops the sector's record: the status is presented as
+usual, ``wb_valid`` stays low and the reused event goes to the register model,
+which counts it as WB_OVERRUN (Noise statistics, Reuse of SEQ). A start that
+finds its SEQ without a result raises SEQ_OVERRUN and keeps every noise record
+of that SEQ out of the live banks until the SEQ's next start (Register banks
+and write-back, Write-back). The design's ``evt_reused`` is not probed, so the
+testbench sees the rule through ``wb_valid``, IRQ_RAW, NS_RECORDS and the live
+banks. The testbench also counts the sector starts of every SEQ and logs each
+record that leaves or is dropped after a later start took its SEQ, with the
+cycle of its last decision beat and of that start.
 
 The model also gives every sector the slot that the sample buffer gives it at
 its SOS word. It keeps its own slot table by the rules of the interface
@@ -832,13 +832,13 @@ units outside the sample path.
        100 cycles after that start, and IRQ_RAW, NS_RECORDS, NS_SNR,
        NS_BITS, ABORT_COUNT and the live noise fields of zones 0 and 1 are
        polled against the model, with records, reports and every LLR beat
-     - Register banks and write-back, Sector table and Write-back; design
-       review N4
+     - Noise statistics, Reuse of SEQ; Register banks and write-back,
+       Write-back; design review N4
      - fails, see Status
    * - ``top_ns_seq_reuse_abort``
      - the same with the gate of the zone-1 sector falling at codeword bit
        3,000
-     - Register banks and write-back, Write-back; design review N4
+     - Noise statistics, Reuse of SEQ; design review N4
      - fails, see Status
    * - ``top_ns_replay_discard``
      - with replays running, a sector without sync, one aborted at codeword
@@ -2031,25 +2031,25 @@ the shared top-level binary, with the models changed as described under
 Noise statistics, asperities and the LLR stream. Both cases of row N4 produce
 the late record: the first sector's last decision beat is on ``ns_*`` in
 cycle 2,508, and the sector start that took its SEQ for zone 1 was in cycle
-2,391. ``top_ns_seq_reuse`` fails. The design holds the late record for the
-zone-1 sector's result and applies it to zone 1, so NS_RECORDS reads 512
-where the model gives 256 (cycle 5,890), IRQ_RAW lacks the WB_OVERRUN of the
-discard (from cycle 3,330), the next zone-1 sector commits the first
-sector's predictors, and its LLR beats (from cycle 4,795), its record (cycle
-6,879) and the live noise fields of zone 1 (from cycle 6,914) differ from the
-model. ``top_ns_seq_reuse_abort`` fails on WB_OVERRUN alone. The design drops
-the late record without a status when the zone-1 sector aborts, and every
-live field, record and LLR beat equals the model. Both are listed in
+2,391. ``top_ns_seq_reuse`` fails. The design presents the record in cycle
+2,520, where the model drops it, holds it for the zone-1 sector's result and
+applies it to zone 1. NS_RECORDS then reads 512 where the model gives 256
+(cycle 5,890), IRQ_RAW lacks WB_OVERRUN (from cycle 3,330), the next zone-1
+sector commits the first sector's predictors, and its LLR beats (from cycle
+4,795), its record (cycle 6,879) and the live noise fields of zone 1 (from
+cycle 6,914) differ from the model. ``top_ns_seq_reuse_abort`` fails on the
+record in cycle 2,520 and on WB_OVERRUN. The register block drops the record
+without a status when the zone-1 sector aborts, and every live field, later
+record and LLR beat equals the model. Both are listed in
 ``dv/known_issues.txt``. ``top_ns_slot_taken_abort`` passes. The complete
 sector is lost at its first beat after the aborted sector's EOS word,
 although that sector had not written the slot word the beat needed, and the
 design and the model discard it with NS_DISCARD as the chapter's section
 Sample read-back states. ``noise_model``, ``sample_path_model``,
-``channel_model``,
-``top_ns_slot_taken``, ``top_ns_status``, ``top_ns_discard`` and
-``top_ns_replay_reset`` pass with the changed models. The directed cases of
-the register model fail as the row describes when the model's rule for a
-late record is taken out, because the record then lands in zone 1.
+``channel_model``, ``top_ns_slot_taken``, ``top_ns_status``,
+``top_ns_discard`` and ``top_ns_replay_reset`` pass with the changed models.
+The directed cases of the register model fail when its handling of the
+reused event and of a blocked SEQ is taken out.
 
 Open points
 -----------
@@ -2072,11 +2072,6 @@ the ports show only to within a few cycles, so a test that places a sector
 start next to the end of a replay's loading can find the model and the design
 on different slots.
 
-The register chapter holds that eight SEQ values cover the sectors in flight
-and states no outcome for a noise record that comes back after a later
-sector start has taken its SEQ. The model discards it with WB_OVERRUN, so
-the two tests of design review row N4 judge the design by a rule that the
-specification does not yet state. The register map describes NS_DISCARD as
-the discard of an aborted sector, while the noise-statistics chapter also
-discards a complete sector that has lost its slot, as in
-``top_ns_slot_taken_abort``. The tests follow the chapter.
+The testbench does not probe ``evt_reused`` of the noise statistics, so a
+dropped record is compared through ``wb_valid`` and its effects on the
+registers.
