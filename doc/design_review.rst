@@ -377,10 +377,8 @@ chapters and ran nothing.
      - open
      - ``top_ns_seq_reuse`` and ``top_ns_seq_reuse_abort``: the sequence
        above with an 8,192-bit A and B complete or aborted, then a complete
-       sector of zone 1, comparing the live banks of zones 0 and 1,
-       NS_RECORDS and IRQ_RAW with the model. Both fail and are listed as
-       known issues. The ``wrc_regs`` checker that no record arrives for a
-       SEQ that a later sector start has taken is not written.
+       sector of zone 1, comparing the noise records, the live banks of
+       zones 0 and 1, NS_RECORDS and IRQ_RAW with the model.
    * - N5
      - The chapter bounds the read-back of a sector by the index of its CWE
        word, but a sector whose gate falls inside its codeword sends a run
@@ -417,9 +415,7 @@ chapters and ran nothing.
      - open
      - ``top_ns_slot_taken_abort``: the sequence above with 512-bit sectors
        and T's gate falling at codeword bit 2, comparing NS_DISCARD, NS_DONE,
-       NS_RECORDS and IRQ_RAW with the model, which discards S by the
-       chapter's rule. It passes, and it will follow the outcome that the
-       interface specification states.
+       NS_RECORDS and IRQ_RAW with the model.
    * - N7
      - The unit commits a sector's noise coefficients in the cycle ``s`` of
        its SOS word on ``fr_*``, and the detector bank takes them in
