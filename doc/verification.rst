@@ -815,8 +815,9 @@ units outside the sample path.
        gap, has its gate fall at codeword bit 2 and takes slot 2 while the
        last decisions of the complete sector are still on their way. The
        complete sector is lost at its first beat after the aborted sector's
-       EOS word, whose slot word the aborted sector had not written (the case
-       requires one such loss with ``expect lost_unwritten=1``). NS_DISCARD,
+       EOS word, although the aborted sector had not written the slot word
+       that beat needs (the case requires one such loss with ``expect
+       lost_unwritten=1``). NS_DISCARD,
        NS_DONE, NS_RECORDS, IRQ_RAW, RP_SLOTS, records and reports against
        the model
      - Noise statistics, Sample read-back; interface specification, Sample
