@@ -389,9 +389,10 @@ chapters and ran nothing.
        twice without a result), the noise-statistics checker's
        ``a_record_seq_not_reused`` (starts counted apart from the unit's
        flags) and the register checker's
-       ``a_no_noise_record_on_shared_seq``. ``top_ns_seq_reuse`` (the
-       sequence above with B complete and with B aborted) is to be
-       written.
+       ``a_no_noise_record_on_shared_seq``, and at the top level
+       ``top_ns_seq_reuse`` and ``top_ns_seq_reuse_abort`` (the sequence
+       above with an 8,192-bit A and B complete or aborted, then a complete
+       sector of zone 1, compared with the model)
    * - N5
      - The chapter bounds the read-back of a sector by the index of its CWE
        word, but a sector whose gate falls inside its codeword sends a run
@@ -436,8 +437,9 @@ chapters and ran nothing.
        buffer slots, Requests that meet) now give the outcome, also for a
        sector with result 0.
      - ``noise_unit_stats`` (decisions held back 1,500 cycles, later sectors
-       lost), ``top_ns_slot_taken``. The sequence above at the top level is
-       to be written.
+       lost), ``top_ns_slot_taken``, and at the top level
+       ``top_ns_slot_taken_abort`` (the sequence above with 512-bit sectors
+       and T's gate falling at codeword bit 2, compared with the model)
    * - N7
      - The unit commits a sector's noise coefficients in the cycle ``s`` of
        its SOS word on ``fr_*``, and the detector bank takes them in

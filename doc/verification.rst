@@ -76,9 +76,11 @@ start of the first preamble bit and the end of the last postamble bit. A
 sector can carry a chosen number of bit errors in each mark and a gate drop
 at a chosen codeword bit (the gate falls at the start of that bit). A sector
 with a drop can also be cut there, as a write that stopped at that bit, so
-that its gap and the next sector follow the gate fall. The tag
-and zone are driven for the whole gate and can be randomized outside the
-rising cycle.
+that its gap and the next sector follow the gate fall. A sector can also be
+a gate pulse of a few preamble bits (``gate_bits``), and the next sector is
+then laid out after the pulse and its gap, so that pulses one cycle high can
+follow each other with the gate low for 16 cycles. The tag and zone are
+driven for the whole gate and can be randomized outside the rising cycle.
 
 AFE and ADC
 ~~~~~~~~~~~
@@ -165,7 +167,24 @@ records made in a coarse and in a fine gear (``+min_coarse``,
 zone committed in the fine gear (``+min_regear``), and of records sent
 because the zone's estimate was of an earlier epoch although it would have
 withheld them (``+min_fresh``), so that a test written for a rule keeps
-exercising it.
+exercising it. An ``expect`` line of the case does the same for records
+whose last decision beat came after a later sector start took their SEQ
+(``stale``) and for
+lost sectors whose beat needed a slot word that the later sector had not
+written (``lost_unwritten``).
+
+The noise-statistics model also takes the front end's sector starts. A start
+whose SEQ is that of a taken sector, from the cycle of the take to cycle
+``t + 11`` of its run, drops the sector's record: the status is presented as
+usual, ``wb_valid`` stays low and the reused event goes to the register model,
+which counts it as WB_OVERRUN (Noise statistics, Reuse of SEQ). A start that
+finds its SEQ without a result raises SEQ_OVERRUN and keeps every noise record
+of that SEQ out of the live banks until the SEQ's next start (Register banks
+and write-back, Write-back). The design's ``evt_reused`` is not probed, so the
+testbench sees the rule through ``wb_valid``, IRQ_RAW, NS_RECORDS and the live
+banks. The testbench also counts the sector starts of every SEQ and logs each
+record that leaves or is dropped after a later start took its SEQ, with the
+cycle of its last decision beat and of that start.
 
 The model also gives every sector the slot that the sample buffer gives it at
 its SOS word. It keeps its own slot table by the rules of the interface
@@ -866,6 +885,38 @@ After a reset cycle such a property expects the reset values.
      - interface specification, Sample buffer slots; Noise statistics,
        Sample read-back
      - see Status
+   * - ``top_ns_slot_taken_abort``
+     - the replays of ``top_ns_slot_taken`` hold slots 0 and 1, a complete
+       512-bit sector takes slot 2, and the next sector, at the shortest
+       gap, has its gate fall at codeword bit 2 and takes slot 2 while the
+       last decisions of the complete sector are still on their way. The
+       complete sector is lost at its first beat after the aborted sector's
+       EOS word, although the aborted sector had not written the slot word
+       that beat needs (the case requires one such loss with ``expect
+       lost_unwritten=1``). NS_DISCARD,
+       NS_DONE, NS_RECORDS, IRQ_RAW, RP_SLOTS, records and reports against
+       the model
+     - Noise statistics, Sample read-back; interface specification, Sample
+       buffer slots; design review N6
+     - see Status
+   * - ``top_ns_seq_reuse``
+     - a complete 8,192-bit sector of zone 0, seven gate pulses one cycle high
+       after 16 low, each falling in the preamble and taking the next SEQ,
+       and a complete sector of zone 1 that starts with the first sector's
+       SEQ 135 cycles after its gate fell, then a complete sector of zone 1.
+       The first sector's last decision beat must come after the sector
+       start that took its SEQ (``expect stale=1``). WB_OVERRUN is cleared
+       100 cycles after that start, and IRQ_RAW, NS_RECORDS, NS_SNR,
+       NS_BITS, ABORT_COUNT and the live noise fields of zones 0 and 1 are
+       polled against the model, with records, reports and every LLR beat
+     - Noise statistics, Reuse of SEQ; Register banks and write-back,
+       Write-back; design review N4
+     - fails, see Status
+   * - ``top_ns_seq_reuse_abort``
+     - the same with the gate of the zone-1 sector falling at codeword bit
+       3,000
+     - Noise statistics, Reuse of SEQ; design review N4
+     - fails, see Status
    * - ``top_ns_replay_discard``
      - with replays running, a sector without sync, one aborted at codeword
        bit 1,700 and one with an asperity at codeword bit 2,000 between
@@ -2143,6 +2194,34 @@ with 392 errors in the records and reports of sectors whose fields changed,
 and with the drop disabled it fails at the first record it should drop, on
 the testbench's check and on the checker's ``a_record_seq_not_reused``.
 
+Late noise records and retaken slots
+------------------------------------
+
+The tests of design review rows N4 and N6 were first run on the design before
+the noise statistics dropped late records, from the shared top-level binary, with the models changed as described under
+Noise statistics, asperities and the LLR stream. Both cases of row N4 produce
+the late record: the first sector's last decision beat is on ``ns_*`` in
+cycle 2,508, and the sector start that took its SEQ for zone 1 was in cycle
+2,391. ``top_ns_seq_reuse`` fails. The design presents the record in cycle
+2,520, where the model drops it, holds it for the zone-1 sector's result and
+applies it to zone 1. NS_RECORDS then reads 512 where the model gives 256
+(cycle 5,890), IRQ_RAW lacks WB_OVERRUN (from cycle 3,330), the next zone-1
+sector commits the first sector's predictors, and its LLR beats (from cycle
+4,795), its record (cycle 6,879) and the live noise fields of zone 1 (from
+cycle 6,914) differ from the model. ``top_ns_seq_reuse_abort`` fails on the
+record in cycle 2,520 and on WB_OVERRUN. The register block drops the record
+without a status when the zone-1 sector aborts, and every live field, later
+record and LLR beat equals the model. Both pass on the design that drops the
+record. ``top_ns_slot_taken_abort`` passes. The complete
+sector is lost at its first beat after the aborted sector's EOS word,
+although that sector had not written the slot word the beat needed, and the
+design and the model discard it with NS_DISCARD as the chapter's section
+Sample read-back states. ``noise_model``, ``sample_path_model``,
+``channel_model``, ``top_ns_slot_taken``, ``top_ns_status``,
+``top_ns_discard`` and ``top_ns_replay_reset`` pass with the changed models.
+The directed cases of the register model fail when its handling of the
+reused event and of a blocked SEQ is taken out.
+
 Open points
 -----------
 
@@ -2163,3 +2242,7 @@ the model gives a sector uses the replay model's lock flags, whose release
 the ports show only to within a few cycles, so a test that places a sector
 start next to the end of a replay's loading can find the model and the design
 on different slots.
+
+The testbench does not probe ``evt_reused`` of the noise statistics, so a
+dropped record is compared through ``wb_valid`` and its effects on the
+registers.

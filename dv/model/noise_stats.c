@@ -34,9 +34,12 @@ typedef struct {
   int aborted;
   int slot;                 /* of the sample buffer, or -1 when not known */
   int64_t id;               /* order of its sos word */
-  int overwritten;          /* words of its slot completed since by later sectors */
+  int start;                /* starts of its seq counted at its own sector start */
+  int overwritten;          /* words of its slot completed since by later sectors, all once one has ended */
+  int written;              /* words of its slot that later sectors really completed */
   int lost;
-  int reused;               /* a later sector start took its seq before its record left */
+  int lost_unwritten;
+  int reused;               /* a sector start has taken its seq since it was taken */
 } ns_sector_t;
 
 /* the state of one run of decisions */
@@ -63,6 +66,7 @@ typedef struct {
 typedef struct {
   int64_t cycle;
   int zone;
+  int seq;
   int margin;
   int epoch;
   int reused;
@@ -76,7 +80,6 @@ struct wrc_ns_model {
   int count;
   ns_sector_t *open;        /* sector between its sos and cws words */
   int open_dropped;
-  int64_t commit_cycle;     /* the open sector takes its register fields in this cycle */
   ns_sector_t *filling;     /* taken sector whose fr_ words still arrive */
   int previous_lanes[2];
   ns_run_t run;
@@ -88,6 +91,9 @@ struct wrc_ns_model {
 
   /* the sector whose words the sample buffer is writing */
   int next_slot;
+  int next_start;
+  int start_pulse;          /* sos_pulse of this step and its seq */
+  int start_seq;
   int64_t sectors;
   int writing_slot;
   int64_t writing_id;
@@ -141,6 +147,13 @@ wrc_ns_model_t *wrc_ns_new(void) {
 
 void wrc_ns_slot(wrc_ns_model_t *m, int slot) { m->next_slot = slot; }
 
+void wrc_ns_start(wrc_ns_model_t *m, int start) { m->next_start = start; }
+
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq) {
+  m->start_pulse = 1;
+  m->start_seq = seq & 7;
+}
+
 static void free_sector(ns_sector_t *s) {
   if (s) {
     free(s->y);
@@ -188,14 +201,19 @@ static void overwrite(wrc_ns_model_t *m, uint32_t sb) {
   }
   m->writing_words++;
   int lines = m->writing_words / 8;
+  int written = lines;
   if (wrc_sb_flag(sb, WRC_SB_EOS)) {
     lines = INT_MAX;
+    written = (m->writing_words + 7) / 8;
     m->writing = 0;
   }
   for (int i = 0; i < m->count; i++) {
     ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
     if (q->slot == m->writing_slot && q->id < m->writing_id && q->overwritten < lines) {
       q->overwritten = lines;
+    }
+    if (q->slot == m->writing_slot && q->id < m->writing_id && q->written < written) {
+      q->written = written;
     }
   }
 }
@@ -208,22 +226,8 @@ static void store_sample(ns_sector_t *s, int value) {
   s->y[s->samples++] = value;
 }
 
-/* the register fields are taken two cycles after the sos word, when the detector bank takes them */
-static void commit(wrc_ns_model_t *m, const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES],
-                   const wrc_ns_cfg_t *cfg) {
-  ns_sector_t *s = m->open;
-  if (!s || m->cycle != m->commit_cycle) {
-    return;
-  }
-  s->coef = zone[s->zone];
-  s->cfg = *cfg;
-  const wrc_ns_gear_t *g = &gear[s->zone];
-  s->coarse = g->coarse != 0;
-  s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
-  s->epoch = g->epoch & 7;
-}
-
-static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, int pool_event) {
+static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t zone[WRC_ZONES],
+                    const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg, int pool_event) {
   uint32_t sb = w->valid ? w->sb : 0;
   if (wrc_sb_flag(sb, WRC_SB_SOS)) {
     if (m->open) {
@@ -235,7 +239,14 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, int pool_event) {
     s->g1 = wrc_desc_g1(w->desc);
     s->g2 = wrc_desc_g2(w->desc);
     s->state = wrc_desc_state(w->desc);
+    s->coef = zone[wrc_sb_zone(sb)];
+    s->cfg = *cfg;
+    const wrc_ns_gear_t *g = &gear[wrc_sb_zone(sb)];
+    s->coarse = g->coarse != 0;
+    s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
+    s->epoch = g->epoch & 7;
     s->slot = m->next_slot;
+    s->start = m->next_start;
     s->id = ++m->sectors;
     m->writing_slot = m->next_slot;
     m->writing_id = s->id;
@@ -243,7 +254,6 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, int pool_event) {
     m->writing = 1;
     m->open = s;
     m->open_dropped = 0;
-    m->commit_cycle = m->cycle + 2;
   }
 
   /* a pool drop from the sos cycle to the cycle before cws */
@@ -390,9 +400,10 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
     memset(p, 0, sizeof(*p));
     p->cycle = m->cycle + NS_DELAY;
     p->zone = s->zone;
+    p->seq = s->seq;
+    p->reused = s->reused;
     p->margin = s->cfg.snr_margin & 15;
     p->epoch = s->epoch;
-    p->reused = s->reused;
   }
   if (!s->closed) {
     fail(m, "a run ended before the last fr_ word of its sector");
@@ -400,11 +411,13 @@ static void finish_run(wrc_ns_model_t *m, ns_sector_t *s) {
   if (p && (s->aborted || s->lost)) {
     p->out.evt_discard = 1;
     p->out.lost = s->lost && !s->aborted;
+    p->out.lost_unwritten = p->out.lost && s->lost_unwritten;
   } else if (p) {
     wrc_ns_out_t *o = &p->out;
     if (!s->cfg.freeze) {
       o->wb.valid = 1;
       o->wb.seq = s->seq;
+      o->wb.start = s->start;
     }
     o->stat.valid = 1;
     o->stat.seq = s->seq;
@@ -485,11 +498,13 @@ static void present(wrc_ns_model_t *m, const ns_pending_t *p, wrc_ns_out_t *out)
     out->withheld = 1;
     out->evt_withheld = 1;
   }
-  out->fresh = out->wb.valid && m->known[z] && !holds && below;
+
+  /* a record whose seq a later sector start has taken by t + 11 never leaves */
   if (out->wb.valid && p->reused) {
     memset(&out->wb, 0, sizeof(out->wb));
     out->evt_reused = 1;
   }
+  out->fresh = out->wb.valid && m->known[z] && !holds && below;
   if (out->stat.bits > 0) {
     int moved = m->estimate[z] + (int)floor_shift(snr - m->estimate[z], 2);
     m->estimate[z] = holds ? wrc_signed((uint32_t)moved, 16) : snr;
@@ -505,8 +520,9 @@ static void lose_line(wrc_ns_model_t *m, const wrc_ns_beat_t *beat) {
   }
   ns_sector_t *s = m->queue[m->head];
   int64_t n = beat->first ? 0 : m->run.bit / WRC_LANES;
-  if (s->slot >= 0 && s->overwritten > 1 + n / 8) {
+  if (s->slot >= 0 && s->overwritten > 1 + n / 8 && !s->lost) {
     s->lost = 1;
+    s->lost_unwritten = s->written <= 1 + n / 8;
   }
 }
 
@@ -528,22 +544,19 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
     }
   }
   lose_line(m, beat);
-  commit(m, zone, gear, cfg);
-  fr_word(m, fr, pool_event);
+  fr_word(m, fr, zone, gear, cfg, pool_event);
   ns_beat(m, beat);
-  m->cycle++;
-}
 
-void wrc_ns_sector_start(wrc_ns_model_t *m, int seq) {
-  for (int i = 0; i < m->count; i++) {
-    ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
-    if (q->seq == (seq & 7)) {
-      q->reused = 1;
+  /* a sector start marks the taken sectors of its seq, from the take cycle to t + 11 */
+  if (m->start_pulse) {
+    for (int i = 0; i < m->count; i++) {
+      ns_sector_t *q = m->queue[(m->head + i) % NS_QUEUE];
+      q->reused |= q->seq == m->start_seq;
     }
-  }
-  for (int i = 0; i < m->pending_count; i++) {
-    if (m->pending[i].cycle >= m->cycle && m->pending[i].out.stat.seq == (seq & 7)) {
-      m->pending[i].reused = 1;
+    for (int i = 0; i < m->pending_count; i++) {
+      m->pending[i].reused |= m->pending[i].seq == m->start_seq;
     }
+    m->start_pulse = 0;
   }
+  m->cycle++;
 }

@@ -131,9 +131,9 @@ typedef struct {
   int zone;
   int generation;
   int started;
+  int ns_blocked;           /* started without a result, so no noise record of the seq lands */
   int has_result;
   int code;
-  int clash;                /* started while the seq still had a sector without a result */
 } sector_entry_t;
 
 typedef struct {
@@ -488,8 +488,11 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
       continue;
     }
     int enabled = (m->global[WRC_REG_CTRL >> 2] >> unit) & 1;
+    if (unit == UNIT_NS && sec->ns_blocked) {
+      enabled = 0;
+    }
     if (enabled && sec->code == WRC_RES_HIT && m->generation[sec->zone] == sec->generation &&
-        copy_zone != sec->zone && !(unit == UNIT_NS && sec->clash)) {
+        copy_zone != sec->zone) {
       apply_record(m, unit, &h->record, sec->zone);
       if (unit == UNIT_NS && m->ns_records[sec->zone] < 255) {
         m->ns_records[sec->zone]++;
@@ -512,8 +515,9 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
   if (in->sos_pulse) {
     sector_entry_t *sec = &m->sectors[in->sos_seq & 7];
-    sec->clash = sec->started && !sec->has_result && !(in->res_valid && (in->res_seq & 7) == (in->sos_seq & 7));
-    if (sec->clash) {
+    /* the row now holds the later sector, while a noise record can still be the earlier one's */
+    sec->ns_blocked = sec->started && !sec->has_result;
+    if (sec->ns_blocked) {
       events |= 1u << WRC_IRQ_SEQ_OVERRUN;
     }
     for (int unit = 0; unit < UNITS; unit++) {
@@ -564,6 +568,11 @@ void wrc_regs_step(wrc_regs_model_t *m, const wrc_apb_t *setup, wrc_apb_t *acces
   }
   if ((count_clear >> 5) & 1) {
     memset(m->ns_withheld_count, 0, sizeof(m->ns_withheld_count));
+  }
+
+  /* a noise record dropped by the unit counts as a discarded one */
+  if (in->ns_reused) {
+    events |= 1u << WRC_IRQ_WB_OVERRUN;
   }
 
   /* records and results of this cycle are stored for the next */

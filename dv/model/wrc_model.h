@@ -502,6 +502,7 @@ typedef struct {
   wrc_tr_wb_t tr;
   wrc_eq_wb_t eq;
   wrc_ns_wb_t ns;
+  int ns_reused;            /* the noise statistics dropped a record whose seq a later start took */
   wrc_ns_stat_t ns_stat;
 } wrc_regs_in_t;
 
@@ -554,6 +555,7 @@ typedef struct {
   int fresh;                /* the zone's estimate of an earlier epoch would have withheld it; not a port */
   int coarse;               /* the sector committed in its zone's coarse gear; not a port */
   int lost;                 /* discarded because a later sector overwrote its slot; not a port */
+  int lost_unwritten;       /* lost, although the later sector had not written the word the beat needed; not a port */
 } wrc_ns_out_t;
 
 typedef struct wrc_ns_model wrc_ns_model_t;
@@ -565,11 +567,13 @@ void wrc_ns_reset(wrc_ns_model_t *m);
 void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *beat, int pool_event,
                  const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg,
                  int reset, wrc_ns_out_t *out);
-/* a sector start at the front end with this seq, in the cycle that wrc_ns_step has just run */
-void wrc_ns_sector_start(wrc_ns_model_t *m, int seq);
 const char *wrc_ns_error(const wrc_ns_model_t *m);
 /* the sample-buffer slot of the sector whose sos word is on fr_ in the next step, or -1 */
 void wrc_ns_slot(wrc_ns_model_t *m, int slot);
+/* the count of sector starts of its seq that the sector whose sos word is on fr_ next carries to its record */
+void wrc_ns_start(wrc_ns_model_t *m, int start);
+/* a sector start with this seq (sos_pulse) in the next step */
+void wrc_ns_sector_start(wrc_ns_model_t *m, int seq);
 int wrc_ns_log(uint64_t x);
 int wrc_ns_code(int64_t q);
 int wrc_ns_vcode(int64_t v);
