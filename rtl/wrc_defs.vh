@@ -35,6 +35,13 @@ localparam WRC_TAIL_BITS  = 64;
 localparam WRC_WIN_BITS   = 512;
 localparam WRC_WARM_BITS  = 64;
 
+// take of a sample buffer slot, carried with the sector's line packet
+localparam WRC_SLOT_W       = 2;
+localparam WRC_TAKE_COUNT_W = 4;
+localparam WRC_TAKE_SLOT_LSB  = 0;
+localparam WRC_TAKE_COUNT_LSB = WRC_SLOT_W;
+localparam WRC_TAKE_W       = WRC_SLOT_W + WRC_TAKE_COUNT_W;
+
 // in-band sideband word, one per stream word
 localparam WRC_SB_SOS       = 0;
 localparam WRC_SB_EOS       = 1;

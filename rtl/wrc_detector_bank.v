@@ -8,6 +8,9 @@ module wrc_detector_bank (
     input wire [21:0] fr_sb,
     input wire [35:0] fr_desc,
 
+    // sample buffer slot taken by the sector, a cycle after its SOS word
+    input wire [5:0] sector_take,
+
     // zone coefficients
     input wire [319:0] zone_np_p1,
     input wire [319:0] zone_np_p2,
@@ -69,7 +72,7 @@ module wrc_detector_bank (
     input  wire [191:0] ring_rd_data,
 
     output wire       evt_llr_overflow,
-    output wire [7:0] evt_llr_overflow_tag,
+    output wire [5:0] evt_llr_overflow_take,
     output wire       evt_replay_done,
     output wire       evt_llr_drop,
     output wire [7:0] evt_llr_drop_tag,
@@ -124,6 +127,7 @@ module wrc_detector_bank (
   wire [              15:0] cmd_history;
   wire [         SET_W-1:0] cmd_set;
   wire [               7:0] cmd_tag;
+  wire [               5:0] cmd_take;
 
   wrc_window_loader #(
       .ENGINES (ENGINES),
@@ -136,6 +140,7 @@ module wrc_detector_bank (
       .fr_data           (fr_data),
       .fr_sb             (fr_sb),
       .fr_desc           (fr_desc),
+      .sector_take       (sector_take),
       .alloc_ok          (alloc_ok),
       .alloc_set         (alloc_set),
       .alloc_valid       (alloc_valid),
@@ -170,7 +175,8 @@ module wrc_detector_bank (
       .cmd_state         (cmd_state),
       .cmd_history       (cmd_history),
       .cmd_set           (cmd_set),
-      .cmd_tag           (cmd_tag)
+      .cmd_tag           (cmd_tag),
+      .cmd_take          (cmd_take)
   );
 
   // engine lanes
@@ -394,6 +400,7 @@ module wrc_detector_bank (
   wire        line_last;
   wire        line_abort;
   wire [ 7:0] line_tag;
+  wire [ 5:0] line_take;
 
   // replay beats
   wire        replay_ready_out;
@@ -426,6 +433,7 @@ module wrc_detector_bank (
       .s_order_engine     (order_engine),
       .s_order_first      (order_first),
       .s_order_tag        (cmd_tag),
+      .s_order_take       (cmd_take),
       .s_replay_order_valid (replay_open),
       .s_replay_order_engine(replay_open_engine),
       .s_replay_order_first (replay_open_first),
@@ -440,6 +448,7 @@ module wrc_detector_bank (
       .m_line_last        (line_last),
       .m_line_abort       (line_abort),
       .m_line_tag         (line_tag),
+      .m_line_take        (line_take),
       .m_dec_valid        (ns_valid),
       .m_dec_bits         (ns_dec),
       .m_dec_keep         (ns_keep),
@@ -467,6 +476,7 @@ module wrc_detector_bank (
       .s_beat_last      (line_last),
       .s_beat_abort     (line_abort),
       .s_beat_tag       (line_tag),
+      .s_beat_take      (line_take),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),
@@ -474,7 +484,7 @@ module wrc_detector_bank (
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .evt_llr_overflow (evt_llr_overflow),
-      .evt_llr_overflow_tag(evt_llr_overflow_tag),
+      .evt_llr_overflow_take(evt_llr_overflow_take),
       .evt_llr_drop     (evt_llr_drop),
       .evt_llr_drop_tag (evt_llr_drop_tag)
   );

@@ -22,6 +22,7 @@ module wrc_ext_in (
     output wire        unlock_valid,
     input  wire [ 5:0] slot_state,
     input  wire [47:0] slot_length,
+    input  wire [ 2:0] slot_superseded,
 
     // replay control
     output reg         replay_start,
@@ -100,14 +101,17 @@ module wrc_ext_in (
   // state and length of the named slot
   reg [1:0] named_state;
   reg [15:0] named_length;
+  reg named_superseded;
   integer choice;
   always @(*) begin
     named_state  = slot_state[0+:2];
     named_length = slot_length[0+:16];
+    named_superseded = slot_superseded[0];
     for (choice = 1; choice < 3; choice = choice + 1) begin
       if (slot_reg == choice[1:0]) begin
         named_state  = slot_state[2*choice+:2];
         named_length = slot_length[16*choice+:16];
+        named_superseded = slot_superseded[choice];
       end
     end
   end
@@ -201,9 +205,10 @@ module wrc_ext_in (
         end
       end
 
+      // a sector of the same tag starting in this cycle counts as having superseded the slot
       STATE_WAIT: begin
         if (!loading_reg & (named_state != SLOT_WRITING)) begin
-          if (named_state == SLOT_READY) begin
+          if ((named_state == SLOT_READY) & !named_superseded) begin
             lock_now = 1'b1;
             start_now = 1'b1;
             beat_next = {BEAT_W{1'b0}};

@@ -13,6 +13,7 @@ module wrc_llr_out #(
     input wire        s_beat_last,
     input wire        s_beat_abort,
     input wire [ 7:0] s_beat_tag,
+    input wire [ 5:0] s_beat_take,
 
     output wire        m_axis_llr_tvalid,
     input  wire        m_axis_llr_tready,
@@ -22,7 +23,7 @@ module wrc_llr_out #(
     output wire [15:0] m_axis_llr_tuser,
 
     output wire       evt_llr_overflow,
-    output wire [7:0] evt_llr_overflow_tag,
+    output wire [5:0] evt_llr_overflow_take,
     output wire       evt_llr_drop,
     output wire [7:0] evt_llr_drop_tag
 );
@@ -45,26 +46,26 @@ module wrc_llr_out #(
   localparam [COUNT_W-1:0] FULL_LEVEL = FIFO_DEPTH;
   localparam [COUNT_W-1:0] DATA_FULL_LEVEL = FIFO_DEPTH - 1;
 
-  reg                  truncate_reg;
-  reg                  truncate_next;
-  reg                  open_reg;
-  reg                  open_next;
-  reg                  overflow_event_reg;
-  reg                  overflow_event_next;
-  reg                  drop_event_reg;
-  reg                  drop_event_next;
-  reg  [WRC_TAG_W-1:0] drop_tag_reg;
-  reg  [WRC_TAG_W-1:0] drop_tag_next;
-  reg  [WRC_TAG_W-1:0] overflow_tag_reg;
+  reg                   truncate_reg;
+  reg                   truncate_next;
+  reg                   open_reg;
+  reg                   open_next;
+  reg                   overflow_event_reg;
+  reg                   overflow_event_next;
+  reg                   drop_event_reg;
+  reg                   drop_event_next;
+  reg  [ WRC_TAG_W-1:0] drop_tag_reg;
+  reg  [ WRC_TAG_W-1:0] drop_tag_next;
+  reg  [WRC_TAKE_W-1:0] overflow_take_reg;
 
-  reg                  push;
-  wire [  ENTRY_W-1:0] push_entry;
-  reg  [  COUNT_W-1:0] count;
-  wire                 transfer;
-  wire                 head_valid;
-  wire [  ENTRY_W-1:0] head_entry;
-  wire                 room_data;
-  wire                 room_close;
+  reg                   push;
+  wire [   ENTRY_W-1:0] push_entry;
+  reg  [   COUNT_W-1:0] count;
+  wire                  transfer;
+  wire                  head_valid;
+  wire [   ENTRY_W-1:0] head_entry;
+  wire                  room_data;
+  wire                  room_close;
 
   // a data beat keeps one entry free for the closing beat
   assign room_data  = (count < DATA_FULL_LEVEL);
@@ -121,10 +122,10 @@ module wrc_llr_out #(
       overflow_event_reg <= 1'b0;
       drop_event_reg <= 1'b0;
       drop_tag_reg <= {WRC_TAG_W{1'b0}};
-      overflow_tag_reg <= {WRC_TAG_W{1'b0}};
+      overflow_take_reg <= {WRC_TAKE_W{1'b0}};
     end else begin
       if (overflow_event_next) begin
-        overflow_tag_reg <= s_beat_tag;
+        overflow_take_reg <= s_beat_take;
       end
       truncate_reg <= truncate_next;
       open_reg <= open_next;
@@ -179,7 +180,7 @@ module wrc_llr_out #(
   assign m_axis_llr_tuser[WRC_TUSER_W-1] = 1'b0;
 
   assign evt_llr_overflow = overflow_event_reg;
-  assign evt_llr_overflow_tag = overflow_tag_reg;
+  assign evt_llr_overflow_take = overflow_take_reg;
   assign evt_llr_drop = drop_event_reg;
   assign evt_llr_drop_tag = drop_tag_reg;
 

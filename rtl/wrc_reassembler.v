@@ -25,6 +25,7 @@ module wrc_reassembler #(
     input wire [ENGINE_W-1:0] s_order_engine,
     input wire                s_order_first,
     input wire [         7:0] s_order_tag,
+    input wire [         5:0] s_order_take,
 
     // replay window order, one entry per dispatched replay window
     input wire                s_replay_order_valid,
@@ -45,6 +46,7 @@ module wrc_reassembler #(
     output wire        m_line_last,
     output wire        m_line_abort,
     output wire [ 7:0] m_line_tag,
+    output wire [ 5:0] m_line_take,
 
     // line decisions for the noise statistics
     output wire       m_dec_valid,
@@ -87,7 +89,8 @@ module wrc_reassembler #(
   localparam ORDER_ENGINE_LSB = 0;
   localparam ORDER_FIRST = ORDER_ENGINE_LSB + ENGINE_W;
   localparam ORDER_TAG_LSB = ORDER_FIRST + 1;
-  localparam ORDER_W = ORDER_TAG_LSB + WRC_TAG_W;
+  localparam ORDER_TAKE_LSB = ORDER_TAG_LSB + WRC_TAG_W;
+  localparam ORDER_W = ORDER_TAKE_LSB + WRC_TAKE_W;
   localparam ORDER_PTR_W = $clog2(ORDER_DEPTH);
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
@@ -195,6 +198,7 @@ module wrc_reassembler #(
   wire [CONTEXTS*ENTRY_W-1:0] out_entry;
   wire [CONTEXTS-1:0] out_first;
   wire [CONTEXTS*WRC_TAG_W-1:0] out_tag;
+  wire [CONTEXTS*WRC_TAKE_W-1:0] out_take;
   wire [CONTEXTS-1:0] window_done;
   wire [CONTEXTS*ENGINE_W-1:0] window_done_engine;
 
@@ -212,13 +216,14 @@ module wrc_reassembler #(
       reg [ENTRY_W-1:0] beat_entry_reg;
       reg beat_first_reg;
       reg [WRC_TAG_W-1:0] beat_tag_reg;
+      reg [WRC_TAKE_W-1:0] beat_take_reg;
 
       wire order_push = (ctx == CONTEXT_REPLAY) ?
           (s_replay_order_valid | (s_order_valid & s_order_context)) :
           (s_order_valid & !s_order_context);
       wire [ORDER_W-1:0] order_entry = ((ctx == CONTEXT_REPLAY) & s_replay_order_valid) ?
-          {s_replay_order_tag, s_replay_order_first, s_replay_order_engine} :
-          {s_order_tag, s_order_first, s_order_engine};
+          {{WRC_TAKE_W{1'b0}}, s_replay_order_tag, s_replay_order_first, s_replay_order_engine} :
+          {s_order_take, s_order_tag, s_order_first, s_order_engine};
       wire order_nonempty = (order_count_reg != {ORDER_COUNT_W{1'b0}});
       wire [ORDER_W-1:0] order_head = order_mem[order_rd_ptr_reg];
       wire [ENGINE_W-1:0] head_engine = order_head[ORDER_ENGINE_LSB+:ENGINE_W];
@@ -264,6 +269,7 @@ module wrc_reassembler #(
           beat_entry_reg <= {ENTRY_W{1'b0}};
           beat_first_reg <= 1'b0;
           beat_tag_reg <= {WRC_TAG_W{1'b0}};
+          beat_take_reg <= {WRC_TAKE_W{1'b0}};
         end else begin
           if (order_push) begin
             order_wr_ptr_reg <= order_wr_ptr_reg + 1'b1;
@@ -279,6 +285,7 @@ module wrc_reassembler #(
             beat_entry_reg <= head_entry;
             beat_first_reg <= order_head[ORDER_FIRST] & !started_reg;
             beat_tag_reg   <= order_head[ORDER_TAG_LSB+:WRC_TAG_W];
+            beat_take_reg  <= order_head[ORDER_TAKE_LSB+:WRC_TAKE_W];
           end
         end
       end
@@ -293,6 +300,7 @@ module wrc_reassembler #(
       assign out_entry[ctx*ENTRY_W+:ENTRY_W] = beat_entry_reg;
       assign out_first[ctx] = beat_first_reg;
       assign out_tag[ctx*WRC_TAG_W+:WRC_TAG_W] = beat_tag_reg;
+      assign out_take[ctx*WRC_TAKE_W+:WRC_TAKE_W] = beat_take_reg;
       assign window_done[ctx] = order_pop;
       assign window_done_engine[ctx*ENGINE_W+:ENGINE_W] = head_engine;
     end
@@ -331,6 +339,7 @@ module wrc_reassembler #(
   assign m_line_last = line_last;
   assign m_line_abort = line_entry[ENTRY_ABORT];
   assign m_line_tag = out_tag[CONTEXT_LINE*WRC_TAG_W+:WRC_TAG_W];
+  assign m_line_take = out_take[CONTEXT_LINE*WRC_TAKE_W+:WRC_TAKE_W];
 
   assign m_dec_valid = out_valid[CONTEXT_LINE];
   assign m_dec_bits = line_entry[ENTRY_DEC_LSB+:WRC_LANES];
@@ -350,5 +359,9 @@ module wrc_reassembler #(
   assign m_replay_last  = replay_last;
   assign m_replay_abort = replay_entry[ENTRY_ABORT];
   assign m_replay_tag   = out_tag[CONTEXT_REPLAY*WRC_TAG_W+:WRC_TAG_W];
+
+  // replay windows carry no take
+  wire unused_ok;
+  assign unused_ok = &{1'b0, out_take[CONTEXT_REPLAY*WRC_TAKE_W+:WRC_TAKE_W]};
 
 endmodule

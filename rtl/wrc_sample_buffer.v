@@ -19,9 +19,9 @@ module wrc_sample_buffer #(
     output wire [SET_W-1:0] pin_set,
     output wire [ SETS-1:0] unpin_mask,
 
-    // line packets that lost beats
+    // line packets that lost beats, by the take of their sector
     input wire       overflow_valid,
-    input wire [7:0] overflow_tag,
+    input wire [5:0] overflow_take,
 
     // extrinsic requests
     input  wire       lookup_valid,
@@ -43,6 +43,7 @@ module wrc_sample_buffer #(
     output wire [     47:0] slot_length,
     output wire [     11:0] slot_start,
     output wire [3*SET_W-1:0] slot_set,
+    output wire [      2:0] slot_superseded,
 
     // replay reads, two streams
     input  wire [  1:0] rd_valid,
@@ -60,6 +61,7 @@ module wrc_sample_buffer #(
     output wire         rb_data_valid,
     output wire [255:0] rb_data,
     output wire [  1:0] wr_slot,
+    output wire [  5:0] wr_take,
 
     output wire       evt_slot_lost,
     output wire [1:0] evt_not_replayable
@@ -101,12 +103,14 @@ module wrc_sample_buffer #(
   wire word_sos = in_valid_reg & in_sb_reg[WRC_SB_SOS];
   wire word_eos = in_valid_reg & in_sb_reg[WRC_SB_EOS];
   wire [SLOT_W-1:0] write_slot;
+  wire [WRC_TAKE_COUNT_W-1:0] write_count;
 
   wrc_sample_buffer_slots #(
-      .SLOTS (SLOTS),
-      .SLOT_W(SLOT_W),
-      .SETS  (SETS),
-      .SET_W (SET_W)
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .SETS   (SETS),
+      .SET_W  (SET_W),
+      .COUNT_W(WRC_TAKE_COUNT_W)
   ) u_slots (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -117,6 +121,9 @@ module wrc_sample_buffer #(
       .eos_valid         (word_eos),
       .eos_abort         (in_sb_reg[WRC_SB_ABORT]),
       .write_slot        (write_slot),
+      .write_count       (write_count),
+      .ahead_valid       (fr_valid & fr_sb[WRC_SB_SOS]),
+      .ahead_tag         (fr_sb[WRC_SB_TAG_LSB+:WRC_TAG_W]),
       .snap_valid        (snap_valid),
       .snap_ok           (snap_ok),
       .snap_set          (snap_set),
@@ -124,7 +131,8 @@ module wrc_sample_buffer #(
       .pin_set           (pin_set),
       .unpin_mask        (unpin_mask),
       .overflow_valid    (overflow_valid),
-      .overflow_tag      (overflow_tag),
+      .overflow_slot     (overflow_take[WRC_TAKE_SLOT_LSB+:WRC_SLOT_W]),
+      .overflow_count    (overflow_take[WRC_TAKE_COUNT_LSB+:WRC_TAKE_COUNT_W]),
       .lookup_valid      (lookup_valid),
       .lookup_tag        (lookup_tag),
       .lookup_hit        (lookup_hit),
@@ -142,11 +150,14 @@ module wrc_sample_buffer #(
       .slot_length       (slot_length),
       .slot_start        (slot_start),
       .slot_set          (slot_set),
+      .slot_superseded   (slot_superseded),
       .evt_slot_lost     (evt_slot_lost),
       .evt_not_replayable(evt_not_replayable)
   );
 
   assign wr_slot = write_slot;
+  assign wr_take[WRC_TAKE_SLOT_LSB+:WRC_SLOT_W] = write_slot;
+  assign wr_take[WRC_TAKE_COUNT_LSB+:WRC_TAKE_COUNT_W] = write_count;
 
   wire unused_ok;
   assign unused_ok = &{1'b0, in_desc_reg[WRC_DESC_CWLEN_LSB-1:0]};

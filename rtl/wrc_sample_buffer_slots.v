@@ -1,8 +1,9 @@
 module wrc_sample_buffer_slots #(
-    parameter SLOTS  = 3,
-    parameter SLOT_W = 2,
-    parameter SETS   = 16,
-    parameter SET_W  = 4
+    parameter SLOTS   = 3,
+    parameter SLOT_W  = 2,
+    parameter SETS    = 16,
+    parameter SET_W   = 4,
+    parameter COUNT_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,11 @@ module wrc_sample_buffer_slots #(
     input  wire                    eos_valid,
     input  wire                    eos_abort,
     output reg  [      SLOT_W-1:0] write_slot,
+    output wire [     COUNT_W-1:0] write_count,
+
+    // sector start of the next cycle
+    input  wire                    ahead_valid,
+    input  wire [             7:0] ahead_tag,
 
     // table set of the sector being written
     input  wire                    snap_valid,
@@ -24,9 +30,10 @@ module wrc_sample_buffer_slots #(
     output reg  [       SET_W-1:0] pin_set,
     output reg  [        SETS-1:0] unpin_mask,
 
-    // line packets that lost beats
+    // line packets that lost beats, by the take of their sector
     input  wire                    overflow_valid,
-    input  wire [             7:0] overflow_tag,
+    input  wire [      SLOT_W-1:0] overflow_slot,
+    input  wire [     COUNT_W-1:0] overflow_count,
 
     // extrinsic requests
     input  wire                    lookup_valid,
@@ -48,6 +55,7 @@ module wrc_sample_buffer_slots #(
     output wire [   16*SLOTS-1:0] slot_length,
     output wire [    4*SLOTS-1:0] slot_start,
     output wire [SET_W*SLOTS-1:0] slot_set,
+    output wire [      SLOTS-1:0] slot_superseded,
 
     output reg       evt_slot_lost,
     output reg [1:0] evt_not_replayable
@@ -77,6 +85,9 @@ module wrc_sample_buffer_slots #(
   reg [SLOTS-1:0] pinned_next;
   reg [SLOT_W-1:0] write_slot_reg;
   reg writing_reg;
+  reg [COUNT_W-1:0] take_count_reg;
+  reg [COUNT_W-1:0] count_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] ahead_match_reg;
 
   // replayable slots, the only ones a tag can name
   wire [SLOTS-1:0] live;
@@ -97,6 +108,10 @@ module wrc_sample_buffer_slots #(
 
   assign slot_locked   = locked_reg;
   assign slot_reserved = reserved_reg;
+
+  // the tag compare of a sector start is made a cycle ahead, on the framer stream. the tags it
+  // reads cannot change in between, because SOS words are never in consecutive cycles.
+  wire [SLOTS-1:0] supersede = ahead_match_reg & live & {SLOTS{sos_valid}};
 
   // oldest slot that is not held, free slots first
   integer candidate;
@@ -136,8 +151,8 @@ module wrc_sample_buffer_slots #(
   end
 
   // a sector start in the same cycle wins, and the lookup is repeated
-  assign lookup_refused = sos_valid & lookup_hit &
-      ((alloc_slot == lookup_slot) | (sos_tag == lookup_tag));
+  assign lookup_refused = sos_valid &
+      ((lookup_hit & (alloc_slot == lookup_slot)) | (sos_tag == lookup_tag));
 
   integer slot;
   reg [1:0] lost_count;
@@ -165,7 +180,7 @@ module wrc_sample_buffer_slots #(
               (alloc_free | (age_reg[slot] < age_reg[alloc_slot])) & (age_reg[slot] != AGE_OLDEST)) begin
             age_next[slot] = age_reg[slot] + 1'b1;
           end
-          if (live[slot] & (tag_reg[slot] == sos_tag)) begin
+          if (supersede[slot]) begin
             state_next[slot] = STATE_LOST;
           end
         end
@@ -181,13 +196,13 @@ module wrc_sample_buffer_slots #(
           STATE_READY;
     end
 
-    // line overflow of the newest slot with the tag
+    // line overflow, only while the slot still holds the sector of the packet
     if (overflow_valid) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if ((state_next[slot] == STATE_WRITING) | (state_next[slot] == STATE_READY)) begin
-          if (tag_reg[slot] == overflow_tag) begin
-            state_next[slot] = STATE_LOST;
-          end
+        if ((slot[SLOT_W-1:0] == overflow_slot) & (count_reg[slot] == overflow_count) &
+            !(sos_valid & (alloc_slot == slot[SLOT_W-1:0])) &
+            ((state_next[slot] == STATE_WRITING) | (state_next[slot] == STATE_READY))) begin
+          state_next[slot] = STATE_LOST;
         end
       end
     end
@@ -236,7 +251,10 @@ module wrc_sample_buffer_slots #(
         length_reg[slot] <= 16'd0;
         start_reg[slot] <= 4'd0;
         set_reg[slot] <= {SET_W{1'b0}};
+        count_reg[slot] <= {COUNT_W{1'b0}};
       end
+      take_count_reg <= {COUNT_W{1'b0}};
+      ahead_match_reg <= {SLOTS{1'b0}};
       locked_reg <= {SLOTS{1'b0}};
       reserved_reg <= {SLOTS{1'b0}};
       has_set_reg <= {SLOTS{1'b0}};
@@ -254,7 +272,12 @@ module wrc_sample_buffer_slots #(
       reserved_reg <= reserved_next;
       has_set_reg <= has_set_next;
       pinned_reg <= pinned_next;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        ahead_match_reg[slot] <= ahead_valid & (tag_reg[slot] == ahead_tag);
+      end
       if (sos_valid) begin
+        take_count_reg <= take_count_reg + 1'b1;
+        count_reg[alloc_slot] <= take_count_reg;
         tag_reg[alloc_slot] <= sos_tag;
         length_reg[alloc_slot] <= sos_length;
         start_reg[alloc_slot] <= sos_start;
@@ -274,6 +297,15 @@ module wrc_sample_buffer_slots #(
   always @(*) begin
     write_slot = sos_valid ? alloc_slot : write_slot_reg;
   end
+
+  // replayable slots that the sector starting in this cycle makes not replayable
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_superseded
+      assign slot_superseded[s] = supersede[s] & (alloc_slot != s[SLOT_W-1:0]);
+    end
+  endgenerate
+
+  assign write_count = sos_valid ? take_count_reg : count_reg[write_slot_reg];
 
   wire unused_ok;
   assign unused_ok = &{1'b0, alloc_found};

@@ -139,7 +139,7 @@ module wrc_top (
     wire evt_replay_done;
     wire evt_slot_lost;
     wire [1:0] evt_not_replayable;
-    wire [7:0] evt_llr_overflow_tag;
+    wire [5:0] evt_llr_overflow_take;
     wire evt_freq_sat;
     wire evt_llr_drop;
     wire [7:0] evt_llr_drop_tag;
@@ -435,6 +435,7 @@ module wrc_top (
     wire [47:0] slot_length;
     wire [11:0] slot_start;
     wire [11:0] slot_set;
+    wire [2:0] slot_superseded;
     wire [1:0] sb_rd_valid;
     wire [3:0] sb_rd_slot;
     wire [21:0] sb_rd_word;
@@ -448,6 +449,7 @@ module wrc_top (
     wire rb_data_valid;
     wire [255:0] rb_data;
     wire [1:0] sb_wr_slot;
+    wire [5:0] sb_wr_take;
     wire replay_start;
     wire [1:0] replay_slot;
     wire [7:0] replay_tag;
@@ -475,7 +477,7 @@ module wrc_top (
         .pin_set(pin_set),
         .unpin_mask(unpin_mask),
         .overflow_valid(evt_llr_overflow),
-        .overflow_tag(evt_llr_overflow_tag),
+        .overflow_take(evt_llr_overflow_take),
         .lookup_valid(lookup_valid),
         .lookup_tag(lookup_tag),
         .lookup_hit(lookup_hit),
@@ -493,6 +495,7 @@ module wrc_top (
         .slot_length(slot_length),
         .slot_start(slot_start),
         .slot_set(slot_set),
+        .slot_superseded(slot_superseded),
         .rd_valid(sb_rd_valid),
         .rd_slot(sb_rd_slot),
         .rd_word(sb_rd_word),
@@ -506,6 +509,7 @@ module wrc_top (
         .rb_data_valid(rb_data_valid),
         .rb_data(rb_data),
         .wr_slot(sb_wr_slot),
+        .wr_take(sb_wr_take),
         .evt_slot_lost(evt_slot_lost),
         .evt_not_replayable(evt_not_replayable)
     );
@@ -517,6 +521,7 @@ module wrc_top (
         .fr_data(fr_data),
         .fr_sb(fr_sb),
         .fr_desc(fr_desc),
+        .sector_take(sb_wr_take),
         .zone_np_p1(zone_np_p1),
         .zone_np_p2(zone_np_p2),
         .zone_np_var(zone_np_var),
@@ -566,7 +571,7 @@ module wrc_top (
         .ring_rd_entry(ring_rd_entry),
         .ring_rd_data(ring_rd_data),
         .evt_llr_overflow(evt_llr_overflow),
-        .evt_llr_overflow_tag(evt_llr_overflow_tag),
+        .evt_llr_overflow_take(evt_llr_overflow_take),
         .evt_replay_done(evt_replay_done),
         .evt_llr_drop(evt_llr_drop),
         .evt_llr_drop_tag(evt_llr_drop_tag),
@@ -594,6 +599,7 @@ module wrc_top (
         .unlock_valid(unlock_valid),
         .slot_state(slot_state),
         .slot_length(slot_length),
+        .slot_superseded(slot_superseded),
         .replay_start(replay_start),
         .replay_slot(replay_slot),
         .replay_tag(replay_tag),

@@ -11,6 +11,9 @@ module wrc_window_loader #(
     input wire [21:0] fr_sb,
     input wire [35:0] fr_desc,
 
+    // sample buffer slot taken by the sector, a cycle after its SOS word
+    input wire [5:0] sector_take,
+
     // table set of each sector
     input  wire             alloc_ok,
     input  wire [SET_W-1:0] alloc_set,
@@ -50,7 +53,8 @@ module wrc_window_loader #(
     output reg [           3:0] cmd_state,
     output reg [          15:0] cmd_history,
     output reg [     SET_W-1:0] cmd_set,
-    output reg [           7:0] cmd_tag
+    output reg [           7:0] cmd_tag,
+    output reg [           5:0] cmd_take
 );
 
   `include "wrc_defs.vh"
@@ -107,6 +111,7 @@ module wrc_window_loader #(
   reg [WRC_CW_LEN_W-1:0] length_reg;
   reg [WRC_STATE_W-1:0] state_reg;
   reg [WRC_TAG_W-1:0] tag_reg;
+  reg [WRC_TAKE_W-1:0] take_reg;
   reg [SET_W-1:0] set_reg;
   reg [15:0] history_reg;
   reg [WINDOW_W-1:0] window_reg;
@@ -337,6 +342,7 @@ module wrc_window_loader #(
       length_reg <= {WRC_CW_LEN_W{1'b0}};
       state_reg <= {WRC_STATE_W{1'b0}};
       tag_reg <= {WRC_TAG_W{1'b0}};
+      take_reg <= {WRC_TAKE_W{1'b0}};
       set_reg <= {SET_W{1'b0}};
       history_reg <= 16'd0;
       slot_valid_reg <= {SLOTS{1'b0}};
@@ -358,6 +364,7 @@ module wrc_window_loader #(
         length_reg <= sector_length;
         state_reg <= in_desc_reg[WRC_DESC_STATE_LSB+:WRC_STATE_W];
         tag_reg <= word_tag;
+        take_reg <= sector_take;
         set_reg <= alloc_set;
       end
       if (in_valid_reg & (word_index == HISTORY_WORD)) begin
@@ -397,6 +404,7 @@ module wrc_window_loader #(
       cmd_history <= 16'd0;
       cmd_set <= {SET_W{1'b0}};
       cmd_tag <= 8'd0;
+      cmd_take <= {WRC_TAKE_W{1'b0}};
       alloc_valid <= 1'b0;
       alloc_take <= {SET_W{1'b0}};
       alloc_zone <= 2'd0;
@@ -426,6 +434,7 @@ module wrc_window_loader #(
       cmd_history <= history_reg;
       cmd_set <= word_sos ? alloc_set : set_reg;
       cmd_tag <= word_sos ? word_tag : tag_reg;
+      cmd_take <= word_sos ? sector_take : take_reg;
       alloc_valid <= alloc_cmd;
       alloc_take <= alloc_set;
       alloc_zone <= in_sb_reg[WRC_SB_ZONE_LSB+:WRC_ZONE_W];

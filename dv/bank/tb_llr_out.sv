@@ -13,6 +13,7 @@ module tb_llr_out;
   logic        s_last = 1'b0;
   logic        s_abort = 1'b0;
   logic [ 7:0] s_tag = '0;
+  logic [ 5:0] s_take = '0;
   logic        tvalid;
   logic        tready = 1'b0;
   logic [31:0] tdata;
@@ -20,6 +21,7 @@ module tb_llr_out;
   logic        tlast;
   logic [15:0] tuser;
   logic        evt_overflow;
+  logic [ 5:0] evt_overflow_take;
   logic        evt_drop;
   logic [ 7:0] evt_drop_tag;
 
@@ -36,6 +38,7 @@ module tb_llr_out;
       .s_beat_last      (s_last),
       .s_beat_abort     (s_abort),
       .s_beat_tag       (s_tag),
+      .s_beat_take      (s_take),
       .m_axis_llr_tvalid(tvalid),
       .m_axis_llr_tready(tready),
       .m_axis_llr_tdata (tdata),
@@ -43,6 +46,7 @@ module tb_llr_out;
       .m_axis_llr_tlast (tlast),
       .m_axis_llr_tuser (tuser),
       .evt_llr_overflow (evt_overflow),
+      .evt_llr_overflow_take(evt_overflow_take),
       .evt_llr_drop     (evt_drop),
       .evt_llr_drop_tag (evt_drop_tag)
   );
@@ -63,6 +67,7 @@ module tb_llr_out;
   int    expected_overflows = 0;
   int    seen_overflows = 0;
   int    expected_drops[$];
+  int    expected_takes[$];
   int    seen_drops = 0;
   int    truncated = 0;
   int    stalled_cycles = 0;
@@ -92,6 +97,7 @@ module tb_llr_out;
           end else begin
             admitted = 1'b0;
             expected_overflows++;
+            expected_takes.push_back(int'(s_take));
             expected_drops.push_back(int'(s_tag));
           end
         end else if (!admitted) begin
@@ -105,7 +111,10 @@ module tb_llr_out;
         end else if (!truncating && occupancy < Depth - 1) begin
           accept = 1'b1;
         end else begin
-          if (!truncating) expected_overflows++;
+          if (!truncating) begin
+            expected_overflows++;
+            expected_takes.push_back(int'(s_take));
+          end
           truncating = 1'b1;
         end
         if (accept) begin
@@ -142,7 +151,16 @@ module tb_llr_out;
       transfers++;
     end
     if (rst_n && tvalid && !tready) stalled_cycles++;
-    if (rst_n && evt_overflow) seen_overflows++;
+    // the event names the take of the packet that lost beats
+    if (rst_n && evt_overflow) begin
+      seen_overflows++;
+      if (expected_takes.size() == 0 || int'(evt_overflow_take) != expected_takes[0]) begin
+        $display("ERROR: overflow event for take %0d, expected %0d", evt_overflow_take,
+                 (expected_takes.size() == 0) ? -1 : expected_takes[0]);
+        errors++;
+      end
+      if (expected_takes.size() != 0) void'(expected_takes.pop_front());
+    end
     if (rst_n && evt_drop) begin
       seen_drops++;
       if (expected_drops.size() == 0 || int'(evt_drop_tag) != expected_drops[0]) begin
@@ -159,6 +177,7 @@ module tb_llr_out;
   always @(posedge clk) tready <= ($urandom_range(0, 99) < ready_percent);
 
   task automatic send_codeword(input int tag, input int beats, input int gap_percent);
+    logic [5:0] take = 6'($urandom);
     for (int k = 0; k < beats; k++) begin
       while ($urandom_range(
           0, 99
@@ -170,6 +189,7 @@ module tb_llr_out;
       s_first <= (k == 0);
       s_last  <= (k == beats - 1);
       s_tag   <= 8'(tag);
+      s_take  <= take;
       s_abort <= ($urandom_range(0, 3) == 0);
       s_erase <= ($urandom_range(0, 7) == 0) ? 4'($urandom_range(1, 15)) : 4'h0;
       s_keep  <= (k == beats - 1) ? 4'((1 << $urandom_range(1, 4)) - 1) : 4'hf;

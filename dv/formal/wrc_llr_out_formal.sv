@@ -8,6 +8,7 @@ module wrc_llr_out_formal (
     input logic        s_beat_last,
     input logic        s_beat_abort,
     input logic [ 7:0] s_beat_tag,
+    input logic [ 5:0] s_beat_take,
     input logic        m_axis_llr_tready,
     input logic        track_pick
 );
@@ -31,7 +32,7 @@ module wrc_llr_out_formal (
   logic [15:0] tuser;
   logic        overflow_event;
   logic        drop_event;
-  logic [ 7:0] overflow_tag;
+  logic [ 5:0] overflow_take;
   logic [ 7:0] drop_tag;
 
   wrc_llr_out #(
@@ -47,6 +48,7 @@ module wrc_llr_out_formal (
       .s_beat_last         (s_beat_last),
       .s_beat_abort        (s_beat_abort),
       .s_beat_tag          (s_beat_tag),
+      .s_beat_take         (s_beat_take),
       .m_axis_llr_tvalid   (tvalid),
       .m_axis_llr_tready   (m_axis_llr_tready),
       .m_axis_llr_tdata    (tdata),
@@ -54,7 +56,7 @@ module wrc_llr_out_formal (
       .m_axis_llr_tlast    (tlast),
       .m_axis_llr_tuser    (tuser),
       .evt_llr_overflow    (overflow_event),
-      .evt_llr_overflow_tag(overflow_tag),
+      .evt_llr_overflow_take(overflow_take),
       .evt_llr_drop        (drop_event),
       .evt_llr_drop_tag    (drop_tag)
   );

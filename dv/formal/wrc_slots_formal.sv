@@ -9,7 +9,7 @@ module wrc_slots_formal (
     input logic        snap_ok,
     input logic [ 3:0] snap_set,
     input logic        overflow_valid,
-    input logic [ 7:0] overflow_tag,
+    input logic [ 5:0] overflow_take,
     input logic        s_axis_ext_tvalid,
     input logic [31:0] s_axis_ext_tdata,
     input logic        s_axis_ext_tlast,
@@ -47,6 +47,18 @@ module wrc_slots_formal (
   logic [11:0] slot_start;
   logic [11:0] slot_set;
   logic [ 1:0] write_slot;
+  logic [ 2:0] slot_superseded;
+
+  // the slot table sees a sector start a cycle after its framer word
+  logic        take_valid = 1'b0;
+  logic [ 7:0] take_tag = '0;
+  logic [15:0] take_length = '0;
+
+  always_ff @(posedge clk) begin
+    take_valid  <= sos_valid;
+    take_tag    <= sos_tag;
+    take_length <= sos_length;
+  end
   logic        replay_start;
   logic [ 1:0] replay_slot;
   logic [ 7:0] replay_tag;
@@ -54,13 +66,16 @@ module wrc_slots_formal (
   wrc_sample_buffer_slots u_slots (
       .clk               (clk),
       .rst_n             (rst_n),
-      .sos_valid         (sos_valid),
-      .sos_tag           (sos_tag),
-      .sos_length        (sos_length),
+      .sos_valid         (take_valid),
+      .sos_tag           (take_tag),
+      .sos_length        (take_length),
       .sos_start         (4'd0),
       .eos_valid         (eos_valid),
       .eos_abort         (eos_abort),
       .write_slot        (write_slot),
+      .write_count       (),
+      .ahead_valid       (sos_valid),
+      .ahead_tag         (sos_tag),
       .snap_valid        (snap_valid),
       .snap_ok           (snap_ok),
       .snap_set          (snap_set),
@@ -68,7 +83,8 @@ module wrc_slots_formal (
       .pin_set           (),
       .unpin_mask        (),
       .overflow_valid    (overflow_valid),
-      .overflow_tag      (overflow_tag),
+      .overflow_slot     (overflow_take[1:0]),
+      .overflow_count    (overflow_take[5:2]),
       .lookup_valid      (lookup_valid),
       .lookup_tag        (lookup_tag),
       .lookup_hit        (lookup_hit),
@@ -86,6 +102,7 @@ module wrc_slots_formal (
       .slot_length       (slot_length),
       .slot_start        (slot_start),
       .slot_set          (slot_set),
+      .slot_superseded   (slot_superseded),
       .evt_slot_lost     (),
       .evt_not_replayable()
   );
@@ -110,6 +127,7 @@ module wrc_slots_formal (
       .unlock_valid      (unlock_valid),
       .slot_state        (slot_state),
       .slot_length       (slot_length),
+      .slot_superseded   (slot_superseded),
       .replay_start      (replay_start),
       .replay_slot       (replay_slot),
       .replay_tag        (replay_tag),
@@ -149,13 +167,14 @@ module wrc_slots_formal (
 
   always_comb begin
     if (rst_n) begin
-      a_sector_not_held : assert (!sos_valid || !held[write_slot]);
-      a_sector_not_loading : assert (!sos_valid || !loading || write_slot != replay_slot);
+      a_sector_not_held : assert (!take_valid || !held[write_slot]);
+      a_sector_not_loading : assert (!take_valid || !loading || write_slot != replay_slot);
       a_slot_exists : assert (write_slot != 2'd3);
       a_reserve_live : assert (!reserve || state_of(lookup_slot) inside {STATE_WRITING, STATE_READY});
       a_reserve_tag : assert (!reserve || tag_of(lookup_slot) == lookup_tag);
       a_lock_ready : assert (!lock_valid || state_of(lock_slot) == STATE_READY);
       a_lock_tag : assert (!lock_valid || tag_of(lock_slot) == lookup_tag);
+      a_lock_not_superseded : assert (!lock_valid || !slot_superseded[lock_slot]);
       a_lock_one : assert (!lock_valid || slot_locked == 3'b000 || unlock_valid);
       a_loading_locked : assert (!loading || slot_locked[replay_slot] || replay_end);
       a_locked_one : assert ((slot_locked & (slot_locked - 3'd1)) == 3'd0);

@@ -91,7 +91,7 @@ module tb_noise_stats;
       .pin_set           (),
       .unpin_mask        (),
       .overflow_valid    (1'b0),
-      .overflow_tag      (8'd0),
+      .overflow_take     (6'd0),
       .lookup_valid      (1'b0),
       .lookup_tag        (8'd0),
       .lookup_hit        (),
@@ -109,6 +109,7 @@ module tb_noise_stats;
       .slot_length       (),
       .slot_start        (),
       .slot_set          (),
+      .slot_superseded   (),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_word           (rd_word),
@@ -122,6 +123,7 @@ module tb_noise_stats;
       .rb_data_valid     (rb_data_valid),
       .rb_data           (rb_data),
       .wr_slot           (wr_slot),
+      .wr_take           (),
       .evt_slot_lost     (),
       .evt_not_replayable()
   );

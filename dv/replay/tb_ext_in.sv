@@ -67,6 +67,7 @@ module tb_ext_in;
       .unlock_valid      (unlock_valid),
       .slot_state        (slot_state),
       .slot_length       (slot_length),
+      .slot_superseded   (slot_superseded),
       .replay_start      (replay_start),
       .replay_slot       (replay_slot),
       .replay_tag        (replay_tag),
@@ -94,6 +95,7 @@ module tb_ext_in;
   logic       s_reserved[3];
   logic       s_locked[3];
   logic       refuse_now = 1'b0;
+  logic [2:0] slot_superseded = '0;
 
   assign slot_state = {s_state[2], s_state[1], s_state[0]};
   assign slot_length = {16'(s_length[2]), 16'(s_length[1]), 16'(s_length[0])};
@@ -115,6 +117,7 @@ module tb_ext_in;
   int replays = 0;
   int drops = 0;
   int lengths = 0;
+  int supersedes = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -133,7 +136,7 @@ module tb_ext_in;
       if (unlock_valid) for (int slot = 0; slot < 3; slot++) s_locked[slot] <= 1'b0;
       if (lock_valid) begin
         checks++;
-        if (!s_reserved[lock_slot] || s_state[lock_slot] != READY)
+        if (!s_reserved[lock_slot] || s_state[lock_slot] != READY || slot_superseded[lock_slot])
           fail($sformatf("lock of slot %0d that is not reserved and ready", lock_slot));
         s_locked[lock_slot] <= 1'b1;
         s_reserved[lock_slot] <= 1'b0;
@@ -343,6 +346,24 @@ module tb_ext_in;
         join_none
         if (final_state == LOST) kind = 2;
       end
+      // a new sector of the tag supersedes the ready slot in the packet's first cycle after the lookup
+      if (kind == 1 && s_state[slot] == READY && $urandom_range(0, 4) == 0) begin
+        automatic int target = slot;
+        kind = 2;
+        supersedes++;
+        fork
+          begin
+            forever begin
+              @(posedge clk);
+              if (lookup_valid && lookup_hit && !lookup_refused && lookup_slot == 2'(target)) break;
+            end
+            slot_superseded[target] <= 1'b1;
+            @(posedge clk);
+            slot_superseded[target] <= 1'b0;
+            s_state[target] = LOST;
+          end
+        join_none
+      end
       expected_beats = (slot >= 0) ? (s_length[slot] + 3) / 4 : 0;
       case ($urandom_range(0, 3))
         0: beats = $urandom_range(1, expected_beats + 1);
@@ -382,11 +403,12 @@ module tb_ext_in;
     end
     while (expected.size() > 0 || expected_drops.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (replays < 20 || drops < 20 || lengths < 5 || checks < 1000)
-      fail($sformatf("too little covered: %0d replays, %0d drops, %0d checks", replays, drops, checks));
+    if (replays < 20 || drops < 20 || lengths < 5 || supersedes < 5 || checks < 1000)
+      fail($sformatf("too little covered: %0d replays, %0d drops, %0d superseded, %0d checks", replays, drops,
+                     supersedes, checks));
     if (errors == 0)
-      $display("PASS tb_ext_in: %0d replays (%0d with a length error), %0d drops, %0d checks", replays,
-               lengths, drops, checks);
+      $display("PASS tb_ext_in: %0d replays (%0d with a length error), %0d drops (%0d superseded at the start), %0d checks",
+               replays, lengths, drops, supersedes, checks);
     else $display("FAIL tb_ext_in: %0d errors", errors);
     $finish;
   end

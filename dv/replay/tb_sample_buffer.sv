@@ -25,7 +25,7 @@ module tb_sample_buffer;
   logic [  3:0] pin_set;
   logic [ 15:0] unpin_mask;
   logic         overflow_valid = 1'b0;
-  logic [  7:0] overflow_tag = '0;
+  logic [  5:0] overflow_take = '0;
   logic         lookup_valid = 1'b0;
   logic [  7:0] lookup_tag = '0;
   logic         lookup_hit;
@@ -43,6 +43,7 @@ module tb_sample_buffer;
   logic [ 47:0] slot_length;
   logic [ 11:0] slot_start;
   logic [ 11:0] slot_set;
+  logic [  2:0] slot_superseded;
   logic [  1:0] rd_valid;
   logic [  3:0] rd_slot;
   logic [ 21:0] rd_word;
@@ -64,6 +65,7 @@ module tb_sample_buffer;
   logic         rb_data_valid;
   logic [255:0] rb_data;
   logic [  1:0] wr_slot;
+  logic [  5:0] wr_take;
   logic         evt_slot_lost;
   logic [  1:0] evt_not_replayable;
 
@@ -81,7 +83,7 @@ module tb_sample_buffer;
       .pin_set           (pin_set),
       .unpin_mask        (unpin_mask),
       .overflow_valid    (overflow_valid),
-      .overflow_tag      (overflow_tag),
+      .overflow_take     (overflow_take),
       .lookup_valid      (lookup_valid),
       .lookup_tag        (lookup_tag),
       .lookup_hit        (lookup_hit),
@@ -99,6 +101,7 @@ module tb_sample_buffer;
       .slot_length       (slot_length),
       .slot_start        (slot_start),
       .slot_set          (slot_set),
+      .slot_superseded   (slot_superseded),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_word           (rd_word),
@@ -112,6 +115,7 @@ module tb_sample_buffer;
       .rb_data_valid     (rb_data_valid),
       .rb_data           (rb_data),
       .wr_slot           (wr_slot),
+      .wr_take           (wr_take),
       .evt_slot_lost     (evt_slot_lost),
       .evt_not_replayable(evt_not_replayable)
   );
@@ -122,6 +126,8 @@ module tb_sample_buffer;
   logic       m_reserved[SLOTS];
   int         m_order[SLOTS];  // allocation sequence, -1 while free
   int         m_sequence;
+  int         recent_takes[$];  // slot + 4 * sequence of the last takes
+  int         overflow_sequence = -1;
   logic [7:0] m_tag[SLOTS];
   int         m_length[SLOTS];
   logic [3:0] m_start[SLOTS];
@@ -134,6 +140,9 @@ module tb_sample_buffer;
   int         checks = 0;
   int         sectors_done = 0;
   int         reads_done = 0;
+  int         same_cycle_lookups = 0;
+  int         same_cycle_overflows = 0;
+  int         overflows_ignored = 0;
 
   function automatic logic live(input int slot);
     return (m_state[slot] == WRITING) || (m_state[slot] == READY);
@@ -207,6 +216,7 @@ module tb_sample_buffer;
       end
       m_sequence = 0;
       m_write_slot = 0;
+      recent_takes.delete();
       expected_pin_now = 1'b0;
       expected_pin_next = 1'b0;
     end else begin
@@ -227,7 +237,9 @@ module tb_sample_buffer;
         hit = -1;
         for (int slot = 0; slot < SLOTS; slot++) if (live(slot) && m_tag[slot] == lookup_tag) hit = slot;
         chosen = (in_valid && in_word.sos) ? choose_slot() : -1;
-        refused = (hit >= 0) && (chosen >= 0) && (chosen == hit || in_word.tag == lookup_tag);
+        // the sector start wins, also over a lookup that finds no slot
+        refused = (chosen >= 0) && ((hit >= 0 && chosen == hit) || in_word.tag == lookup_tag);
+        if (chosen >= 0 && in_word.tag == lookup_tag) same_cycle_lookups++;
         checks++;
         if (lookup_hit !== (hit >= 0) || (hit >= 0 && lookup_slot !== 2'(hit)) ||
             lookup_refused !== refused)
@@ -242,9 +254,21 @@ module tb_sample_buffer;
         chosen = choose_slot();
         if (chosen < 0) fail("no slot for a new sector");
         else begin
+          automatic logic [2:0] superseded = 3'b000;
           expected_lost += 0;
           for (int slot = 0; slot < SLOTS; slot++)
-            if (slot != chosen && live(slot) && m_tag[slot] == in_word.tag) m_state[slot] = LOST;
+            if (slot != chosen && live(slot) && m_tag[slot] == in_word.tag) begin
+              m_state[slot] = LOST;
+              superseded[slot] = 1'b1;
+            end
+          checks++;
+          if (slot_superseded !== superseded)
+            fail($sformatf("superseded slots %b, expected %b", slot_superseded, superseded));
+          if (wr_take !== {4'(m_sequence), 2'(chosen)})
+            fail($sformatf("take %h of the new sector, expected slot %0d sequence %0d", wr_take, chosen,
+                           m_sequence));
+          recent_takes.push_back(chosen + 4 * m_sequence);
+          if (recent_takes.size() > 8) void'(recent_takes.pop_front());
           if (m_state[chosen] == READY) expected_lost = 1;
           if (was_pinned[chosen]) expected_unpin[m_set[chosen]] = 1'b1;
           m_state[chosen] = WRITING;
@@ -258,6 +282,8 @@ module tb_sample_buffer;
           m_last_word[chosen] = 0;
         end
       end
+      if (!(in_valid && in_word.sos) && slot_superseded !== 3'b000)
+        fail($sformatf("superseded slots %b without a sector start", slot_superseded));
       if (in_valid) begin
         m_words[m_write_slot][in_word.index/8][(in_word.index%8)*32+:32] = in_word.data;
         m_last_word[m_write_slot] = in_word.index / 8;
@@ -272,8 +298,12 @@ module tb_sample_buffer;
       end
       if (in_valid && in_word.eos && m_state[m_write_slot] == WRITING)
         m_state[m_write_slot] = (in_word.abort || !m_has_set[m_write_slot]) ? LOST : READY;
-      if (overflow_valid)
-        for (int slot = 0; slot < SLOTS; slot++) if (live(slot) && m_tag[slot] == overflow_tag) m_state[slot] = LOST;
+      // an overflow hits the slot only while it holds the sector of that take
+      if (overflow_valid) begin
+        automatic int slot = int'(overflow_take[1:0]);
+        if (slot < SLOTS && live(slot) && m_order[slot] == overflow_sequence) m_state[slot] = LOST;
+        else if (slot < SLOTS && live(slot)) overflows_ignored++;
+      end
       if (reserve_clear) for (int slot = 0; slot < SLOTS; slot++) m_reserved[slot] = 1'b0;
       if (unlock_valid) for (int slot = 0; slot < SLOTS; slot++) m_locked[slot] = 1'b0;
       if (lock_valid) begin
@@ -411,12 +441,17 @@ module tb_sample_buffer;
     end
   endtask
 
+  task automatic name_take(input int take);
+    overflow_take <= {4'(take / 4), 2'(take % 4)};
+    overflow_sequence <= take / 4;
+  endtask
+
   // requests from a replay, following the extrinsic input's protocol
   task automatic replay_traffic();
     forever begin
       int pick;
       repeat ($urandom_range(5, 60)) @(posedge clk);
-      case ($urandom_range(0, 4))
+      case ($urandom_range(0, 5))
         0, 1: begin
           if (!(m_reserved[0] || m_reserved[1] || m_reserved[2])) begin
             lookup_tag <= (recent_tags.size() > 0 && $urandom_range(0, 3) != 0) ?
@@ -429,9 +464,12 @@ module tb_sample_buffer;
         2: begin
           pick = -1;
           for (int slot = 0; slot < SLOTS; slot++) if (m_reserved[slot]) pick = slot;
-          if (pick >= 0 && !(m_locked[0] || m_locked[1] || m_locked[2]) && m_state[pick] == READY) begin
-            lock_slot <= 2'(pick);
-            lock_valid <= 1'b1;
+          // like the extrinsic input, no lock of a slot that a sector start supersedes in the cycle
+          @(negedge clk);
+          if (pick >= 0 && !(m_locked[0] || m_locked[1] || m_locked[2]) && m_state[pick] == READY &&
+              !slot_superseded[pick]) begin
+            lock_slot = 2'(pick);
+            lock_valid = 1'b1;
             @(posedge clk);
             lock_valid <= 1'b0;
           end else if (pick >= 0 && m_state[pick] == LOST) begin
@@ -447,11 +485,46 @@ module tb_sample_buffer;
             unlock_valid <= 1'b0;
           end
         end
-        default: begin
-          if ($urandom_range(0, 3) == 0 && recent_tags.size() > 0) begin
-            overflow_tag <= recent_tags[$urandom_range(0, recent_tags.size() - 1)];
+        4: begin
+          if ($urandom_range(0, 3) == 0 && recent_takes.size() > 0) begin
+            name_take(recent_takes[$urandom_range(0, recent_takes.size() - 1)]);
             overflow_valid <= 1'b1;
             @(posedge clk);
+            overflow_valid <= 1'b0;
+          end
+        end
+        default: begin
+          // requests in the cycle in which the next sector takes its slot
+          logic [7:0] sector_tag;
+          int timeout = 400;
+          do begin
+            @(negedge clk);
+            timeout--;
+          end while (!(fr_valid && fr_sb[0]) && timeout > 0);
+          if (timeout > 0) begin
+            sector_tag = fr_sb[21:14];
+            @(posedge clk);
+            if ($urandom_range(0, 1) == 0 && !(m_reserved[0] || m_reserved[1] || m_reserved[2])) begin
+              lookup_tag <= ($urandom_range(0, 2) != 0 || recent_tags.size() == 0) ? sector_tag :
+                  recent_tags[$urandom_range(0, recent_tags.size() - 1)];
+              lookup_valid <= 1'b1;
+            end
+            if (recent_takes.size() > 0) begin
+              // mostly the take that the coming sector replaces, or the newest one
+              int pick = recent_takes[$urandom_range(0, recent_takes.size() - 1)];
+              int which = choose_slot();
+              if ($urandom_range(0, 1) == 0 && which >= 0) begin
+                for (int n = 0; n < recent_takes.size(); n++)
+                  if (recent_takes[n] % 4 == which) pick = recent_takes[n];
+              end else if ($urandom_range(0, 1) == 0) begin
+                pick = recent_takes[recent_takes.size() - 1];
+              end
+              name_take(pick);
+              overflow_valid <= 1'b1;
+              same_cycle_overflows++;
+            end
+            @(posedge clk);
+            lookup_valid <= 1'b0;
             overflow_valid <= 1'b0;
           end
         end
@@ -495,7 +568,10 @@ module tb_sample_buffer;
     end
     repeat (20) @(posedge clk);
     if (checks < 1000 || reads_done < 100) fail($sformatf("too few checks (%0d) or reads (%0d)", checks, reads_done));
-    if (errors == 0) $display("PASS tb_sample_buffer: %0d sectors, %0d reads, %0d checks", sectors_done, reads_done, checks);
+    if (same_cycle_lookups < 3 || same_cycle_overflows < 5 || overflows_ignored < 3)
+      fail($sformatf("too few requests met a sector start: %0d lookups, %0d overflows, %0d overflows of a later take",
+                     same_cycle_lookups, same_cycle_overflows, overflows_ignored));
+    if (errors == 0) $display("PASS tb_sample_buffer: %0d sectors, %0d reads, %0d same-cycle lookups, %0d same-cycle overflows, %0d overflows of a replaced take, %0d checks", sectors_done, reads_done, same_cycle_lookups, same_cycle_overflows, overflows_ignored, checks);
     else $display("FAIL tb_sample_buffer: %0d errors", errors);
     $finish;
   end

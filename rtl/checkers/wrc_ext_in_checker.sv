@@ -9,6 +9,7 @@ module wrc_ext_in_checker (
     input logic [10:0] entries,
     input logic        loading,
     input logic        start,
+    input logic        superseded,
     input logic        replay_end
 );
 
@@ -36,6 +37,10 @@ module wrc_ext_in_checker (
       loading && !start && $past(loading) |-> entries >= $past(entries))
   else $error("wrc_ext_in: prior entries went back during a replay");
 
+  a_start_not_superseded :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !superseded)
+  else $error("wrc_ext_in: replay started on a slot that a new sector supersedes");
+
   a_one_replay :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !loading)
   else $error("wrc_ext_in: replay started while another loads");
@@ -57,5 +62,6 @@ bind wrc_ext_in wrc_ext_in_checker u_wrc_ext_in_checker (
     .entries   (entries_reg),
     .loading   (loading_reg),
     .start     (start_now),
+    .superseded(named_superseded),
     .replay_end(replay_end)
 );

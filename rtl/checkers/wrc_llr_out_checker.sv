@@ -9,8 +9,10 @@ module wrc_llr_out_checker (
     input logic [ 3:0] s_beat_keep,
     input logic        s_beat_abort,
     input logic [ 7:0] s_beat_tag,
+    input logic [ 5:0] s_beat_take,
     input logic        truncated,
     input logic        evt_overflow,
+    input logic [ 5:0] evt_overflow_take,
     input logic        evt_drop,
     input logic        admitted,
     input logic        push,
@@ -134,6 +136,27 @@ module wrc_llr_out_checker (
       s_beat_valid && s_beat_first && !push |=> evt_drop && evt_overflow)
   else $error("wrc_llr_out: codeword dropped without a drop event");
 
+  // the slot table attributes the event by the take, so every beat of a packet carries the first one's
+  logic [5:0] first_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_take <= '0;
+    end else if (s_beat_valid && s_beat_first) begin
+      first_take <= s_beat_take;
+    end
+  end
+
+  a_take_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_beat_valid && !s_beat_first && admitted |-> s_beat_take == first_take)
+  else $error("wrc_llr_out: take of the packet changed from %0d to %0d", first_take, s_beat_take);
+
+  a_overflow_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_overflow |-> evt_overflow_take == $past(s_beat_take))
+  else $error("wrc_llr_out: overflow event with take %0d, not that of its packet", evt_overflow_take);
+
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_beat_valid && !s_beat_last && !push && (s_beat_first || admitted) && !truncated |->
@@ -153,8 +176,10 @@ bind wrc_llr_out wrc_llr_out_checker u_wrc_llr_out_checker (
     .s_beat_keep (s_beat_keep),
     .s_beat_abort(s_beat_abort),
     .s_beat_tag  (s_beat_tag),
+    .s_beat_take (s_beat_take),
     .truncated   (truncate_reg),
     .evt_overflow(evt_llr_overflow),
+    .evt_overflow_take(evt_llr_overflow_take),
     .evt_drop    (evt_llr_drop),
     .admitted    (open_reg),
     .push        (push),
