@@ -381,7 +381,7 @@ numbers below are those of the current RTL.
    * - M09
      - llr_out
      - control
-     - ``wrc_llr_out.v:70``
+     - ``wrc_llr_out.v:71``
      - ``assign room_data  = (count < DATA_FULL_LEVEL);``
      - ``assign room_data  = (count <= DATA_FULL_LEVEL);``
      - ``test-bank_llr_out``
@@ -389,7 +389,7 @@ numbers below are those of the current RTL.
    * - M10
      - llr_out
      - data
-     - ``wrc_llr_out.v:75``
+     - ``wrc_llr_out.v:76``
      - ``push = 1'b0;``
      - ``push = 1'b1;``
      - ``test-bank_llr_out``
@@ -405,7 +405,7 @@ numbers below are those of the current RTL.
    * - M12
      - detector
      - control
-     - ``wrc_window_loader.v:271``
+     - ``wrc_window_loader.v:276``
      - ``if (slot_valid_next[slot] & sector_keep) begin``
      - ``if (slot_valid_next[slot] | sector_keep) begin``
      - ``test-det_bank_stream``
@@ -597,7 +597,7 @@ numbers below are those of the current RTL.
    * - M61
      - sample_buffer
      - control
-     - ``wrc_sample_buffer.v:258``
+     - ``wrc_sample_buffer.v:269``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_sample_buffer``
@@ -605,7 +605,7 @@ numbers below are those of the current RTL.
    * - M62
      - sample_buffer
      - control
-     - ``wrc_sample_buffer_slots.v:111``
+     - ``wrc_sample_buffer_slots.v:126``
      - ``if (!held[candidate] & (state_reg[candidate] != STATE_FREE) &``
      - ``if (!held[candidate] & (state_reg[candidate] == STATE_FREE) &``
      - ``test-unit_sample_buffer``
@@ -613,7 +613,7 @@ numbers below are those of the current RTL.
    * - M63
      - sample_buffer
      - data
-     - ``wrc_sample_buffer_slots.v:200``
+     - ``wrc_sample_buffer_slots.v:215``
      - ``reserved_next[lookup_slot] = 1'b1;``
      - ``reserved_next[lookup_slot] = 1'b0;``
      - ``test-unit_sample_buffer``
@@ -621,7 +621,7 @@ numbers below are those of the current RTL.
    * - M64
      - sample_buffer
      - data
-     - ``wrc_sample_buffer.v:197``
+     - ``wrc_sample_buffer.v:208``
      - ``write_data_reg <= {LINE_W{1'b0}};``
      - ``write_data_reg <= {LINE_W{1'b1}};``
      - ``test-unit_sample_buffer``
@@ -629,7 +629,7 @@ numbers below are those of the current RTL.
    * - M65
      - ext_in
      - control
-     - ``wrc_ext_in.v:198``
+     - ``wrc_ext_in.v:202``
      - ``ready_next = 1'b1;``
      - ``ready_next = 1'b0;``
      - ``test-unit_ext_in``
@@ -637,7 +637,7 @@ numbers below are those of the current RTL.
    * - M66
      - ext_in
      - control
-     - ``wrc_ext_in.v:192``
+     - ``wrc_ext_in.v:196``
      - ``if (!lookup_refused) begin``
      - ``if (lookup_refused) begin``
      - ``test-unit_ext_in``
@@ -645,7 +645,7 @@ numbers below are those of the current RTL.
    * - M67
      - ext_in
      - data
-     - ``wrc_ext_in.v:213``
+     - ``wrc_ext_in.v:218``
      - ``length_error_next = 1'b0;``
      - ``length_error_next = 1'b1;``
      - ``test-unit_ext_in``
@@ -653,7 +653,7 @@ numbers below are those of the current RTL.
    * - M68
      - ext_in
      - data
-     - ``wrc_ext_in.v:209``
+     - ``wrc_ext_in.v:214``
      - ``beat_next = {BEAT_W{1'b0}};``
      - ``beat_next = {BEAT_W{1'b1}};``
      - ``test-unit_ext_in``
