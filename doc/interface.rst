@@ -312,7 +312,7 @@ follows.
    * - requests
      - outcome
    * - a new sector takes a slot in the cycle in which a waiting packet's
-       lookup names the same slot
+       lookup names the same slot or looks up the new sector's tag
      - the sector takes the slot. The lookup is repeated in the next cycle
        against the new contents, so the packet reserves the new sector's slot
        if it has the same tag and is dropped otherwise
@@ -320,7 +320,7 @@ follows.
      - the packet reserves the slot and waits for the end of the sector, then
        replays it or is dropped as the sector ends ready or not replayable
    * - a packet names a ready slot that a new sector of the same tag makes not
-       replayable while the packet waits
+       replayable while the packet waits, up to the cycle in which it starts
      - the packet is dropped when it starts
    * - a packet names the slot of the replay that is loading
      - the slot is both locked and reserved, and the packet replays it after

@@ -1352,13 +1352,15 @@ and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
          loading replay, and always finds a slot.
        * A lookup reserves only a slot that is writing or ready and holds the
          packet's tag.
-       * A lock takes only a ready slot with the packet's tag.
+       * A lock takes only a ready slot with the packet's tag, and never a
+         slot that a sector start in the same cycle makes not replayable.
        * At most one slot locked, one reserved and two held.
      - ``abc pdr``, unbounded
      - 4 to 8 s
      - ``wrc_sample_buffer_checker``: ``a_sector_not_held``,
        ``a_reserve_live``, ``a_lock_tag``, ``a_lock_ready``,
-       ``a_one_locked``, ``a_one_reserved``, ``a_two_held``
+       ``a_one_locked``, ``a_one_reserved``, ``a_two_held``, and
+       ``a_lock_not_superseded`` of ``wrc_sample_buffer_slots_checker``
    * - ``dispatch``
      - ``wrc_scheduler`` and ``wrc_detector_bank_replay`` (4 engines) with
        the engine state free

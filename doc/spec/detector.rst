@@ -35,6 +35,11 @@ Ports
      - in
      - 1, 32, 22, 36
      - framer stream
+   * - ``sector_take``
+     - in
+     - 6
+     - slot (bits 1:0) and take count (bits 5:2) that the sample buffer gives
+       the sector, a cycle after its SOS word on ``fr_*``
    * - ``zone_np_p1``, ``zone_np_p2``
      - in
      - 320 each
@@ -104,10 +109,11 @@ Ports
      - out
      - 11, 1, 6, 192
      - first ring entry still needed, and reads of the prior ring
-   * - ``evt_llr_overflow``, ``evt_llr_overflow_tag``
+   * - ``evt_llr_overflow``, ``evt_llr_overflow_take``
      - out
-     - 1, 8
-     - a codeword lost beats in the line FIFO, with its tag
+     - 1, 6
+     - a codeword lost beats in the line FIFO or was dropped whole, with the
+       ``sector_take`` of its sector
    * - ``evt_replay_done``
      - out
      - 1
@@ -550,6 +556,12 @@ next one.
 * The closing beat of a codeword whose first beat was written is always
   written, because a data beat keeps one entry free. It carries ``tlast`` and,
   if any beat was dropped, the overflow flag.
+
+The window loader keeps ``sector_take`` from the sector's SOS word and passes
+it with the tag of every line window through the reassembler's order queue,
+so each line beat reaches the FIFO with the take of its sector, and
+``evt_llr_overflow_take`` names the sector whose codeword lost beats or was
+dropped. The sample buffer marks that slot (Sample buffer, Slot table).
 
 Every packet on ``m_axis_llr`` is therefore one codeword with one tag, and
 overflow is never silent: the packet is flagged or its tag is reported.

@@ -83,6 +83,10 @@ when a slot is taken before its words have been read.
      - out
      - 2
      - slot of the sector being written, valid from its SOS word
+   * - ``wr_take``
+     - out
+     - 6
+     - ``wr_slot`` in bits 1:0 and the slot's take count in bits 5:2
 
 Slot table
 ----------
@@ -116,14 +120,37 @@ Each slot keeps, in flops:
    * - ``set``, ``has_set``
      - 4, 1
      - the sector's table set in the detector bank
+   * - ``take``
+     - 4
+     - count of the take, from a counter that steps at every SOS word
 
 The rules of the interface specification (Sample buffer slots) decide the
 state. The SOS word of a sector takes a slot in the cycle in which it arrives
 and sets it to writing. The EOS word sets the slot to ready, or to not
-replayable when it carries ABORT or the sector had no table set. A line
-overflow or drop of the newest slot's tag makes that slot not replayable. A
-lookup of a tag compares the three tags in parallel, and only a slot in state
-writing or ready can match, so at most one does.
+replayable when it carries ABORT or the sector had no table set. A lookup of
+a tag compares the three tags in parallel, and only a slot in state writing
+or ready can match, so at most one does.
+
+A line overflow or drop makes the slot of the sector whose packet lost beats
+or was dropped whole not replayable. The detector bank carries the sector's
+``wr_take`` with its line packet and returns it with ``evt_llr_overflow``
+(Detector bank, Line FIFO and overflow). The event changes the slot it names
+only while the slot's take count is still the one in the event and no new
+sector takes the slot in the same cycle, so a later sector in the slot, a
+retry of the same tag included, is never hit. A line packet ends within 529
+cycles of its sector's last ``fr_*`` word (Detector bank, Latency), and
+codeword starts are at least 56 cycles apart, so at most 10 more sectors take
+a slot before the event, and the 4-bit count tells them apart.
+
+A sector start resolves before every other request of its cycle. The tag of
+an SOS word is compared with the three slot tags in the cycle before it
+reaches the slot table, while the word is on ``fr_*``, and the registered
+result marks the replayable slots of that tag that the new sector makes not
+replayable (``slot_superseded``). The extrinsic input drops a waiting packet
+whose slot is marked in the cycle in which it would lock the slot, and a
+lookup in that cycle is refused and repeated when the new sector takes the
+named slot or carries the looked-up tag. A line overflow event in that cycle
+never marks the slot being taken.
 
 Coefficient snapshot
 --------------------
@@ -153,4 +180,8 @@ reserved slot is writing, ready or not replayable, and a free slot holds no
 flag), that at most one slot is locked, at most one reserved and at most two
 held, that a new sector always finds a slot, that at most one replayable
 slot holds a tag, and that no read is granted
-in a write cycle.
+in a write cycle. For the sector start they assert that the tag compare made
+a cycle ahead equals the compare against the slot tags at the take, that a
+superseded slot is not replayable in the next cycle and is never locked. An
+overflow event makes the slot of its take not replayable and leaves the state
+of every other slot, a later take of the named slot included, unchanged.
