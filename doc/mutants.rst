@@ -381,7 +381,7 @@ numbers below are those of the current RTL.
    * - M09
      - llr_out
      - control
-     - ``wrc_llr_out.v:73``
+     - ``wrc_llr_out.v:71``
      - ``assign room_data  = (count < DATA_FULL_LEVEL);``
      - ``assign room_data  = (count <= DATA_FULL_LEVEL);``
      - ``test-bank_llr_out``
@@ -389,7 +389,7 @@ numbers below are those of the current RTL.
    * - M10
      - llr_out
      - data
-     - ``wrc_llr_out.v:78``
+     - ``wrc_llr_out.v:76``
      - ``push = 1'b0;``
      - ``push = 1'b1;``
      - ``test-bank_llr_out``

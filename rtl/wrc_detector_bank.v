@@ -72,7 +72,6 @@ module wrc_detector_bank (
     input  wire [191:0] ring_rd_data,
 
     output wire       evt_llr_overflow,
-    output wire [7:0] evt_llr_overflow_tag,
     output wire [5:0] evt_llr_overflow_take,
     output wire       evt_replay_done,
     output wire       evt_llr_drop,
@@ -485,7 +484,6 @@ module wrc_detector_bank (
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .evt_llr_overflow (evt_llr_overflow),
-      .evt_llr_overflow_tag(evt_llr_overflow_tag),
       .evt_llr_overflow_take(evt_llr_overflow_take),
       .evt_llr_drop     (evt_llr_drop),
       .evt_llr_drop_tag (evt_llr_drop_tag)

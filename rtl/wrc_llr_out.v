@@ -23,7 +23,6 @@ module wrc_llr_out #(
     output wire [15:0] m_axis_llr_tuser,
 
     output wire       evt_llr_overflow,
-    output wire [7:0] evt_llr_overflow_tag,
     output wire [5:0] evt_llr_overflow_take,
     output wire       evt_llr_drop,
     output wire [7:0] evt_llr_drop_tag
@@ -57,7 +56,6 @@ module wrc_llr_out #(
   reg                   drop_event_next;
   reg  [ WRC_TAG_W-1:0] drop_tag_reg;
   reg  [ WRC_TAG_W-1:0] drop_tag_next;
-  reg  [ WRC_TAG_W-1:0] overflow_tag_reg;
   reg  [WRC_TAKE_W-1:0] overflow_take_reg;
 
   reg                   push;
@@ -124,11 +122,9 @@ module wrc_llr_out #(
       overflow_event_reg <= 1'b0;
       drop_event_reg <= 1'b0;
       drop_tag_reg <= {WRC_TAG_W{1'b0}};
-      overflow_tag_reg <= {WRC_TAG_W{1'b0}};
       overflow_take_reg <= {WRC_TAKE_W{1'b0}};
     end else begin
       if (overflow_event_next) begin
-        overflow_tag_reg  <= s_beat_tag;
         overflow_take_reg <= s_beat_take;
       end
       truncate_reg <= truncate_next;
@@ -184,7 +180,6 @@ module wrc_llr_out #(
   assign m_axis_llr_tuser[WRC_TUSER_W-1] = 1'b0;
 
   assign evt_llr_overflow = overflow_event_reg;
-  assign evt_llr_overflow_tag = overflow_tag_reg;
   assign evt_llr_overflow_take = overflow_take_reg;
   assign evt_llr_drop = drop_event_reg;
   assign evt_llr_drop_tag = drop_tag_reg;

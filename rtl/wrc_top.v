@@ -139,7 +139,6 @@ module wrc_top (
     wire evt_replay_done;
     wire evt_slot_lost;
     wire [1:0] evt_not_replayable;
-    wire [7:0] evt_llr_overflow_tag;
     wire [5:0] evt_llr_overflow_take;
     wire evt_freq_sat;
     wire evt_llr_drop;
@@ -572,7 +571,6 @@ module wrc_top (
         .ring_rd_entry(ring_rd_entry),
         .ring_rd_data(ring_rd_data),
         .evt_llr_overflow(evt_llr_overflow),
-        .evt_llr_overflow_tag(evt_llr_overflow_tag),
         .evt_llr_overflow_take(evt_llr_overflow_take),
         .evt_replay_done(evt_replay_done),
         .evt_llr_drop(evt_llr_drop),
@@ -814,7 +812,6 @@ module wrc_top (
                          te_count,
                          evt_abort,
                          evt_abort_early,
-                         evt_llr_overflow_tag,
                          evt_sync_miss,
                          tr_index,
                          tr_mu};

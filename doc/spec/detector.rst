@@ -109,12 +109,11 @@ Ports
      - out
      - 11, 1, 6, 192
      - first ring entry still needed, and reads of the prior ring
-   * - ``evt_llr_overflow``, ``evt_llr_overflow_tag``,
-       ``evt_llr_overflow_take``
+   * - ``evt_llr_overflow``, ``evt_llr_overflow_take``
      - out
-     - 1, 8, 6
-     - a codeword lost beats in the line FIFO or was dropped whole, with its
-       tag and the ``sector_take`` of its sector
+     - 1, 6
+     - a codeword lost beats in the line FIFO or was dropped whole, with the
+       ``sector_take`` of its sector
    * - ``evt_replay_done``
      - out
      - 1

@@ -89,7 +89,6 @@ module tb_detector_bank;
       .ring_rd_en        (),
       .ring_rd_entry     (),
       .ring_rd_data      (192'd0),
-      .evt_llr_overflow_tag(),
       .evt_llr_overflow_take(),
       .evt_replay_done   (),
       .evt_llr_overflow  (evt_llr_overflow),

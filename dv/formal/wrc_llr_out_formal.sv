@@ -32,7 +32,6 @@ module wrc_llr_out_formal (
   logic [15:0] tuser;
   logic        overflow_event;
   logic        drop_event;
-  logic [ 7:0] overflow_tag;
   logic [ 5:0] overflow_take;
   logic [ 7:0] drop_tag;
 
@@ -57,7 +56,6 @@ module wrc_llr_out_formal (
       .m_axis_llr_tlast    (tlast),
       .m_axis_llr_tuser    (tuser),
       .evt_llr_overflow    (overflow_event),
-      .evt_llr_overflow_tag(overflow_tag),
       .evt_llr_overflow_take(overflow_take),
       .evt_llr_drop        (drop_event),
       .evt_llr_drop_tag    (drop_tag)
