@@ -137,10 +137,12 @@ or was dropped whole not replayable. The detector bank carries the sector's
 (Detector bank, Line FIFO and overflow). The event changes the slot it names
 only while the slot's take count is still the one in the event and no new
 sector takes the slot in the same cycle, so a later sector in the slot, a
-retry of the same tag included, is never hit. A line packet ends within 529
-cycles of its sector's last ``fr_*`` word (Detector bank, Latency), and
-codeword starts are at least 56 cycles apart, so at most 10 more sectors take
-a slot before the event, and the 4-bit count tells them apart.
+retry of the same tag included, is never hit. The last beat of a line packet
+reaches the line FIFO at most 529 cycles after the ``fr_*`` word of the
+codeword's last bit, plus any wait for the table port (Detector bank,
+Latency), and codeword starts are at least 56 cycles apart, so about 10 more
+sectors can take a slot before the event, well within the 16 that the 4-bit
+count tells apart.
 
 A sector start resolves before every other request of its cycle. The tag of
 an SOS word is compared with the three slot tags in the cycle before it
