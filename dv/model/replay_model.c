@@ -82,6 +82,16 @@ void wrc_rp_unlock(wrc_rp_table_t *table, int slot) {
   table->slot[slot].locked = 0;
 }
 
+void wrc_rp_cycle(wrc_rp_table_t *table, wrc_rp_cycle_t *cycle) {
+  cycle->take_slot = -1;
+  cycle->lookup_outcome = WRC_EXT_REPLAY;
+  cycle->lookup_slot = -1;
+  cycle->start_outcome = WRC_EXT_REPLAY;
+  if (cycle->take) cycle->take_slot = wrc_rp_sector_start(table, cycle->take_tag, cycle->take_sector);
+  if (cycle->lookup) cycle->lookup_outcome = wrc_rp_request(table, cycle->lookup_tag, &cycle->lookup_slot);
+  if (cycle->start) cycle->start_outcome = wrc_rp_lock(table, cycle->start_slot);
+}
+
 static uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ULL;
   x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;

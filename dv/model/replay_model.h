@@ -38,7 +38,7 @@ void wrc_rp_reset(wrc_rp_table_t *table);
 int wrc_rp_sector_start(wrc_rp_table_t *table, int tag, int sector);
 /* the sector's last word was written */
 void wrc_rp_sector_end(wrc_rp_table_t *table, int slot, int replayable);
-/* the sector's line packet lost beats or was dropped */
+/* the sector's line packet lost beats or was dropped: only the slot that still holds that sector changes */
 void wrc_rp_line_overflow(wrc_rp_table_t *table, int sector);
 /* lookup of a packet's first beat: reserves the slot of the tag, or tells why it is dropped */
 int wrc_rp_request(wrc_rp_table_t *table, int tag, int *slot);
@@ -46,6 +46,27 @@ int wrc_rp_request(wrc_rp_table_t *table, int tag, int *slot);
 int wrc_rp_lock(wrc_rp_table_t *table, int slot);
 /* the replay's last window has read its last pair */
 void wrc_rp_unlock(wrc_rp_table_t *table, int slot);
+/*
+ * The slot requests of one cycle, applied as the interface specification's
+ * Requests that meet orders them: the sector start first, so that a lookup or
+ * a packet start in the same cycle sees the slot it took and the slots it made
+ * not replayable, then the lookup, then the start.
+ */
+typedef struct {
+  int take;                 /* an SOS word takes a slot */
+  int take_tag;
+  int take_sector;
+  int lookup;               /* a waiting packet's lookup names a tag */
+  int lookup_tag;
+  int start;                /* the reserved packet's first beat is accepted */
+  int start_slot;
+  int take_slot;            /* results: slot taken, -1 when every slot is held */
+  int lookup_outcome;
+  int lookup_slot;
+  int start_outcome;
+} wrc_rp_cycle_t;
+
+void wrc_rp_cycle(wrc_rp_table_t *table, wrc_rp_cycle_t *cycle);
 /* age of slot s as RP_SLOTS shows it, 0 for the slot taken last */
 int wrc_rp_age(const wrc_rp_table_t *table, int slot);
 const char *wrc_rp_state_name(int state);

@@ -70,6 +70,112 @@ static void slot_rules(void) {
   expect_states(&t, WRC_SLOT_READY, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_UNREPLAYABLE, "line overflow");
 }
 
+/* three ready slots holding tags 16, 17 and 18, slot 0 the oldest */
+static void three_ready(wrc_rp_table_t *t) {
+  wrc_rp_reset(t);
+  for (int s = 0; s < 3; s++) {
+    wrc_rp_sector_start(t, 16 + s, s);
+    wrc_rp_sector_end(t, s, 1);
+  }
+}
+
+/* requests of one cycle, interface specification, Requests that meet */
+static void requests_that_meet(void) {
+  wrc_rp_table_t t;
+  wrc_rp_cycle_t c;
+  int slot;
+
+  /* a lookup in the cycle of a take sees the new contents of the slot */
+  three_ready(&t);
+  memset(&c, 0, sizeof(c));
+  c.take = 1;
+  c.take_tag = 16;
+  c.take_sector = 3;
+  c.lookup = 1;
+  c.lookup_tag = 16;
+  wrc_rp_cycle(&t, &c);
+  expect(c.take_slot == 0, "take in the lookup cycle: the sector takes the oldest slot");
+  expect(c.lookup_outcome == WRC_EXT_REPLAY && c.lookup_slot == 0 && t.slot[0].sector == 3,
+         "take in the lookup cycle: the lookup reserves the new sector of the same tag");
+  expect_states(&t, WRC_SLOT_WRITING, WRC_SLOT_READY, WRC_SLOT_READY, "take in the lookup cycle, same tag");
+
+  three_ready(&t);
+  memset(&c, 0, sizeof(c));
+  c.take = 1;
+  c.take_tag = 19;
+  c.take_sector = 3;
+  c.lookup = 1;
+  c.lookup_tag = 16;
+  wrc_rp_cycle(&t, &c);
+  expect(c.take_slot == 0 && c.lookup_outcome == WRC_EXT_DROP_UNKNOWN && c.lookup_slot < 0,
+         "take in the lookup cycle: a packet for the overwritten tag is dropped");
+
+  /* a take in the cycle the reserved packet starts: the packet is dropped */
+  three_ready(&t);
+  expect(wrc_rp_request(&t, 16, &slot) == WRC_EXT_REPLAY && slot == 0, "reserve the oldest slot");
+  memset(&c, 0, sizeof(c));
+  c.take = 1;
+  c.take_tag = 16;
+  c.take_sector = 3;
+  c.start = 1;
+  c.start_slot = 0;
+  wrc_rp_cycle(&t, &c);
+  expect(c.take_slot == 1, "take in the start cycle: the reserved slot is skipped");
+  expect(c.start_outcome == WRC_EXT_DROP_UNREPLAYABLE && !t.slot[0].locked && !t.slot[0].reserved,
+         "take in the start cycle: the packet is dropped when it starts");
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_WRITING, WRC_SLOT_READY, "take in the start cycle");
+
+  /* a start one cycle ahead of the take locks the slot, and the replay is not disturbed */
+  three_ready(&t);
+  expect(wrc_rp_request(&t, 16, &slot) == WRC_EXT_REPLAY && slot == 0, "reserve the oldest slot again");
+  memset(&c, 0, sizeof(c));
+  c.start = 1;
+  c.start_slot = 0;
+  wrc_rp_cycle(&t, &c);
+  expect(c.start_outcome == WRC_EXT_REPLAY && t.slot[0].locked, "start before the take locks the slot");
+  memset(&c, 0, sizeof(c));
+  c.take = 1;
+  c.take_tag = 16;
+  c.take_sector = 3;
+  wrc_rp_cycle(&t, &c);
+  expect(c.take_slot == 1 && t.slot[0].locked, "take after the start skips the locked slot");
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_WRITING, WRC_SLOT_READY, "take after the start");
+}
+
+/* a line overflow belongs to the sector whose packet lost beats, not to its tag */
+static void overflow_of_a_retry(void) {
+  wrc_rp_table_t t;
+  int slot;
+  wrc_rp_reset(&t);
+  expect(wrc_rp_sector_start(&t, 68, 0) == 0, "first read takes slot 0");
+  wrc_rp_sector_end(&t, 0, 1);
+  expect(wrc_rp_sector_start(&t, 68, 1) == 1, "retry takes slot 1");
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_WRITING, WRC_SLOT_FREE, "retry supersedes the first read");
+  wrc_rp_line_overflow(&t, 0);
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_WRITING, WRC_SLOT_FREE,
+                "overflow of the first read leaves the retry writing");
+  wrc_rp_sector_end(&t, 1, 1);
+  wrc_rp_line_overflow(&t, 0);
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_READY, WRC_SLOT_FREE,
+                "overflow of the first read leaves the retry ready");
+  expect(wrc_rp_request(&t, 68, &slot) == WRC_EXT_REPLAY && slot == 1, "a packet for the tag reserves the retry");
+  expect(wrc_rp_lock(&t, 1) == WRC_EXT_REPLAY, "the retry replays");
+  wrc_rp_unlock(&t, 1);
+
+  /* the retry's own overflow does make its slot not replayable */
+  wrc_rp_line_overflow(&t, 1);
+  expect_states(&t, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_UNREPLAYABLE, WRC_SLOT_FREE, "overflow of the retry");
+
+  /* a slot taken by a later sector is not changed by an overflow of the sector it held */
+  wrc_rp_reset(&t);
+  for (int s = 0; s < 4; s++) {
+    wrc_rp_sector_start(&t, 20 + s, s);
+    wrc_rp_sector_end(&t, s < 3 ? s : 0, 1);
+  }
+  wrc_rp_line_overflow(&t, 0);
+  expect_states(&t, WRC_SLOT_READY, WRC_SLOT_READY, WRC_SLOT_READY, "overflow of a sector no slot holds");
+}
+
 /* replay packets: zero priors repeat the line pass, priors are saturated, flags */
 static void packets(void) {
   enum { LENGTH = 1000, WORDS = 9 + (LENGTH + 63) / 4 };
@@ -131,6 +237,8 @@ static void packets(void) {
 
 int main(void) {
   slot_rules();
+  requests_that_meet();
+  overflow_of_a_retry();
   packets();
   printf("%s replay model (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
