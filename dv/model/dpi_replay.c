@@ -15,6 +15,7 @@
 #define RP_STREAM_REPLAY 1
 
 #define REG_IRQ_RAW 0x100
+#define REG_LLR_OVERFLOW_COUNT 0x12c
 #define REG_RP_SLOTS 0x140
 #define REG_RP_SLOT_TAGS 0x144
 #define REG_RP_EXT_TAGS 0x148
@@ -23,13 +24,14 @@
 #define REG_RP_EXT_DROP_COUNT 0x154
 #define REG_RP_EXT_LENGTH_COUNT 0x158
 #define REG_SETTLE 8
-enum { EVENT_DONE, EVENT_DROP, EVENT_LENGTH, EVENT_START, EVENT_KINDS };
+enum { EVENT_DONE, EVENT_DROP, EVENT_LENGTH, EVENT_START, EVENT_OVERFLOW, EVENT_KINDS };
 #define REG_ZONE_LIVE 0x800
 #define ZONE_NP_PRED 0xa0
 #define ZONE_NP_VAR 0xc0
 
 extern wrc_channel_t *sp_channel_handle(void);
 extern uint32_t sp_top_live_word(int addr);
+extern int sp_top_fr_sos_due(int *tag);
 
 /* one sector as the sample buffer receives it from fr_* */
 typedef struct {
@@ -56,6 +58,8 @@ typedef struct {
   int abandoned;
   int passes;
   int64_t line_end;
+  int64_t sos_cycle;
+  int overflowed;
 } rp_sector_t;
 
 /* one extrinsic packet of the decoder model, and the replay it asks for */
@@ -90,6 +94,9 @@ typedef struct {
   int locked;
   int zero_prior;
   uint32_t *seen_data;
+  int want_sos;             /* fr_ sector whose SOS word times the first beat, -1 for none */
+  int want_offset;
+  int placement_checked;
 } rp_ext_t;
 
 typedef struct {
@@ -101,6 +108,8 @@ typedef struct {
   int prior;
   int after;
   int trigger;              /* sector whose line packet starts the clock, default the sector itself */
+  int sos;                  /* fr_ sector whose SOS word the first beat is timed against */
+  int offset;               /* cycles from that SOS word to the first beat */
   int used;
 } rp_script_t;
 
@@ -185,6 +194,26 @@ static struct {
   int probe;
   int64_t probe_accept;
   int order_packets[2];
+
+  /* sector whose SOS word has yet to take its slot */
+  int take_due;
+
+  /* line stream hold and line overflows */
+  int llr_hold_sector;
+  int64_t llr_hold_start;
+  int llr_release_sector;
+  int64_t llr_release_after;
+  int64_t llr_hold_from;
+  int64_t llr_hold_until;
+  int expect_overflows;
+  int overflow_after;
+  int overflow_events;
+  int64_t first_overflow_event;
+  int overflow_packets;
+  int64_t first_overflow;
+  int expect_ready;
+  int ready_reads;
+  int overflow_pending_tag;
 } rp;
 
 static void fail(const char *text) {
@@ -212,6 +241,8 @@ static int set_key(rp_script_t *request, const char *key, long value) {
     else if (!strcmp(key, "prior")) request->prior = (int)value;
     else if (!strcmp(key, "after")) request->after = (int)value;
     else if (!strcmp(key, "trigger")) request->trigger = (int)value;
+    else if (!strcmp(key, "sos")) request->sos = (int)value;
+    else if (!strcmp(key, "offset")) request->offset = (int)value;
     else return -1;
     return 0;
   }
@@ -236,6 +267,13 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "hold_start")) rp.hold_start = value;
   else if (!strcmp(key, "expect_ext_stall")) rp.expect_ext_stall = value;
   else if (!strcmp(key, "seed")) rp.seed = (uint64_t)value;
+  else if (!strcmp(key, "llr_hold_sector")) rp.llr_hold_sector = (int)value;
+  else if (!strcmp(key, "llr_hold_start")) rp.llr_hold_start = value;
+  else if (!strcmp(key, "llr_release_sector")) rp.llr_release_sector = (int)value;
+  else if (!strcmp(key, "llr_release_after")) rp.llr_release_after = value;
+  else if (!strcmp(key, "expect_overflows")) rp.expect_overflows = (int)value;
+  else if (!strcmp(key, "overflow_after")) rp.overflow_after = (int)value;
+  else if (!strcmp(key, "expect_ready")) rp.expect_ready = (int)value;
   else return -1;
   return 0;
 }
@@ -256,6 +294,7 @@ static int parse_line(char *rest) {
     request->prior = -1;
     request->after = -1;
     request->trigger = -1;
+    request->sos = -1;
   } else if (strcmp(kind, "decoder")) {
     return -1;
   }
@@ -303,6 +342,17 @@ int rp_begin(const char *path, int seed) {
   rp.hold_until = -1;
   rp.probe = -1;
   rp.probe_accept = -1;
+  rp.take_due = -1;
+  rp.llr_hold_sector = -1;
+  rp.llr_release_sector = -1;
+  rp.llr_hold_from = -1;
+  rp.llr_hold_until = -1;
+  rp.expect_overflows = -1;
+  rp.overflow_after = -1;
+  rp.first_overflow_event = -1;
+  rp.first_overflow = -1;
+  rp.expect_ready = -1;
+  rp.overflow_pending_tag = -1;
   FILE *file = fopen(path, "r");
   if (!file) return -1;
   char line[512];
@@ -369,9 +419,63 @@ static void rp_abandon_all(void) {
   rp.line_open = -1;
   rp.ext_valid = 0;
   rp.stall = 0;
+  rp.take_due = -1;
+  rp.first_overflow = -1;
+  rp.overflow_pending_tag = -1;
   memset(rp.events, 0, sizeof(rp.events));
   rp.slot_event = rp.cycle;
   wrc_rp_reset(&rp.table);
+}
+
+static void check_placement(rp_ext_t *e) {
+  char text[200];
+  const rp_sector_t *s = &rp.sector[e->want_sos];
+  int64_t got = e->present_cycle - s->sos_cycle;
+  e->placement_checked = 1;
+  if (got != e->want_offset) {
+    snprintf(text, sizeof(text), "extrinsic packet tag %d first presented %lld cycles from the SOS word of fr_ "
+             "sector %d, the case wants %d", e->tag, (long long)got, e->want_sos, e->want_offset);
+    fail(text);
+    return;
+  }
+  printf("replay: extrinsic packet tag %d first presented in cycle %lld, %lld cycles from the SOS word of fr_ "
+         "sector %d (tag %d) in cycle %lld\n", e->tag, (long long)e->present_cycle, (long long)got, e->want_sos,
+         s->tag, (long long)s->sos_cycle);
+}
+
+/* the SOS word of fr_ sector index, in the cycle before this one */
+static void sos_seen(int index) {
+  const rp_sector_t *s = &rp.sector[index];
+  if (index == rp.llr_hold_sector) {
+    rp.llr_hold_from = s->sos_cycle + rp.llr_hold_start;
+    printf("replay: m_axis_llr held from cycle %lld\n", (long long)rp.llr_hold_from);
+  }
+  if (index == rp.llr_release_sector) {
+    rp.llr_hold_until = s->sos_cycle + rp.llr_release_after;
+    printf("replay: m_axis_llr released in cycle %lld, %lld cycles after the SOS word of fr_ sector %d\n",
+           (long long)rp.llr_hold_until, (long long)rp.llr_release_after, index);
+  }
+  for (int i = 0; i < rp.exts; i++) {
+    rp_ext_t *e = &rp.ext[i];
+    if (e->want_sos == index && e->presented && !e->placement_checked) check_placement(e);
+  }
+}
+
+/* a sector start has taken its slot */
+static void take_slot(int index, int slot, int held) {
+  char text[160];
+  rp_sector_t *s = &rp.sector[index];
+  int before = -1;
+  s->slot = slot;
+  if (s->slot >= 0 && index > 0 && rp.sector[index - 1].slot == s->slot) before = index - 1;
+  rp.reuses += before >= 0;
+  printf("replay: cycle %lld sector tag %d takes slot %d, slots held by replays 0x%x%s\n", (long long)s->sos_cycle,
+         s->tag, s->slot, held, before >= 0 ? ", the slot of the sector before it" : "");
+  rp.slot_event = rp.cycle;
+  if (s->slot < 0) {
+    snprintf(text, sizeof(text), "sector tag %d started with every slot held", s->tag);
+    fail(text);
+  }
 }
 
 /* fr_* word of the sector stream, as the sample buffer and the detector bank see it */
@@ -392,19 +496,10 @@ void rp_fr(int data, int sb, long long desc) {
     int earlier = 0;
     for (int i = 0; i < rp.fr_open; i++) earlier += rp.sector[i].tag == s->tag;
     s->channel_index = channel_sector_of(s->tag, earlier);
-    int before = -1;
-    int held = 0;
-    for (int i = 0; i < WRC_RP_SLOTS; i++) held |= (rp.table.slot[i].locked || rp.table.slot[i].reserved) << i;
-    s->slot = wrc_rp_sector_start(&rp.table, s->tag, rp.fr_open);
-    if (s->slot >= 0 && rp.fr_open > 0 && rp.sector[rp.fr_open - 1].slot == s->slot) before = rp.fr_open - 1;
-    rp.reuses += before >= 0;
-    printf("replay: cycle %lld sector tag %d takes slot %d, slots held by replays 0x%x%s\n", (long long)rp.cycle,
-           s->tag, s->slot, held, before >= 0 ? ", the slot of the sector before it" : "");
-    rp.slot_event = rp.cycle;
-    if (s->slot < 0) {
-      snprintf(text, sizeof(text), "sector tag %d started with every slot held", s->tag);
-      fail(text);
-    }
+    s->slot = -1;
+    s->sos_cycle = rp.cycle - 1;
+    rp.take_due = rp.fr_open;
+    sos_seen(rp.fr_open);
   }
   if (rp.fr_open < 0) return;
   rp_sector_t *s = &rp.sector[rp.fr_open];
@@ -440,8 +535,17 @@ static void compare_line(rp_sector_t *s) {
   if (!s->modelled) return;
   for (; s->compared < s->beats; s->compared++) {
     int k = s->compared;
-    const wrc_llr_beat_t *want = k < s->line.beats ? &s->line.beat[k] : NULL;
     const wrc_llr_beat_t *got = &s->seen[k];
+    wrc_llr_beat_t closing;
+
+    /* a packet that lost beats ends on the codeword's own last beat, flagged */
+    int lost = got->tlast && (got->tuser >> WRC_TUSER_OVERFLOW & 1) && k < s->line.beats - 1;
+    const wrc_llr_beat_t *want = lost ? &s->line.beat[s->line.beats - 1] : k < s->line.beats ? &s->line.beat[k] : NULL;
+    if (want && got->tlast && (got->tuser >> WRC_TUSER_OVERFLOW & 1)) {
+      closing = *want;
+      closing.tuser |= 1u << WRC_TUSER_OVERFLOW;
+      want = &closing;
+    }
     if (!want || !same_beat(want, got)) {
       snprintf(text, sizeof(text), "line tag %d beat %d: expected %08x/%x/%d/%04x, seen %08x/%x/%d/%04x", s->tag,
                k, want ? want->tdata : 0, want ? want->tkeep : 0, want ? want->tlast : 0, want ? want->tuser : 0,
@@ -461,6 +565,7 @@ static void queue_ext(int tag, int sector, int pass, const int8_t *prior, int bi
   e->ready = ready;
   e->slot = -1;
   e->replay_sector = -1;
+  e->want_sos = -1;
   int full = (bits + 3) / 4;
   if (beats < 0) beats = full;
   e->beats = beats + extra;
@@ -555,8 +660,18 @@ void rp_line_beat(int data, int keep, int last, int user) {
   if (last) {
     s->line_done = 1;
     s->line_end = rp.cycle;
-    if (user >> WRC_TUSER_OVERFLOW & 1) wrc_rp_line_overflow(&rp.table, (int)(s - rp.sector));
-    if (s->modelled && s->compared < s->line.beats) {
+    if (user >> WRC_TUSER_OVERFLOW & 1) {
+      s->overflowed = 1;
+      rp.overflow_packets++;
+      add_event(EVENT_OVERFLOW, s->tag);
+      if (rp.first_overflow < 0) rp.first_overflow = rp.cycle;
+      rp.slot_event = rp.cycle;
+      wrc_rp_line_overflow(&rp.table, (int)(s - rp.sector));
+      rp.overflow_pending_tag = -1;
+      printf("replay: cycle %lld line packet tag %d closed with the overflow flag after %d beats\n",
+             (long long)rp.cycle, s->tag, s->beats);
+    }
+    if (s->modelled && s->compared < s->line.beats && !s->overflowed) {
       snprintf(text, sizeof(text), "line tag %d: packet of %d beats, %d expected", s->tag, s->beats, s->line.beats);
       fail(text);
     }
@@ -672,7 +787,7 @@ void rp_replay_beat(int data, int keep, int last, int user) {
 }
 
 /* the order checker closed a packet of bits codeword bits on one stream */
-void rp_order_packet(int stream, int tag, int bits) {
+void rp_order_packet(int stream, int tag, int bits, int user) {
   char text[160];
   if (!rp.enabled) return;
   rp.order_packets[stream & 1]++;
@@ -681,7 +796,8 @@ void rp_order_packet(int stream, int tag, int bits) {
       rp_sector_t *s = &rp.sector[i];
       if (s->order_done || s->abandoned || !s->closed) continue;
       s->order_done = 1;
-      if (s->tag != tag || (s->modelled && bits != s->line.received)) {
+      int lost = user >> WRC_TUSER_OVERFLOW & 1;
+      if (s->tag != tag || (s->modelled && (lost ? bits >= s->line.received : bits != s->line.received))) {
         snprintf(text, sizeof(text), "line packet tag %d of %d bits, next codeword is tag %d of %d bits", tag, bits,
                  s->tag, s->line.received);
         fail(text);
@@ -713,32 +829,47 @@ static const char *outcome_name(int outcome) {
                                            : "dropped, slot not replayable when the packet started";
 }
 
-/* the lookup of the first beat, two cycles after it was first presented */
-static void look_up(rp_ext_t *e) {
+/* the lookup names its slot in the second cycle of the first beat on the port */
+static void looked_up(rp_ext_t *e, int outcome, int slot) {
   e->looked_up = 1;
-  e->outcome = wrc_rp_request(&rp.table, e->tag, &e->slot);
+  e->outcome = outcome;
+  e->slot = slot;
   if (e->slot >= 0) rp.flag_event[e->slot] = rp.cycle;
 }
 
-/* the first beat is accepted: the replay starts and locks its slot, or the packet is dropped */
-static void start(rp_ext_t *e) {
+/* a replay starts only once the one before it has released its lock */
+static void release_others(const rp_ext_t *e) {
+  for (int i = 0; i < rp.exts; i++) {
+    rp_ext_t *other = &rp.ext[i];
+    if (other != e && other->outcome == WRC_EXT_REPLAY && other->locked) {
+      other->locked = 0;
+      rp.flag_event[other->slot] = rp.cycle;
+      wrc_rp_unlock(&rp.table, other->slot);
+    }
+  }
+}
+
+static void packet_sent(rp_ext_t *e) {
+  e->last_accept = rp.cycle;
+  /* hold m_axis_rllr once, so that the replay keeps its lock while later traffic arrives */
+  if (rp.hold > 0 && rp.hold_until < 0 && e->outcome == WRC_EXT_REPLAY) {
+    rp.hold_until = rp.cycle + rp.hold;
+    printf("replay: m_axis_rllr held from cycle %lld to %lld\n", (long long)rp.cycle, (long long)rp.hold_until);
+  }
+  if (e->length_error && e->outcome == WRC_EXT_REPLAY) {
+    rp.length_errors++;
+    add_event(EVENT_LENGTH, e->tag);
+    if (rp.first_length < 0) rp.first_length = rp.cycle;
+  }
+}
+
+/* the first beat is accepted: the replay locks its slot, or the packet is dropped */
+static void start(rp_ext_t *e, int outcome) {
   char text[160];
-  if (!e->looked_up) look_up(e);
   e->started = 1;
   e->first_accept = rp.cycle;
+  e->outcome = outcome;
   if (e->slot >= 0) rp.flag_event[e->slot] = rp.cycle;
-  if (e->outcome == WRC_EXT_REPLAY) {
-    /* a replay starts only once the one before it has released its lock */
-    for (int i = 0; i < rp.exts; i++) {
-      rp_ext_t *other = &rp.ext[i];
-      if (other != e && other->outcome == WRC_EXT_REPLAY && other->locked) {
-        other->locked = 0;
-        rp.flag_event[other->slot] = rp.cycle;
-        wrc_rp_unlock(&rp.table, other->slot);
-      }
-    }
-    e->outcome = wrc_rp_lock(&rp.table, e->slot);
-  }
   if (e->outcome == WRC_EXT_REPLAY) {
     add_event(EVENT_START, e->tag);
     /* a consumer that breaks the dependency rule: no replay beat until the packet has been sent */
@@ -765,24 +896,90 @@ static void start(rp_ext_t *e) {
          e->pass, e->beats, e->length_error ? " (length error)" : "", outcome_name(e->outcome));
 }
 
-static void packet_sent(rp_ext_t *e) {
-  e->last_accept = rp.cycle;
-  /* hold m_axis_rllr once, so that the replay keeps its lock while later traffic arrives */
-  if (rp.hold > 0 && rp.hold_until < 0 && e->outcome == WRC_EXT_REPLAY) {
-    rp.hold_until = rp.cycle + rp.hold;
-    printf("replay: m_axis_rllr held from cycle %lld to %lld\n", (long long)rp.cycle, (long long)rp.hold_until);
+/*
+ * Requests of the previous cycle: the sector start of the SOS word on fr_ the
+ * cycle before, the lookup, and the start of a packet whose first beat is
+ * accepted now, decided then because tready comes from a register. Returns
+ * that packet's outcome.
+ */
+static int settle_cycle(rp_ext_t *begin) {
+  int64_t cycle_index = rp.cycle - 1;
+  rp_ext_t *head = rp.ext_head < rp.exts ? &rp.ext[rp.ext_head] : NULL;
+  rp_ext_t *lookup = NULL;
+  wrc_rp_cycle_t cycle;
+  memset(&cycle, 0, sizeof(cycle));
+  int held = 0;
+  for (int i = 0; i < WRC_RP_SLOTS; i++) held |= (rp.table.slot[i].locked || rp.table.slot[i].reserved) << i;
+  if (rp.take_due >= 0 && rp.sector[rp.take_due].sos_cycle + 1 <= cycle_index) {
+    cycle.take = 1;
+    cycle.take_tag = rp.sector[rp.take_due].tag;
+    cycle.take_sector = rp.take_due;
   }
-  if (e->length_error && e->outcome == WRC_EXT_REPLAY) {
-    rp.length_errors++;
-    add_event(EVENT_LENGTH, e->tag);
-    if (rp.first_length < 0) rp.first_length = rp.cycle;
+  if (head && rp.ext_valid && head->presented && !head->looked_up && head->present_cycle + 1 <= cycle_index) {
+    lookup = head;
+    cycle.lookup = 1;
+    cycle.lookup_tag = head->tag;
   }
+  if (begin && begin->looked_up && begin->outcome == WRC_EXT_REPLAY) {
+    release_others(begin);
+    cycle.start = 1;
+    cycle.start_slot = begin->slot;
+  }
+  wrc_rp_cycle(&rp.table, &cycle);
+  if (cycle.take) {
+    take_slot(rp.take_due, cycle.take_slot, held);
+    rp.take_due = -1;
+  }
+  if (lookup) looked_up(lookup, cycle.lookup_outcome, cycle.lookup_slot);
+  if (!begin) return -1;
+
+  /* a first beat accepted right after its lookup starts after the lookup */
+  if (!cycle.start && begin->looked_up && begin->outcome == WRC_EXT_REPLAY) {
+    wrc_rp_cycle_t late;
+    memset(&late, 0, sizeof(late));
+    release_others(begin);
+    late.start = 1;
+    late.start_slot = begin->slot;
+    wrc_rp_cycle(&rp.table, &late);
+    return late.start_outcome;
+  }
+  return cycle.start ? cycle.start_outcome : begin->outcome;
+}
+
+/*
+ * A packet timed against an SOS word: the framer model holds the word from
+ * four cycles before it leaves, so the first beat can be placed up to three
+ * cycles ahead of it. The placement is checked once both have been seen.
+ */
+static int place(rp_script_t *r) {
+  char text[200];
+  int tag = -1;
+  if (rp.sectors > r->sos) {
+    snprintf(text, sizeof(text), "the SOS word of fr_ sector %d left before its packet was placed", r->sos);
+    fail(text);
+    r->used = 1;
+    return -1;
+  }
+  int due = sp_top_fr_sos_due(&tag);
+  if (due < 0 || rp.sectors != r->sos) return -1;
+  r->at = rp.cycle + due + r->offset;
+  if (r->at < rp.cycle) {
+    snprintf(text, sizeof(text), "the SOS word of fr_ sector %d is due in %d cycles, too late for an offset of %d",
+             r->sos, due, r->offset);
+    fail(text);
+    r->used = 1;
+    return -1;
+  }
+  printf("replay: the SOS word of fr_ sector %d (tag %d) is due in cycle %lld, the packet goes out in cycle %lld\n",
+         r->sos, tag, (long long)(rp.cycle + due), (long long)r->at);
+  return 0;
 }
 
 static void run_scripts(void) {
   for (int i = 0; i < rp.scripts; i++) {
     rp_script_t *r = &rp.script[i];
     if (r->used) continue;
+    if (r->sos >= 0 && r->at < 0 && place(r) != 0) continue;
     int index = r->sector;
     int trigger = r->trigger >= 0 ? r->trigger : index;
     if (trigger >= 0) {
@@ -810,6 +1007,8 @@ static void run_scripts(void) {
       int tag = r->tag >= 0 ? r->tag : 0xee;
       queue_ext(tag, -1, 1, NULL, r->beats > 0 ? 4 * r->beats : 64, r->beats, r->extra, rp.cycle);
     }
+    rp.ext[rp.exts - 1].want_sos = r->sos;
+    rp.ext[rp.exts - 1].want_offset = r->offset;
   }
 }
 
@@ -846,6 +1045,9 @@ void rp_ext_cycle(int rst_n, int tready, int *valid, int *data, int *keep, int *
     }
   }
   run_scripts();
+  rp_ext_t *head = rp.ext_head < rp.exts ? &rp.ext[rp.ext_head] : NULL;
+  rp_ext_t *begin = rp.ext_valid && tready && head && head->sent == 0 ? head : NULL;
+  int outcome = settle_cycle(begin);
   if (!rp.ext_valid) {
     if (rp.stall > 0) {
       rp.stall--;
@@ -860,11 +1062,11 @@ void rp_ext_cycle(int rst_n, int tready, int *valid, int *data, int *keep, int *
     if (!e->presented) {
       e->presented = 1;
       e->present_cycle = rp.cycle;
+      if (e->want_sos >= 0 && e->want_sos < rp.sectors) check_placement(e);
     }
     rp.ext_valid = 1;
   }
   rp_ext_t *e = &rp.ext[rp.ext_head];
-  if (!e->looked_up && rp.cycle >= e->present_cycle + 2) look_up(e);
   *valid = 1;
   *data = (int)e->data[e->sent];
   *keep = e->sent == e->beats - 1 ? e->keep_last : 0xf;
@@ -875,7 +1077,20 @@ void rp_ext_cycle(int rst_n, int tready, int *valid, int *data, int *keep, int *
     return;
   }
   rp.ext_stall = 0;
-  if (e->sent == 0) start(e);
+  if (e->sent == 0 && e != begin) {
+    /* tready is low in the cycle a first beat is presented, so this is a design fault */
+    char text[160];
+    snprintf(text, sizeof(text), "first beat of tag %d accepted in the cycle in which it was presented", e->tag);
+    fail(text);
+    wrc_rp_cycle_t late;
+    memset(&late, 0, sizeof(late));
+    late.lookup = 1;
+    late.lookup_tag = e->tag;
+    wrc_rp_cycle(&rp.table, &late);
+    looked_up(e, late.lookup_outcome, late.lookup_slot);
+    outcome = e->outcome;
+  }
+  if (e->sent == 0) start(e, outcome);
   if ((int)rp.ext_head == rp.probe && e->sent == 0) rp.probe_accept = rp.cycle;
   e->sent++;
   rp.ext_valid = 0;
@@ -933,6 +1148,12 @@ static void check_slots(int addr, uint32_t data) {
     int state = field & 3;
     int age = field >> 4 & 3;
     int want_age = slot->state == WRC_SLOT_FREE ? 0 : wrc_rp_age(&rp.table, s);
+
+    /* the model learns which sector lost beats only from the flagged last beat */
+    if (slot->state != WRC_SLOT_FREE && slot->tag == rp.overflow_pending_tag) continue;
+    if (slot->state == WRC_SLOT_READY && state == WRC_SLOT_READY && slot->sector == rp.expect_ready &&
+        rp.sector[slot->sector].line_done && (rp.expect_overflows < 0 || rp.overflow_packets >= rp.expect_overflows))
+      rp.ready_reads++;
     if (state != slot->state || age != want_age) {
       snprintf(text, sizeof(text), "RP_SLOTS slot %d reads state %d age %d, the model has %s, age %d", s, state, age,
                wrc_rp_state_name(slot->state), want_age);
@@ -969,6 +1190,7 @@ void rp_apb(int write, int addr, int data) {
     rp.last_irq_raw = (uint32_t)data;
   }
   if (write && addr == REG_IRQ_RAW) {
+    if (data >> WRC_IRQ_LLR_OVERFLOW & 1) rp.first_overflow = -1;
     if (data >> WRC_IRQ_EXT_DROP & 1) rp.first_drop = -1;
     if (data >> WRC_IRQ_EXT_LENGTH & 1) rp.first_length = -1;
   }
@@ -991,6 +1213,9 @@ void rp_apb(int write, int addr, int data) {
       break;
     case REG_RP_EXT_LENGTH_COUNT:
       check_counter(EVENT_LENGTH, "RP_EXT_LENGTH_COUNT", (uint32_t)data);
+      break;
+    case REG_LLR_OVERFLOW_COUNT:
+      if (rp.overflow_pending_tag < 0) check_counter(EVENT_OVERFLOW, "LLR_OVERFLOW_COUNT", (uint32_t)data);
       break;
     default:
       break;
@@ -1055,6 +1280,7 @@ int rp_end(void) {
       printf("replay: extrinsic beat presented in the first cycle after the release, accepted in the third\n");
     }
   }
+  check_status_bit(WRC_IRQ_LLR_OVERFLOW, rp.first_overflow, "LLR_OVERFLOW");
   check_status_bit(WRC_IRQ_EXT_DROP, rp.first_drop, "EXT_DROP");
   check_status_bit(WRC_IRQ_EXT_LENGTH, rp.first_length, "EXT_LENGTH");
   if (rp.expect_changed && rp.changed_decisions == 0) fail("the priors changed no decision");
@@ -1087,6 +1313,46 @@ int rp_end(void) {
              rp.reuses, rp.expect_reuse);
     fail(text);
   }
+  for (int i = 0; i < rp.exts; i++) {
+    const rp_ext_t *e = &rp.ext[i];
+    if (e->want_sos >= 0 && !e->placement_checked && !e->abandoned) {
+      snprintf(text, sizeof(text), "extrinsic packet tag %d was to be timed against fr_ sector %d, not checked",
+               e->tag, e->want_sos);
+      fail(text);
+    }
+  }
+  for (int i = 0; i < rp.scripts; i++) {
+    if (rp.script[i].sos >= 0 && !rp.script[i].used) {
+      snprintf(text, sizeof(text), "the packet timed against fr_ sector %d was never placed", rp.script[i].sos);
+      fail(text);
+    }
+  }
+  if (rp.llr_hold_sector >= 0 && (rp.llr_hold_from < 0 || rp.llr_hold_until < 0)) fail("the m_axis_llr hold never ran");
+  if (rp.expect_overflows >= 0 && rp.overflow_packets != rp.expect_overflows) {
+    snprintf(text, sizeof(text), "%d line packets with the overflow flag, the case expects %d", rp.overflow_packets,
+             rp.expect_overflows);
+    fail(text);
+  }
+  if (rp.overflow_after >= 0) {
+    const rp_sector_t *s = rp.overflow_after < rp.sectors ? &rp.sector[rp.overflow_after] : NULL;
+    if (!s || rp.overflow_events == 0 || rp.first_overflow_event <= s->sos_cycle) {
+      snprintf(text, sizeof(text), "the first line overflow (cycle %lld) is not after the SOS word of fr_ sector %d "
+               "(cycle %lld)", (long long)rp.first_overflow_event, rp.overflow_after, s ? (long long)s->sos_cycle : -1LL);
+      fail(text);
+    } else {
+      printf("replay: the first line overflow came %lld cycles after the SOS word of fr_ sector %d\n",
+             (long long)(rp.first_overflow_event - s->sos_cycle), rp.overflow_after);
+    }
+  }
+  if (rp.expect_ready >= 0) {
+    printf("replay: %d RP_SLOTS reads show the slot of fr_ sector %d ready after its packet\n", rp.ready_reads,
+           rp.expect_ready);
+    if (rp.ready_reads == 0) {
+      snprintf(text, sizeof(text), "no RP_SLOTS read after the line packets showed the slot of fr_ sector %d ready",
+               rp.expect_ready);
+      fail(text);
+    }
+  }
   if (rp.expect_drops >= 0 && rp.drops != rp.expect_drops) {
     snprintf(text, sizeof(text), "%d extrinsic packets dropped, the case expects %d", rp.drops, rp.expect_drops);
     fail(text);
@@ -1113,3 +1379,16 @@ int rp_end(void) {
 const wrc_rp_table_t *rp_slot_table(void) { return rp.enabled && !rp.in_reset ? &rp.table : NULL; }
 
 int rp_rllr_hold(void) { return rp.hold_until >= 0 && rp.cycle < rp.hold_until; }
+
+int rp_llr_hold(void) {
+  return rp.llr_hold_from >= 0 && rp.cycle >= rp.llr_hold_from && (rp.llr_hold_until < 0 || rp.cycle < rp.llr_hold_until);
+}
+
+/* the detector bank's overflow event, a port of that unit, in the cycle before this one */
+void rp_llr_overflow(int tag) {
+  if (!rp.enabled || rp.in_reset) return;
+  rp.overflow_events++;
+  rp.overflow_pending_tag = tag & 0xff;
+  if (rp.first_overflow_event < 0) rp.first_overflow_event = rp.cycle - 1;
+  printf("replay: cycle %lld line overflow of tag %d\n", (long long)(rp.cycle - 1), tag & 0xff);
+}

@@ -274,6 +274,10 @@ void sp_top_spacing_expect(int cycles, int sos_cycles) {
 }
 void sp_top_pool_expect(int tag) { spacing.pool_tag = tag; }
 
+/* channel sector whose line packet must lose beats in the line FIFO, -1 for none */
+static int overflow_sector = -1;
+void sp_top_overflow_expect(int sector) { overflow_sector = sector; }
+
 void sp_top_pool_event(int rst_n, int valid, int tag) {
   if (!rst_n || !valid) return;
   printf("pool: cycle %lld: POOL_EXHAUSTED for tag %d\n", (long long)top.cycle, tag);
@@ -833,6 +837,7 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
   int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
   int sectors = ch ? wrc_channel_sector_count(ch) : 0;
   int checked[4] = {0, 0, 0, 0};
+  int overflow_checked = 0;
   for (int i = first_sector; i < sectors; i++) {
     const wrc_sector_t *sec = wrc_channel_sector(ch, i);
     if (sec->gate_fall_cycle < 0) {
@@ -893,6 +898,18 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
     if (!packet) {
       printf("SECTOR %d tag %d: no packet on m_axis_llr\n", i, sec->tag);
       bad++;
+    } else if (kind == EXPECT_HIT && i == overflow_sector) {
+      overflow_checked = 1;
+      int keep = (1 << (length % 4 ? length % 4 : 4)) - 1;
+      if (packet->beats >= beats || packet->last_keep != keep || (packet->user & 0x3000) != 1 << WRC_TUSER_OVERFLOW) {
+        printf("SECTOR %d tag %d: packet of %d beats, last tkeep 0x%x, tuser 0x%x; expected fewer than %d beats, "
+               "tkeep 0x%x, overflow and no abort\n",
+               i, sec->tag, packet->beats, packet->last_keep, packet->user, beats, keep);
+        bad++;
+      } else {
+        printf("SECTOR %d tag %d: packet of %d of %d beats with the overflow flag, as the case expects\n", i,
+               sec->tag, packet->beats, beats);
+      }
     } else if (kind == EXPECT_HIT) {
       int keep = (1 << (length % 4 ? length % 4 : 4)) - 1;
       if (packet->beats != beats || packet->last_keep != keep || (packet->user & 0x3000)) {
@@ -911,6 +928,11 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
          "and %d llr packets seen\n",
          checked[EXPECT_HIT], checked[EXPECT_ABORT], checked[EXPECT_NONE], checked[EXPECT_UNSURE], top.fr_count,
          top.packet_count);
+  if (overflow_sector >= 0 && !overflow_checked) {
+    printf("sectors: sector %d was to overflow the line FIFO, but it was not checked as a complete sector\n",
+           overflow_sector);
+    bad++;
+  }
   if (checked[EXPECT_HIT] + checked[EXPECT_ABORT] == 0) {
     printf("sectors: no sector with output to check\n");
     bad++;
@@ -965,6 +987,9 @@ int sp_regs_list(int index, int *addr, int *access, int *reset) {
   *reset = (int)value;
   return listed;
 }
+
+/* cycles until the framer model's next SOS word leaves on fr_, for a packet timed against it */
+int sp_top_fr_sos_due(int *tag) { return top.started && top.known ? wrc_fr_sos_due(top.fr, tag) : -1; }
 
 /* a word of the register model, for the replay model's coefficient snapshot */
 uint32_t sp_top_live_word(int addr) { return top.regs ? wrc_regs_peek(top.regs, addr) : 0; }

@@ -344,3 +344,19 @@ int wrc_fr_last_start(const wrc_fr_model_t *m, int *seq) {
   *seq = m->last_seq;
   return m->last_c0;
 }
+
+int wrc_fr_sos_due(const wrc_fr_model_t *m, int *tag) {
+  int64_t out = m->cycle > m->last_out ? m->cycle : m->last_out + 1;
+  for (int i = 0; i < m->queue_count; i++) {
+    const fr_pending_t *pending = &m->queue[(m->queue_head + i) % m->queue_alloc];
+    if (pending->ready > out) {
+      out = pending->ready;
+    }
+    if (wrc_sb_flag(pending->word.sb, WRC_SB_SOS)) {
+      *tag = wrc_sb_tag(pending->word.sb);
+      return (int)(out - m->cycle);
+    }
+    out++;
+  }
+  return -1;
+}

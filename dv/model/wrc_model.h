@@ -234,6 +234,8 @@ void wrc_fr_step(wrc_fr_model_t *m, const wrc_word_t *al, const wrc_fr_cfg_t *cf
 int wrc_fr_codeword_length(int programmed);
 /* codeword start c0 of the latest sector with a sync hit, and its seq; -1 before any */
 int wrc_fr_last_start(const wrc_fr_model_t *m, int *seq);
+/* cycles from the next step until the first queued SOS word leaves, with its tag; -1 when none is queued */
+int wrc_fr_sos_due(const wrc_fr_model_t *m, int *tag);
 
 /* aligner */
 #define WRC_AL_CAP 256

@@ -4,6 +4,7 @@ module tb_axis_sink #(
 ) (
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        hold,
     input  logic        tvalid,
     output logic        tready,
     input  logic [31:0] tdata,
@@ -23,6 +24,10 @@ module tb_axis_sink #(
   int unsigned beats = 0;
   int unsigned burst_max = 0;
   int unsigned burst_left = 0;
+  logic        ready;
+
+  // a hold from the decoder model keeps tready low on top of the random stalls
+  assign tready = ready && !hold;
 
   // +<arg>_burst=n adds a stall of up to n cycles in about one cycle of 500
   initial begin
@@ -32,7 +37,7 @@ module tb_axis_sink #(
     burst_format = {STALL_ARG, "_burst=%d"};
     if (!$value$plusargs(rate_format, stall_percent)) stall_percent = 2;
     void'($value$plusargs(burst_format, burst_max));
-    tready = 1'b0;
+    ready = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -42,7 +47,7 @@ module tb_axis_sink #(
     end
     if (burst_left == 0 && burst_max > 0 && ($urandom % 500) == 0) burst_left = $urandom_range(burst_max, 1);
     if (burst_left > 0) burst_left--;
-    tready <= burst_left == 0 && ($urandom % 100) >= stall_percent;
+    ready <= burst_left == 0 && ($urandom % 100) >= stall_percent;
   end
 
 endmodule

@@ -24,6 +24,9 @@ module tb_ldpc (
     output logic        ext_tlast,
     output logic [15:0] ext_tuser,
     output logic        rllr_hold,
+    output logic        llr_hold,
+    input  logic        llr_overflow,
+    input  logic [ 7:0] llr_overflow_tag,
     input  logic        apb_done,
     input  logic        apb_write,
     input  logic [11:0] apb_addr,
@@ -70,6 +73,8 @@ module tb_ldpc (
   );
   import "DPI-C" function int rp_pending();
   import "DPI-C" function int rp_rllr_hold();
+  import "DPI-C" function int rp_llr_hold();
+  import "DPI-C" function void rp_llr_overflow(input int tag);
   import "DPI-C" function int rp_end();
 
   int  watchdog = 20000;
@@ -88,6 +93,7 @@ module tb_ldpc (
     ext_tlast  = 1'b0;
     ext_tuser  = '0;
     rllr_hold  = 1'b0;
+    llr_hold   = 1'b0;
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("ldpc_seed=%d", seed));
     if ($value$plusargs("case=%s", path)) begin
@@ -106,7 +112,9 @@ module tb_ldpc (
         rp_line_beat(int'(llr_tdata), int'(llr_tkeep), int'(llr_tlast), int'(llr_tuser));
       if (rst_n && rllr_tvalid && rllr_tready)
         rp_replay_beat(int'(rllr_tdata), int'(rllr_tkeep), int'(rllr_tlast), int'(rllr_tuser));
+      if (rst_n && llr_overflow) rp_llr_overflow(int'(llr_overflow_tag));
       rllr_hold <= rp_rllr_hold() != 0;
+      llr_hold  <= rp_llr_hold() != 0;
       if (apb_done) rp_apb(int'(apb_write), int'(apb_addr), apb_write ? int'(apb_wdata) : int'(apb_rdata));
 
       // watchdog: work outstanding and no transfer on any stream

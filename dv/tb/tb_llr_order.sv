@@ -13,7 +13,8 @@ module tb_llr_order #(
   import "DPI-C" function void rp_order_packet(
     input int stream,
     input int tag,
-    input int bits
+    input int bits,
+    input int user
   );
 
   int unsigned bits = 0;
@@ -44,7 +45,7 @@ module tb_llr_order #(
       closed_short = !tlast && tkeep != 4'hf;
       bits += kept(tkeep);
       if (tlast) begin
-        rp_order_packet(STREAM, int'(tag), int'(bits));
+        rp_order_packet(STREAM, int'(tag), int'(bits), int'(tuser));
         open = 1'b0;
         closed_short = 1'b0;
       end

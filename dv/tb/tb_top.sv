@@ -93,6 +93,7 @@ module tb_top;
     input int sos_cycles
   );
   import "DPI-C" function void sp_top_pool_expect(input int tag);
+  import "DPI-C" function void sp_top_overflow_expect(input int sector);
   import "DPI-C" function void sp_top_pool_event(
     input int rst_n,
     input int valid,
@@ -212,6 +213,7 @@ module tb_top;
   wire  [15:0] ext_tuser = ldpc.active ? ldpc_tuser : s_axis_ext_tuser;
   logic        rllr_sink_tready;
   logic        ldpc_rllr_hold;
+  logic        ldpc_llr_hold;
   assign m_axis_rllr_tready = rllr_sink_tready && !ldpc_rllr_hold;
 
   wrc_top dut (
@@ -260,6 +262,7 @@ module tb_top;
   ) llr_sink (
       .clk   (clk),
       .rst_n (rst_n),
+      .hold  (ldpc_llr_hold),
       .tvalid(m_axis_llr_tvalid),
       .tready(m_axis_llr_tready),
       .tdata (m_axis_llr_tdata),
@@ -274,6 +277,7 @@ module tb_top;
   ) rllr_sink (
       .clk   (clk),
       .rst_n (rst_n),
+      .hold  (1'b0),
       .tvalid(m_axis_rllr_tvalid),
       .tready(rllr_sink_tready),
       .tdata (m_axis_rllr_tdata),
@@ -283,36 +287,39 @@ module tb_top;
   );
 
   tb_ldpc ldpc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fr_valid   (dut.fr_valid),
-      .fr_data    (dut.fr_data),
-      .fr_sb      (dut.fr_sb),
-      .fr_desc    (dut.fr_desc),
-      .llr_tvalid (m_axis_llr_tvalid),
-      .llr_tready (m_axis_llr_tready),
-      .llr_tdata  (m_axis_llr_tdata),
-      .llr_tkeep  (m_axis_llr_tkeep),
-      .llr_tlast  (m_axis_llr_tlast),
-      .llr_tuser  (m_axis_llr_tuser),
-      .rllr_tvalid(m_axis_rllr_tvalid),
-      .rllr_tready(m_axis_rllr_tready),
-      .rllr_tdata (m_axis_rllr_tdata),
-      .rllr_tkeep (m_axis_rllr_tkeep),
-      .rllr_tlast (m_axis_rllr_tlast),
-      .rllr_tuser (m_axis_rllr_tuser),
-      .ext_tvalid (ldpc_tvalid),
-      .ext_tready (s_axis_ext_tready),
-      .ext_tdata  (ldpc_tdata),
-      .ext_tkeep  (ldpc_tkeep),
-      .ext_tlast  (ldpc_tlast),
-      .ext_tuser  (ldpc_tuser),
-      .rllr_hold  (ldpc_rllr_hold),
-      .apb_done   (s_apb_psel && s_apb_penable && s_apb_pready),
-      .apb_write  (s_apb_pwrite),
-      .apb_addr   (s_apb_paddr),
-      .apb_wdata  (s_apb_pwdata),
-      .apb_rdata  (s_apb_prdata)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fr_valid        (dut.fr_valid),
+      .fr_data         (dut.fr_data),
+      .fr_sb           (dut.fr_sb),
+      .fr_desc         (dut.fr_desc),
+      .llr_tvalid      (m_axis_llr_tvalid),
+      .llr_tready      (m_axis_llr_tready),
+      .llr_tdata       (m_axis_llr_tdata),
+      .llr_tkeep       (m_axis_llr_tkeep),
+      .llr_tlast       (m_axis_llr_tlast),
+      .llr_tuser       (m_axis_llr_tuser),
+      .rllr_tvalid     (m_axis_rllr_tvalid),
+      .rllr_tready     (m_axis_rllr_tready),
+      .rllr_tdata      (m_axis_rllr_tdata),
+      .rllr_tkeep      (m_axis_rllr_tkeep),
+      .rllr_tlast      (m_axis_rllr_tlast),
+      .rllr_tuser      (m_axis_rllr_tuser),
+      .ext_tvalid      (ldpc_tvalid),
+      .ext_tready      (s_axis_ext_tready),
+      .ext_tdata       (ldpc_tdata),
+      .ext_tkeep       (ldpc_tkeep),
+      .ext_tlast       (ldpc_tlast),
+      .ext_tuser       (ldpc_tuser),
+      .rllr_hold       (ldpc_rllr_hold),
+      .llr_hold        (ldpc_llr_hold),
+      .llr_overflow    (dut.evt_llr_overflow),
+      .llr_overflow_tag(dut.evt_llr_overflow_tag),
+      .apb_done        (s_apb_psel && s_apb_penable && s_apb_pready),
+      .apb_write       (s_apb_pwrite),
+      .apb_addr        (s_apb_paddr),
+      .apb_wdata       (s_apb_pwdata),
+      .apb_rdata       (s_apb_prdata)
   );
 
   tb_llr_order #(
@@ -387,6 +394,7 @@ module tb_top;
   int           spacing = -1;
   int           sos_spacing = -1;
   int           pool_drop = -1;
+  int           llr_overflow = -1;
   int           min_coarse = -1;
   int           min_fine = -1;
   int           min_regear = -1;
@@ -610,6 +618,7 @@ module tb_top;
     void'($value$plusargs("sos_spacing=%d", sos_spacing));
     sp_top_spacing_expect(spacing, sos_spacing);
     if ($value$plusargs("pool_drop=%d", pool_drop)) sp_top_pool_expect(pool_drop);
+    if ($value$plusargs("llr_overflow=%d", llr_overflow)) sp_top_overflow_expect(llr_overflow);
     void'($value$plusargs("min_coarse=%d", min_coarse));
     void'($value$plusargs("min_fine=%d", min_fine));
     void'($value$plusargs("min_regear=%d", min_regear));
