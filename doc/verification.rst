@@ -1623,11 +1623,22 @@ writing, ready and not replayable and the locked and reserved flags. The
 the oldest slot that is neither locked nor reserved and makes every other
 writing or ready slot of the same tag not replayable, and the EOS word leaves
 the slot ready, or not replayable after an abort. A line packet with the
-overflow flag makes its slot not replayable. The first beat of an extrinsic
-packet is looked up two cycles after it is first presented and reserves the
-slot of its tag, or the packet is dropped. When its first beat is accepted,
-the packet locks a ready slot and replays it, or it is dropped because the
-slot became not replayable.
+overflow flag makes the slot that still holds its sector not replayable, and
+a slot that a later sector has taken keeps its state. The first beat of an
+extrinsic packet is looked up in the cycle after it is first presented and
+reserves the slot of its tag, or the packet is dropped. A packet that
+replays starts in the cycle before its first beat is accepted, because
+``tready`` comes from a register, and then locks a ready slot and replays it,
+or it is dropped because the slot became not replayable.
+
+The sector start, the lookup and the packet start of one cycle meet in the
+table in the order of the Requests that meet table: the sector start first,
+so that a lookup in its cycle sees the new contents of the slot and a packet
+that starts in its cycle is dropped when the start has made its slot not
+replayable. The chapters do not give the cycle of the sector start against
+``fr_*``. The model places it in the cycle after the SOS word is on ``fr_*``,
+where the design's slot choices in the ``top_replay_supersede`` tests agree
+with it at every offset.
 
 The LLRs of a replay come from the detector model of the line pass, with the
 same windows and the table set derived from the zone's noise-predictor fields
@@ -1655,7 +1666,13 @@ passed since the last slot change, the RESERVED flag, and the LOCKED flag
 where the ports decide it (set while the replay's packet is still being
 taken, clear when no replay holds the slot), the three counters of replays, drops and
 length errors against the events up to the read, the latest tags in
-RP_EXT_TAGS, and the EXT_DROP and EXT_LENGTH bits of IRQ_RAW.
+RP_EXT_TAGS, and the LLR_OVERFLOW, EXT_DROP and EXT_LENGTH bits of IRQ_RAW.
+A line packet with the overflow flag must keep the beats it has, end on the
+codeword's last beat with the flag, and be named by the case (``+llr_overflow``),
+and LLR_OVERFLOW_COUNT is checked once that packet has closed. The model learns
+which sector lost beats only from that last beat, so the state of the slots
+with the packet's tag is not compared between the detector bank's overflow
+event (``evt_llr_overflow``, a port of that unit) and the flagged beat.
 
 Decoder model
 ~~~~~~~~~~~~~
@@ -1683,6 +1700,18 @@ The extrinsic beat is driven from the middle of the cycle, from the reset and
 model can therefore present a beat in the first cycle after the release of a
 reset.
 
+A scripted packet can also be timed against the SOS word of a given sector on
+``fr_*`` (``sos`` and ``offset``). The framer model, which runs on the
+design's ``al_*`` stream and matches ``fr_*`` cycle for cycle, holds that
+word from four cycles before it leaves, so the first beat can be placed up to
+three cycles ahead of it. The test fails unless the first beat was presented
+exactly at the offset asked for. The model can also hold ``tready`` of
+``m_axis_llr`` from a number of cycles after one sector's SOS word until a
+number of cycles after another's, and a case can require the first line
+overflow to come after a given sector's SOS word (``overflow_after``) and a
+settled RP_SLOTS read to show a given sector's slot ready once the line
+packets have closed (``expect_ready``).
+
 Order checker and watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1692,6 +1721,7 @@ the packet's tag and length to the model. The model matches line packets to
 sectors in the order in which they reached ``fr_*`` and replay packets to
 replays in the order in which they started. A packet that arrives with no
 codeword or replay due, with the wrong tag or with the wrong number of bits
+(for a line packet with the overflow flag, not fewer than its codeword's)
 fails the test, and so does a sector or replay still without its packet at
 the end of the run. Every bit position of a codeword thus leaves exactly once
 and in order on each stream, for every pass. A packet cut by a reset is
@@ -1778,6 +1808,34 @@ Replay tests
        time from the first extrinsic transfer to the last replay beat must
        stay within 16,718 cycles
      - replay target, short form
+   * - ``top_replay_supersede_early2``
+     - three 1,024-bit sectors (tags 16, 17, 18), then tag 16 again; a packet
+       for tag 16 first presented two cycles before the re-read's SOS word on
+       ``fr_*`` starts before the re-read and replays the older copy
+     - Requests that meet, a ready slot superseded while the packet waits
+   * - ``top_replay_supersede_early1``
+     - as above, first beat one cycle before the SOS word: the re-read skips
+       the reserved slot and makes it not replayable in the cycle in which the
+       packet starts, so the packet is dropped (EXT_DROP, DROP_TAG 16, no
+       replay, RP_REPLAY_COUNT unchanged)
+     - Requests that meet, a sector start in the cycle in which the packet
+       starts
+   * - ``top_replay_supersede_same``
+     - as above, first beat in the cycle of the SOS word: the lookup meets the
+       sector start and reserves the re-read, which replays after its end
+     - Requests that meet, a sector start in the lookup cycle
+   * - ``top_replay_supersede_late1``
+     - as above, first beat one cycle after the SOS word: the re-read replays
+     - lookup of a slot being written
+   * - ``top_replay_retry_overflow``
+     - tag 68 read twice (8,192 bits), the retry's gate 80 bits after the
+       first read's postamble; ``m_axis_llr`` held from 1,130 cycles after the
+       first SOS word to 70 cycles after the retry's, so the first read's
+       packet loses its last beats after the retry took its slot (flagged
+       last beat, LLR_OVERFLOW, LLR_OVERFLOW_COUNT 1); the retry's packet
+       whole and bit-exact, its slot ready in RP_SLOTS, and a packet for tag
+       68 replays it
+     - line overflow attributed to the sector whose packet lost beats
    * - ``top_pool_pinned_set``
      - a sector in zone 0 whose line windows have drained long before the
        next sector starts in zone 1 with other noise-predictor fields, then

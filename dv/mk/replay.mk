@@ -49,6 +49,18 @@ $(eval $(call rp_top_test,top_replay_reset_output,replay_reset_output.case,56,+t
 $(eval $(call rp_top_test,top_replay_time,replay_time.case,57,+test=stream +stall=0 +rstall=0))
 $(eval $(call rp_top_test,top_replay_rule_broken,replay_rule_broken.case,59,+test=stream))
 
+# a re-read that supersedes a reserved slot, the packet's first beat timed against its SOS word on fr_
+TESTS += top_replay_supersede_early2 top_replay_supersede_early1 top_replay_supersede_same
+TESTS += top_replay_supersede_late1 top_replay_retry_overflow
+
+$(eval $(call rp_top_test,top_replay_supersede_early2,replay_supersede_early2.case,60,+test=stream))
+$(eval $(call rp_top_test,top_replay_supersede_early1,replay_supersede_early1.case,61,+test=stream))
+$(eval $(call rp_top_test,top_replay_supersede_same,replay_supersede_same.case,62,+test=stream))
+$(eval $(call rp_top_test,top_replay_supersede_late1,replay_supersede_late1.case,63,+test=stream))
+
+# a retry whose first read's line packet overflows after the retry took its slot
+$(eval $(call rp_top_test,top_replay_retry_overflow,replay_retry_overflow.case,64,+test=stream +stall=0 +llr_overflow=0))
+
 # one-iteration replay time in the reference format under continuous reading, outside make test
 .PHONY: target-replay
 target-replay: $(BUILD)/sp/top/tb_top
