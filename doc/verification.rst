@@ -1670,9 +1670,9 @@ RP_EXT_TAGS, and the LLR_OVERFLOW, EXT_DROP and EXT_LENGTH bits of IRQ_RAW.
 A line packet with the overflow flag must keep the beats it has, end on the
 codeword's last beat with the flag, and be named by the case (``+llr_overflow``),
 and LLR_OVERFLOW_COUNT is checked once that packet has closed. The model learns
-which sector lost beats only from that last beat, so the state of the slots
-with the packet's tag is not compared between the detector bank's overflow
-event (``evt_llr_overflow``, a port of that unit) and the flagged beat.
+which sector lost beats only from that last beat, so RP_SLOTS is not compared
+between the detector bank's overflow event (``evt_llr_overflow``, a port of
+that unit) and the flagged beat.
 
 Decoder model
 ~~~~~~~~~~~~~

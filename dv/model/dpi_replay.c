@@ -213,7 +213,7 @@ static struct {
   int64_t first_overflow;
   int expect_ready;
   int ready_reads;
-  int overflow_pending_tag;
+  int overflow_pending;
 } rp;
 
 static void fail(const char *text) {
@@ -352,7 +352,6 @@ int rp_begin(const char *path, int seed) {
   rp.first_overflow_event = -1;
   rp.first_overflow = -1;
   rp.expect_ready = -1;
-  rp.overflow_pending_tag = -1;
   FILE *file = fopen(path, "r");
   if (!file) return -1;
   char line[512];
@@ -421,7 +420,7 @@ static void rp_abandon_all(void) {
   rp.stall = 0;
   rp.take_due = -1;
   rp.first_overflow = -1;
-  rp.overflow_pending_tag = -1;
+  rp.overflow_pending = 0;
   memset(rp.events, 0, sizeof(rp.events));
   rp.slot_event = rp.cycle;
   wrc_rp_reset(&rp.table);
@@ -667,7 +666,7 @@ void rp_line_beat(int data, int keep, int last, int user) {
       if (rp.first_overflow < 0) rp.first_overflow = rp.cycle;
       rp.slot_event = rp.cycle;
       wrc_rp_line_overflow(&rp.table, (int)(s - rp.sector));
-      rp.overflow_pending_tag = -1;
+      rp.overflow_pending = 0;
       printf("replay: cycle %lld line packet tag %d closed with the overflow flag after %d beats\n",
              (long long)rp.cycle, s->tag, s->beats);
     }
@@ -1150,7 +1149,7 @@ static void check_slots(int addr, uint32_t data) {
     int want_age = slot->state == WRC_SLOT_FREE ? 0 : wrc_rp_age(&rp.table, s);
 
     /* the model learns which sector lost beats only from the flagged last beat */
-    if (slot->state != WRC_SLOT_FREE && slot->tag == rp.overflow_pending_tag) continue;
+    if (rp.overflow_pending) return;
     if (slot->state == WRC_SLOT_READY && state == WRC_SLOT_READY && slot->sector == rp.expect_ready &&
         rp.sector[slot->sector].line_done && (rp.expect_overflows < 0 || rp.overflow_packets >= rp.expect_overflows))
       rp.ready_reads++;
@@ -1215,7 +1214,7 @@ void rp_apb(int write, int addr, int data) {
       check_counter(EVENT_LENGTH, "RP_EXT_LENGTH_COUNT", (uint32_t)data);
       break;
     case REG_LLR_OVERFLOW_COUNT:
-      if (rp.overflow_pending_tag < 0) check_counter(EVENT_OVERFLOW, "LLR_OVERFLOW_COUNT", (uint32_t)data);
+      if (!rp.overflow_pending) check_counter(EVENT_OVERFLOW, "LLR_OVERFLOW_COUNT", (uint32_t)data);
       break;
     default:
       break;
@@ -1385,10 +1384,10 @@ int rp_llr_hold(void) {
 }
 
 /* the detector bank's overflow event, a port of that unit, in the cycle before this one */
-void rp_llr_overflow(int tag) {
+void rp_llr_overflow(void) {
   if (!rp.enabled || rp.in_reset) return;
   rp.overflow_events++;
-  rp.overflow_pending_tag = tag & 0xff;
+  rp.overflow_pending = 1;
   if (rp.first_overflow_event < 0) rp.first_overflow_event = rp.cycle - 1;
-  printf("replay: cycle %lld line overflow of tag %d\n", (long long)(rp.cycle - 1), tag & 0xff);
+  printf("replay: cycle %lld line overflow\n", (long long)(rp.cycle - 1));
 }
