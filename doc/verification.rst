@@ -1635,8 +1635,9 @@ The sector start, the lookup and the packet start of one cycle meet in the
 table in the order of the Requests that meet table: the sector start first,
 so that a lookup in its cycle sees the new contents of the slot and a packet
 that starts in its cycle is dropped when the start has made its slot not
-replayable. The chapters do not give the cycle of the sector start against
-``fr_*``. The model places it in the cycle after the SOS word is on ``fr_*``,
+replayable. The sample buffer chapter has the SOS word take its slot in the
+cycle in which it arrives at the buffer, without placing that cycle against
+``fr_*``. The model places it one cycle after the SOS word is on ``fr_*``,
 where the design's slot choices in the ``top_replay_supersede`` tests agree
 with it at every offset.
 
