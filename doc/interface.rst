@@ -216,10 +216,11 @@ so a packet that must wait holds its first beat on the port with
 the first clock edge at which ``rst_n`` is low until the release, in the first
 cycle after the release, between packets, and while the
 first beat of a packet is being looked up, which takes two cycles from the
-cycle in which that beat is first presented.
+cycle in which that beat is first presented. The lookup names its slot in the
+second of these cycles, and the slot is reserved from the next cycle.
 
 * A packet that is dropped is accepted at one beat a cycle from the cycle
-  after its lookup, whether or not a replay is loading.
+  after its last lookup, whether or not a replay is loading.
 * A packet for a slot in state writing or ready reserves that slot during the
   lookup. It waits until no other replay is loading and its slot has left the
   writing state. The slot is then locked and the packet is accepted if the

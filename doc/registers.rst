@@ -526,8 +526,8 @@ specification, Sample buffer slots). STATE is 0 for free, 1 for writing, 2
 for ready and 3 for not replayable, LOCKED and RESERVED are the two flags, and
 AGE is the number of slots taken after this slot was taken, so it is 0 for
 the slot taken last and 2 for the oldest of three, and it is 0 for a free
-slot. RP_SLOT_TAGS holds the
-tag of each slot, zero for a slot that was never taken. RP_EXT_TAGS keeps the
+slot. RP_SLOT_TAGS holds the tag of each slot, zero for a slot that was never
+taken. A take shows in both to a read set up in the cycle after it. RP_EXT_TAGS keeps the
 tag of the latest dropped extrinsic packet, of the latest packet with a length
 error and of the latest replay started. REPLAY_TAG is stored at the end of
 the first cycle in which ``s_axis_ext_tready`` is high for the replay's

@@ -125,8 +125,8 @@ Each slot keeps, in flops:
      - count of the take, from a counter that steps at every SOS word
 
 The rules of the interface specification (Sample buffer slots) decide the
-state. The SOS word of a sector takes a slot in the cycle in which it arrives
-and sets it to writing. The EOS word sets the slot to ready, or to not
+state. The SOS word of a sector takes a slot in the cycle after it is on
+``fr_*``, because the buffer registers that stream, and sets it to writing. The EOS word sets the slot to ready, or to not
 replayable when it carries ABORT or the sector had no table set. A lookup of
 a tag compares the three tags in parallel, and only a slot in state writing
 or ready can match, so at most one does.
