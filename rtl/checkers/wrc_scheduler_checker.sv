@@ -1,11 +1,15 @@
 module wrc_scheduler_checker #(
-    parameter int ENGINES = 4
+    parameter int ENGINES     = 4,
+    parameter int START_LIMIT = 320
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic [ENGINES-1:0] start_request,
-    input logic [ENGINES-1:0] start_grant,
-    input logic [       15:0] hold
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [2*ENGINES-1:0] half_busy,
+    input logic [  ENGINES-1:0] next_half,
+    input logic [  ENGINES-1:0] replay_mask,
+    input logic [  ENGINES-1:0] start_request,
+    input logic [  ENGINES-1:0] start_grant,
+    input logic [         15:0] hold
 );
 
   a_grant_onehot :
@@ -29,6 +33,52 @@ module wrc_scheduler_checker #(
     end
   endgenerate
 
+  // rule 1, a line window starts within START_LIMIT cycles of the cycle its half was taken
+  logic [2*ENGINES-1:0] busy_seen;
+  logic [2*ENGINES-1:0] line_waiting;
+  logic [          9:0] age          [2*ENGINES];
+  logic [2*ENGINES-1:0] waiting_now;
+  logic [          9:0] age_now      [2*ENGINES];
+  logic [2*ENGINES-1:0] granted;
+
+  // a replay window is masked from its dispatch until it starts, so its half rises under the mask
+  always_comb begin
+    for (int half = 0; half < 2 * ENGINES; half++) begin
+      granted[half] = start_grant[half/2] && next_half[half/2] == half[0];
+      if (half_busy[half] && !busy_seen[half]) begin
+        waiting_now[half] = !replay_mask[half/2];
+        age_now[half] = 10'd0;
+      end else begin
+        waiting_now[half] = line_waiting[half] && half_busy[half];
+        age_now[half] = age[half];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_seen <= '0;
+      line_waiting <= '0;
+      age <= '{default: '0};
+    end else begin
+      busy_seen <= half_busy;
+      for (int half = 0; half < 2 * ENGINES; half++) begin
+        line_waiting[half] <= waiting_now[half] && !granted[half];
+        age[half] <= (age_now[half] == 10'h3ff) ? age_now[half] : age_now[half] + 10'd1;
+      end
+    end
+  end
+
+  generate
+    for (genvar half = 0; half < 2 * ENGINES; half++) begin : g_start
+      a_line_start_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting_now[half] |-> age_now[half] <= 10'(START_LIMIT))
+      else $error("wrc_scheduler: line window in half %0d of engine %0d waited %0d cycles",
+                  half % 2, half / 2, age_now[half]);
+    end
+  endgenerate
+
 endmodule
 
 bind wrc_scheduler wrc_scheduler_checker #(
@@ -36,6 +86,9 @@ bind wrc_scheduler wrc_scheduler_checker #(
 ) u_wrc_scheduler_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .half_busy    (half_busy),
+    .next_half    (next_half),
+    .replay_mask  (replay_mask),
     .start_request(start_request),
     .start_grant  (start_grant),
     .hold         (hold_reg)
