@@ -1303,10 +1303,14 @@ beat picked freely and followed to the output. Yosys proves immediate
 assertions only, so every property is written in the wrapper as one boolean
 expression checked in every cycle after the wrapper's own reset. Each is also
 a concurrent assertion in the unit's bound checker, which runs in Verilator in
-``make test``. The target prints one ``PASS`` or ``FAIL`` line per proof with
-its wall time and a closing count, and it fails on a failed, undecided or
-errored proof, on a proof that passes ``FORMAL_TIMEOUT`` (540 s by default)
-and when ``sby`` is missing. The proof logs are in ``<build>/formal``.
+``make test``. The target prints one ``PASS``, ``KNOWN`` or ``FAIL`` line per
+proof with its wall time and a closing count, and it fails on a failed,
+undecided or errored proof, on a proof that passes ``FORMAL_TIMEOUT`` (540 s
+by default) and when ``sby`` is missing. A proof listed in
+``dv/known_issues.txt`` as ``formal:<proof>`` with its reason prints ``KNOWN``
+when it ends in a counterexample and does not fail the target. An error, a
+time-out or an undecided run of a listed proof still fails it. The proof logs
+are in ``<build>/formal``.
 
 .. list-table::
    :header-rows: 1
