@@ -1397,16 +1397,36 @@ are in ``<build>/formal``.
        ``a_replay_in_order``, ``a_line_first``, ``a_line_tag``,
        ``a_replay_holds``, and ``a_one_tag`` of
        ``wrc_llr_out_replay_checker`` for the replay tag
+   * - ``progress_target``
+     - ``wrc_scheduler`` (4 engines) and four ``wrc_detector_bank_lane``
+       with their engines and input stores left free, the window loader,
+       replay unit, table pool and reassembler drains played by the wrapper
+       with windows of 5 words and at most 10 pairs (see below)
+     - * A line window that is due always finds an engine half (rule 1).
+     - bounded (``smtbmc yices``), 24 steps, fails at step 22 (known)
+     - 9 s
+     - ``wrc_window_loader_checker``: ``a_target_for_open``
+   * - ``progress_bound``
+     - as ``progress_target``, with every due line window assumed to find a
+       half
+     - * A line window starts at most 10 cycles after its half turned busy,
+         the counterpart of the 320 cycles of rule 1.
+     - bounded (``smtbmc yices``), 36 steps, fails at step 35 (known)
+     - 38 s
+     - ``wrc_scheduler_checker``: ``a_line_start_bound`` (320 cycles)
 
 The checker assertions state the same properties over the full-size unit in
 simulation, the FIFO ones against a queue of the beats written. The
 wrappers' helper assertions that only bound their own counts or strengthen
 the induction (the replay unit's window count and the geometry of its next
-window) have no checker counterpart.
+window) and the progress wrapper's checks of its own commands
+(``a_slot_free``, ``a_one_ready``) have no checker counterpart.
 
 The times are wall times of two runs of ``make formal`` on the 8-core
 machine at load averages between 21 and 27, which took 2 minutes 15 s and
-3 minutes for the whole target. ``abc pdr`` took
+3 minutes for the whole target. The times of the two progress proofs are from
+one later run with all seven proofs, which ended ``formal: 5 passed, 2 known,
+0 failed of 7`` in 1 minute 36 s. ``abc pdr`` took
 35 s to 47 s for the two FIFO proofs at lower load.
 
 The reassembler wrapper plays the engines and the window order. Windows are
@@ -1429,6 +1449,96 @@ longer run is not excluded. Step 15 alone took more than a minute, so the
 depth is held at 14. ``abc pdr`` ran for about 10 minutes at this size
 with four-bit windows and at a larger one (order queues of 4, two reserved
 windows) without deciding the unbounded property.
+
+The progress wrapper (``dv/formal/wrc_progress_formal.sv``) holds the real
+scheduler and lanes, and plays everything around them at a small size. The
+window loader, the lane and the replay unit fix the window at 160 words and 320
+pairs with local constants and have no size parameter, so the wrapper scales
+the timing instead and drives each lane's window commands itself. The lanes
+are opened with first windows only, which start reading at relative bit 64,
+so a window of ``d`` data bits runs ``d / 2`` pairs, rounded up. The engine is
+a free stub (``dv/formal/wrc_sova_engine_open.sv``), because no engine output
+takes part in the start of a window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - full size
+     - wrapper
+   * - line window, words and pairs
+     - 160 and 320
+     - 5 and 10
+   * - line windows due
+     - every 128 cycles within a codeword
+     - every 4 cycles, always
+   * - line window ready
+     - at its 16th word (8th for window 0)
+     - with its first word
+   * - replay window pairs
+     - 33 to 320
+     - 3 to 10
+   * - replay window ready after dispatch
+     - when its stream holds two words
+     - two or three cycles after dispatch
+   * - line reservation drained
+     - when the window's last beat leaves the reassembler, in window order
+     - in placement order, one to three cycles after the window's last pair
+       once the windows ahead have drained
+   * - start bound
+     - 320 cycles
+     - 10 cycles
+
+A line window is due every 4 cycles and is placed on the scheduler's target
+when one is valid. Its commands reach the lane one cycle later, as the loader's
+registered commands do, and the engine stays in ``loading_mask`` for the five
+words. A replay window can be dispatched in any cycle on any engine that meets
+the replay unit's engine condition, which the ``dispatch`` proof proves of the
+replay unit, with at most two replay windows between dispatch and last pair.
+The replay unit's own limits (one replay at a time, codeword order, priors,
+``replay_full``) are left out, so the wrapper dispatches at least as freely as
+the bank. The table sets are derived, and the table port is modelled as the
+pool reports it, with every set not ready in the cycle after a request. Aborts,
+cancelled windows, sector boundaries and the set derivation of window 0 are not
+modelled. Every line window is loaded for its full length.
+
+The age of a window counts from the cycle in which its half turns busy with
+no replay mask on the engine, which is three cycles after the ``fr_*`` word
+that holds its first sample, up to its start grant. ``a_line_start_bound`` of
+``wrc_scheduler_checker`` computes the same age from the scheduler's ports in
+every top-level test, with 320 cycles as its limit.
+
+Both proofs end in a counterexample, and both are listed in
+``dv/known_issues.txt``.
+
+* ``progress_target``, step 22: a line window is due while the previous line
+  window still loads into engine 0, engine 2 runs a window with its other half
+  free but holds two line reservations because its finished window has not yet
+  drained, and the replay unit dispatched windows onto engines 1 and 3 in the
+  cycles before, which have not started. The scheduler has no target, so the
+  loader would lose the window. At full size the same state needs a finished
+  line window whose output has not left the reassembler (at least the
+  engine's 37 cycles after its last pair) and two replay windows dispatched onto the last idle engines
+  shortly before a line window is due, which the replay unit does because it
+  only avoids the line target of the dispatch cycle.
+* ``progress_bound``, step 35: a line window is placed on engine 2 one cycle
+  after engine 2 started a 10-pair window in its other half, so it can start
+  7 cycles after its half turned busy. In the cycle of that window's last pair
+  the table port is busy with engine 3's start of the cycle before, then
+  engine 1 and, two cycles later, engine 0 win the port. The queued window has
+  waited 11 cycles at step 35 and could start at 12. The same sequence at full
+  size would take 317 cycles behind a 320-pair window plus the 5-cycle port
+  wait, 322 cycles.
+
+Neither case was reproduced at full size. ``abc pdr`` ran 9 minutes on the
+property of ``progress_bound`` in an earlier form of the wrapper, without the
+two helper checks, and 14 minutes on both properties in a form whose line
+windows were due at any spacing of at least 4 cycles, and decided neither. In
+that form, with replay windows of 1 pair allowed, ``a_line_target`` failed at
+step 12, where a line window lost the table port three times to engines that
+started 1-pair windows every few cycles. No full-size engine can do that,
+because every window runs at least 33 pairs, so the wrapper's replay windows
+run at least 3 pairs.
 
 The other wrappers assume what the surrounding units guarantee and no more. The
 line FIFO takes codewords one after another with ``tkeep`` packed on the
@@ -1464,6 +1574,19 @@ the faults below.
   ``take``) fails the proof. With the same fault in a copy,
   ``det_bank_overflow`` stops on ``a_line_in_order`` of the reassembler
   checker at cycle 791, ahead of every other checker.
+
+* ``progress_target`` and ``progress_bound`` end in counterexamples on the
+  design itself, so a fault counts as caught when it fails a step earlier. A
+  scheduler that never queues a line window behind a running one
+  (``queue[candidate] = running[candidate] &`` changed to
+  ``queue[candidate] = 1'b0 &``) fails ``a_line_target`` at step 10, where the
+  design holds to step 21. A line window placed in the half that is not next
+  in its engine's order (``target_half = next_half[target_engine]`` changed to
+  ``!next_half[target_engine]``) fails ``a_line_start_bound`` at step 15, where
+  the design holds to step 34. A lane that cannot start a window in the cycle
+  of the previous window's last pair (``can_start = !run_reg | last_pair``
+  changed to ``!run_reg``) also fails at step 35, so that fault is not told
+  apart from the design.
 
 Two faults planted in ``wrc_llr_out_fifo`` left ``llr_out`` passing, and
 both are equivalent to the design: the spare entry never fills while a
@@ -1541,18 +1664,19 @@ In simulation the same properties are checked by ``a_spread`` and
 ``a_candidate_gap`` of the bound ``wrc_sova_acs_checker`` in every test that
 runs an engine.
 
-Progress is not proved. That a line window finds an input half and starts
-within 320 cycles of its first sample, and that a replay finishes within a
-bound once its priors are loaded, depend on the run length of a window, and
-``wrc_window_loader``, ``wrc_detector_bank_lane`` and
-``wrc_detector_bank_replay`` fix the window at 512 bits and 320 engine
-cycles with no parameter for a small size, while the lane holds a full
-``wrc_sova_engine``. The ``dispatch`` proof covers the engine choice and the
-dispatch of a window whose conditions are met, not the time until an engine
-becomes idle. The 320-cycle start bound is asserted in simulation by
-``a_start_bound`` of ``wrc_detector_bank_lane_checker``, and no assertion
-states a replay's completion bound. The replay time is measured by
-``top_replay_time``.
+Progress is not proved at full size. The loader, the lane and the replay unit
+have no size parameter, and the ``progress_target`` and ``progress_bound``
+wrappers scale the timing around the real scheduler and lanes instead (see
+above). Both end in counterexamples at that size, so rule 1 is neither proved
+nor refuted at full size. In simulation the start bound is asserted by
+``a_line_start_bound`` of ``wrc_scheduler_checker`` for line windows and by
+``a_start_bound`` of ``wrc_detector_bank_lane_checker`` for every window, both
+with 320 cycles counted from the cycle the half turns busy, and the input half
+by ``a_target_for_open`` of ``wrc_window_loader_checker``. No assertion or
+proof states a replay's completion bound (rules 3 and 4), which is measured by
+``top_replay_time``. The ``dispatch`` proof covers the engine choice and the
+dispatch of a replay window whose conditions are met, not the time until an
+engine becomes idle.
 
 The ``slots`` proof follows the interface specification (Sample buffer
 slots), under which a waiting packet reserves a slot that is writing or
