@@ -110,7 +110,7 @@ flow for `make synth`. The test command is `make test`.
 | `make test` | every unit and top-level test, ending with a line `N passed, N failed`; shared models are built once and the tests run in parallel (`TEST_JOBS`), longest first; wall and CPU seconds of every build and test go to `<build>/logs/times.tsv` |
 | `make test-xcheck` | the four-state run of `wrc_top` from X in Icarus, with every output port checked from the first reset edge, the LLR payload fields in the cycles in which their `tvalid` is high (`test-xcheck_control` checks the control outputs of the same run) |
 | `make coverage` | runs `make test` in a Verilator build with line, branch and user coverage (`COVERAGE=1`), merges the data and reports lines, branches and the cover points per unit and in total (`dv/coverage/report.py`); it fails below 90%, on missing or unparsed data and on an unreached cover point that is not listed in `dv/coverage/exclusions.txt` |
-| `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, one PASS or FAIL line each; an undecided or timed-out proof fails |
+| `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, one PASS, KNOWN or FAIL line each; an undecided or timed-out proof fails, and a proof listed in `dv/known_issues.txt` that ends in a counterexample is reported as known |
 | `make test-xcheck_checkers` | the four-state Icarus run of `wrc_top` from X with every `$isunknown` assertion of the checkers rewritten onto hierarchical names (part of `make test`) |
 | `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL), rows in parallel (`MUTANT_JOBS`), with the seconds of each row in `<build>/mutants/times.tsv` |
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
@@ -148,7 +148,7 @@ Figures come from the make target named beside them. The results document
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met, not finished: `make pnr` and its sign-off and summary exist, but only one of its 24 runs was started. `wrc_noise_stats_bits` (41,665 cells, whole) was still in detailed routing at the end of the session; after global routing its worst setup slack was -0.15 ps at WC (`used_reg` to `term_sum_reg`) and its worst hold slack 15.7 ps at BC. That path is cut in this revision's RTL and not yet laid out again | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.4% of line points (2,644 of 2,661) and 99.5% of branch points (1,190 of 1,196) over `make test`, every unit at 97.4% or above, one file under 90% of lines (`wrc_timing_dd.v`, 87.0%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 108 of 112 reached, the other 4 listed with their reasons | `make coverage` |
-| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); the line-window and replay progress bounds are not proved | `make formal` |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the line-window bound of rule 1, run at a small size, ends in two counterexamples listed as known (a due line window finds no half at step 22, a queued line window waits 11 cycles against the small size's 10 at step 35), and the replay progress bound is not proved | `make formal` |
 | unit and top-level tests | all pass | 116 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail and are listed as known issues | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
@@ -204,10 +204,16 @@ Targets missed:
 - The pull-in gear has 10 degrees of phase margin at the nominal loop delay,
   6 at one cycle more, and is unstable with a loop gain 20% above the
   reference (`timing_pullin_high`, listed).
-- Formal: the line-window progress bound (320 cycles) and the replay
-  completion bound are not proved, because the loader, lane and replay units
-  have no small-size parameter; they are asserted in simulation
-  (`a_start_bound`) or measured (`top_replay_time`). The reassembler order
+- Formal: the line-window progress of rule 1 was run at a small size with the
+  real scheduler and lanes and the timing scaled in the wrapper, because the
+  loader, lane and replay unit have no size parameter. Both proofs end in
+  counterexamples (`progress_target`, `progress_bound`, listed in
+  `dv/known_issues.txt`): replay windows dispatched onto the last idle engines
+  just before a line window is due can leave it without a half, and a queued
+  line window can wait for the table port past the bound. Neither was
+  reproduced at full size. The replay completion bound is not proved and is
+  measured by `top_replay_time`; the start bound is asserted in simulation
+  (`a_line_start_bound`, `a_start_bound`). The reassembler order
   proof is bounded at 14 steps. The path-metric spread proof lies outside
   `make formal` for its run time.
 - Cover points: four points are not reached and are listed with their
