@@ -1419,7 +1419,7 @@ The checker assertions state the same properties over the full-size unit in
 simulation, the FIFO ones against a queue of the beats written. The
 wrappers' helper assertions that only bound their own counts or strengthen
 the induction (the replay unit's window count and the geometry of its next
-window) and the progress wrapper's checks of its own commands
+window) and the progress wrapper's checks of its own model
 (``a_slot_free``, ``a_one_ready``) have no checker counterpart.
 
 The times are wall times of two runs of ``make formal`` on the 8-core
@@ -1529,6 +1529,15 @@ Both proofs end in a counterexample, and both are listed in
   waited 11 cycles at step 35 and could start at 12. The same sequence at full
   size would take 317 cycles behind a 320-pair window plus the 5-cycle port
   wait, 322 cycles.
+
+In separate runs outside ``make formal``, the scheduler's line reservation
+count of every engine equalled the wrapper's count of that engine's windows
+in the drain queue, and no drain hit an empty count, through step 34 of
+``progress_bound`` and step 21 of ``progress_target``. These checks made the
+bounded run about four times slower and are not kept in the wrapper. With
+``START_LIMIT`` set to 16 in a copy of ``wrc_scheduler_checker``,
+``bank_detector`` failed on ``a_line_start_bound`` (a window waited 17
+cycles), so the checker is active in that test.
 
 Neither case was reproduced at full size. ``abc pdr`` ran 9 minutes on the
 property of ``progress_bound`` in an earlier form of the wrapper, without the
