@@ -1450,11 +1450,14 @@ depth is held at 14. ``abc pdr`` ran for about 10 minutes at this size
 with four-bit windows and at a larger one (order queues of 4, two reserved
 windows) without deciding the unbounded property.
 
-The progress wrapper (``dv/formal/wrc_progress_formal.sv``) holds the real
-scheduler and lanes, and plays everything around them at a small size. The
-window loader, the lane and the replay unit fix the window at 160 words and 320
-pairs with local constants and have no size parameter, so the wrapper scales
-the timing instead and drives each lane's window commands itself. The lanes
+Rule 1 of the detector bank chapter (Window loading and scheduling) asks that
+a line window always has an input half and starts within 320 cycles of its
+first sample. The progress wrapper (``dv/formal/wrc_progress_formal.sv``)
+holds the real scheduler and lanes, and plays everything around them at a
+small size. The window loader, the lane and the replay unit fix the window at
+160 words and 320 pairs with local constants and have no size parameter, so
+the wrapper scales the timing instead and drives each lane's window commands
+itself. The lanes
 are opened with first windows only, which start reading at relative bit 64,
 so a window of ``d`` data bits runs ``d / 2`` pairs, rounded up. The engine is
 a free stub (``dv/formal/wrc_sova_engine_open.sv``), because no engine output
