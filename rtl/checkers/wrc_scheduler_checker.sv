@@ -73,7 +73,7 @@ module wrc_scheduler_checker #(
     for (genvar half = 0; half < 2 * ENGINES; half++) begin : g_start
       a_line_start_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          waiting_now[half] |-> age_now[half] <= 10'(START_LIMIT))
+          waiting_now[half] |-> int'(age_now[half]) <= START_LIMIT)
       else $error("wrc_scheduler: line window in half %0d of engine %0d waited %0d cycles",
                   half % 2, half / 2, age_now[half]);
     end
