@@ -45,7 +45,7 @@ typedef struct {
   int64_t *cycle;
 } rtl_beats_t;
 
-/* one sector of the closed-loop model's fr_ stream, with the zone fields at its sos word */
+/* one sector of the closed-loop model's fr_ stream, with the zone fields that the bank takes for it */
 typedef struct {
   int words;
   uint32_t data[MAX_WORDS];
@@ -69,6 +69,9 @@ static struct {
   int64_t llr_at;           /* sector of the next llr packet */
   int64_t ns_at;
   model_sector_t *open;
+  model_sector_t *table_sector; /* sector whose table set the bank takes in table_cycle */
+  int table_zone;
+  int64_t table_cycle;
   long long llr_beats;
   long long ns_beats;
   long long erased_lanes;
@@ -102,6 +105,8 @@ static struct {
   long long fine_records;
   long long regears;
   int zone_gear[WRC_ZONES]; /* gear of the zone's last commit: 0 none, 1 fine, 2 coarse */
+  int commit_zone;          /* zone of the sector that commits in commit_cycle, or -1 */
+  int64_t commit_cycle;
   wrc_ns_out_t last_report;
 
   /* slots of the sample buffer as the sectors take them, with the replays' flags */
@@ -216,6 +221,7 @@ void wrc_noise_top_begin(void) {
   memset(&nt, 0, sizeof(nt));
   ns_snr_seen = 0;
   nt.enabled = want.llr_model;
+  nt.commit_zone = -1;
   nt.ns = wrc_ns_new();
 }
 
@@ -427,8 +433,15 @@ void wrc_noise_top_apb(int write, int addr, uint32_t data) {
          data >> 16 & 7, wrc_signed(data & 0xffff, 16) / 16.0);
 }
 
-/* the closed-loop model's fr_ word of this cycle, with the zone fields of this cycle */
+/*
+ * The closed-loop model's fr_ word of this cycle, with the zone fields of this
+ * cycle. The bank takes a sector's table set two cycles after its sos word.
+ */
 static void model_fr(const wrc_word_t *w, const wrc_np_coef_t zone_coef[WRC_ZONES]) {
+  if (nt.table_sector && nt.cycle == nt.table_cycle) {
+    nt.table_sector->coef = zone_coef[nt.table_zone];
+    nt.table_sector = NULL;
+  }
   if (!w->valid) {
     return;
   }
@@ -439,7 +452,9 @@ static void model_fr(const wrc_word_t *w, const wrc_np_coef_t zone_coef[WRC_ZONE
     }
     nt.open = calloc(1, sizeof(model_sector_t));
     nt.open->desc = w->desc;
-    nt.open->coef = zone_coef[wrc_sb_zone(w->sb)];
+    nt.table_sector = nt.open;
+    nt.table_zone = wrc_sb_zone(w->sb);
+    nt.table_cycle = nt.cycle + 2;
     nt.queue[nt.tail % QUEUE] = nt.open;
     nt.tail++;
   }
@@ -669,10 +684,16 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
   }
   wrc_ns_step(nt.ns, &loop->fr.word, &beat, nt.pool_event, settings->np_zone, settings->ns_gear, &settings->ns,
               reset, &ns_out);
-  if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
-    int z = wrc_sb_zone(loop->fr.word.sb);
+  if (reset) {
+    nt.commit_zone = -1;
+  } else if (loop->fr.word.valid && wrc_sb_flag(loop->fr.word.sb, WRC_SB_SOS)) {
+    nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = wrc_sb_zone(loop->fr.word.sb);
+    nt.commit_zone = wrc_sb_zone(loop->fr.word.sb);
+    nt.commit_cycle = nt.cycle + 2;
+  } else if (nt.commit_zone >= 0 && nt.cycle == nt.commit_cycle) {
+    int z = nt.commit_zone;
     int gear = settings->ns_gear[z].coarse ? 2 : 1;
-    nt.seq_zone[wrc_sb_seq(loop->fr.word.sb)] = z;
+    nt.commit_zone = -1;
     nt.regears += nt.zone_gear[z] == 1 && gear == 2;
     if (nt.zone_gear[z] != gear) {
       printf("noise gear: cycle %lld, zone %d commits in the %s gear (step %d, epoch %d)\n", (long long)nt.cycle, z,
@@ -807,6 +828,7 @@ void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *lo
       nt.queue[nt.head % QUEUE] = NULL;
     }
     nt.open = NULL;
+    nt.table_sector = NULL;
     nt.llr_at = nt.tail;
     nt.ns_at = nt.tail;
     nt.cycle++;

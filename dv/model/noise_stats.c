@@ -80,6 +80,8 @@ struct wrc_ns_model {
   int count;
   ns_sector_t *open;        /* sector between its sos and cws words */
   int open_dropped;
+  ns_sector_t *committing;  /* sector whose register fields are taken two cycles after its sos word */
+  int64_t commit_cycle;
   ns_sector_t *filling;     /* taken sector whose fr_ words still arrive */
   int previous_lanes[2];
   ns_run_t run;
@@ -226,12 +228,35 @@ static void store_sample(ns_sector_t *s, int value) {
   s->y[s->samples++] = value;
 }
 
-static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t zone[WRC_ZONES],
-                    const wrc_ns_gear_t gear[WRC_ZONES], const wrc_ns_cfg_t *cfg, int pool_event) {
+static void drop_open(wrc_ns_model_t *m) {
+  if (m->committing == m->open) {
+    m->committing = NULL;
+  }
+  free_sector(m->open);
+  m->open = NULL;
+}
+
+/* the zone's register fields and the settings of the commit cycle */
+static void commit(wrc_ns_model_t *m, const wrc_ns_coef_t zone[WRC_ZONES], const wrc_ns_gear_t gear[WRC_ZONES],
+                   const wrc_ns_cfg_t *cfg) {
+  ns_sector_t *s = m->committing;
+  if (!s || m->cycle != m->commit_cycle) {
+    return;
+  }
+  s->coef = zone[s->zone];
+  s->cfg = *cfg;
+  const wrc_ns_gear_t *g = &gear[s->zone];
+  s->coarse = g->coarse != 0;
+  s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
+  s->epoch = g->epoch & 7;
+  m->committing = NULL;
+}
+
+static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, int pool_event) {
   uint32_t sb = w->valid ? w->sb : 0;
   if (wrc_sb_flag(sb, WRC_SB_SOS)) {
     if (m->open) {
-      free_sector(m->open);
+      drop_open(m);
     }
     ns_sector_t *s = calloc(1, sizeof(*s));
     s->seq = wrc_sb_seq(sb);
@@ -239,12 +264,6 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     s->g1 = wrc_desc_g1(w->desc);
     s->g2 = wrc_desc_g2(w->desc);
     s->state = wrc_desc_state(w->desc);
-    s->coef = zone[wrc_sb_zone(sb)];
-    s->cfg = *cfg;
-    const wrc_ns_gear_t *g = &gear[wrc_sb_zone(sb)];
-    s->coarse = g->coarse != 0;
-    s->step = (s->coarse ? g->coarse_step : g->fine_step) & 7;
-    s->epoch = g->epoch & 7;
     s->slot = m->next_slot;
     s->start = m->next_start;
     s->id = ++m->sectors;
@@ -254,6 +273,8 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
     m->writing = 1;
     m->open = s;
     m->open_dropped = 0;
+    m->committing = s;
+    m->commit_cycle = m->cycle + 2;
   }
 
   /* a pool drop from the sos cycle to the cycle before cws */
@@ -268,13 +289,13 @@ static void fr_word(wrc_ns_model_t *m, const wrc_word_t *w, const wrc_ns_coef_t 
   /* the sector is taken at its cws word */
   if (wrc_sb_flag(sb, WRC_SB_CWS) && m->open) {
     ns_sector_t *s = m->open;
-    m->open = NULL;
     if (m->open_dropped) {
-      free_sector(s);
+      drop_open(m);
     } else if (m->count == NS_QUEUE) {
       fail(m, "a sector was taken while 32 were queued");
-      free_sector(s);
+      drop_open(m);
     } else {
+      m->open = NULL;
       s->history[0] = m->previous_lanes[0];
       s->history[1] = m->previous_lanes[1];
       s->storing = 1;
@@ -544,7 +565,8 @@ void wrc_ns_step(wrc_ns_model_t *m, const wrc_word_t *fr, const wrc_ns_beat_t *b
     }
   }
   lose_line(m, beat);
-  fr_word(m, fr, zone, gear, cfg, pool_event);
+  commit(m, zone, gear, cfg);
+  fr_word(m, fr, pool_event);
   ns_beat(m, beat);
 
   /* a sector start marks the taken sectors of its seq, from the take cycle to t + 11 */

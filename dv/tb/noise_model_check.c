@@ -199,6 +199,56 @@ static wrc_ns_out_t run_with_start(wrc_ns_model_t *m, const sector_data_t *d, in
   return result;
 }
 
+/*
+ * One sector whose zone fields change in the two cycles after its sos word,
+ * as two noise records of the zone decided in the sos cycle and the cycle
+ * after make them: fields[0] in the sos cycle, fields[1] in the next and
+ * fields[2] from then on, each with its gear.
+ */
+static wrc_ns_out_t run_changing(wrc_ns_model_t *m, const sector_data_t *d, int seq, const wrc_ns_coef_t fields[3],
+                                 const wrc_ns_gear_t gears[3], const wrc_ns_cfg_t *cfg) {
+  wrc_ns_coef_t zone[3][WRC_ZONES];
+  wrc_ns_gear_t gear[3][WRC_ZONES];
+  for (int i = 0; i < 3; i++) {
+    for (int z = 0; z < WRC_ZONES; z++) {
+      zone[i][z] = fields[i];
+      gear[i][z] = gears[i];
+    }
+  }
+  int cw_words = (d->length + 3) / 4;
+  int words = 8 + cw_words + 16;
+  wrc_ns_beat_t idle = {0, 0, 0, 0, 0};
+  wrc_word_t none;
+  memset(&none, 0, sizeof(none));
+  wrc_ns_out_t out;
+  wrc_ns_out_t result;
+  memset(&result, 0, sizeof(result));
+  for (int w = 0; w < words; w++) {
+    wrc_word_t word = sector_word(d, seq, w, 0);
+    int i = w < 2 ? w : 2;
+    wrc_ns_step(m, &word, &idle, 0, zone[i], gear[i], cfg, 0, &out);
+  }
+  int beats = (d->length + 3) / 4;
+  for (int n = 0; n < beats + 20; n++) {
+    wrc_ns_beat_t beat = {0, 0, 0, 0, 0};
+    if (n < beats) {
+      beat.valid = 1;
+      beat.first = n == 0;
+      beat.last = n == beats - 1;
+      for (int i = 0; i < 4; i++) {
+        int b = 4 * n + i;
+        if (b < d->length) {
+          beat.keep |= 1 << i;
+          beat.dec |= d->bits[b + 4] << i;
+        }
+      }
+    }
+    wrc_ns_step(m, &none, &beat, 0, zone[2], gear[2], cfg, 0, &out);
+    if (out.evt_done || out.evt_discard) result = out;
+  }
+  return result;
+}
+
 int main(void) {
   setvbuf(stdout, NULL, _IOLBF, 0);
 
@@ -553,6 +603,51 @@ int main(void) {
             reuse_plan[i].what);
       wrc_ns_free(m);
     }
+    free_sector(&d);
+  }
+
+  /*
+   * The register fields of the zone are committed two cycles after the sos
+   * word: two records of the zone decided in the sos cycle and the cycle after
+   * change the coefficients twice and end the coarse gear, and the sector must
+   * adapt from the values and the gear of the second cycle after its sos word.
+   * The fields held at those values throughout give the expected record.
+   */
+  {
+    wrc_ns_coef_t fields[3];
+    for (int i = 0; i < 3; i++) {
+      for (int c = 0; c < WRC_NS_PATTERNS; c++) {
+        fields[i].p1[c] = 40 * i + (c & 1 ? 60 : -60);
+        fields[i].p2[c] = -30 * i + (c & 2 ? 20 : -20);
+        fields[i].var[c] = 40 + 12 * i + c;
+      }
+    }
+    static const wrc_ns_gear_t gears[3] = {{2, 5, 1, 0}, {2, 5, 1, 0}, {2, 5, 0, 0}};
+    wrc_ns_cfg_t cfg = {0, 8, 0};
+    sector_data_t d;
+    make_sector(&d, 2048, 56, 16);
+    m = wrc_ns_new();
+    wrc_ns_out_t changing = run_changing(m, &d, 2, fields, gears, &cfg);
+    int accepted = wrc_ns_error(m) == NULL;
+    wrc_ns_free(m);
+    wrc_ns_out_t held[3];
+    for (int i = 0; i < 3; i++) {
+      const wrc_ns_coef_t same[3] = {fields[i], fields[i], fields[i]};
+      const wrc_ns_gear_t gear[3] = {gears[i], gears[i], gears[i]};
+      m = wrc_ns_new();
+      held[i] = run_changing(m, &d, 2, same, gear, &cfg);
+      accepted &= wrc_ns_error(m) == NULL;
+      wrc_ns_free(m);
+    }
+    int distinct = memcmp(&held[0].wb.coef, &held[2].wb.coef, sizeof(held[0].wb.coef)) &&
+                   memcmp(&held[1].wb.coef, &held[2].wb.coef, sizeof(held[1].wb.coef));
+    int same_record = !memcmp(&changing.wb.coef, &held[2].wb.coef, sizeof(changing.wb.coef));
+    int same_status = !memcmp(changing.stat.mse, held[2].stat.mse, sizeof(changing.stat.mse));
+    printf("     commit: pattern 0 p1 %d, with the fields of the sos cycle %d, of s + 1 %d, of s + 2 %d\n",
+           changing.wb.coef.p1[0], held[0].wb.coef.p1[0], held[1].wb.coef.p1[0], held[2].wb.coef.p1[0]);
+    check(accepted && distinct && changing.wb.valid && same_record && same_status && !changing.coarse,
+          "a sector commits its zone's coefficients and gear two cycles after its sos word, past two records "
+          "decided in the sos cycle and the cycle after");
     free_sector(&d);
   }
 
