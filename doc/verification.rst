@@ -151,9 +151,11 @@ sectors that formed it, and withholds a record as the chapter's section
 Record withholding states. It decides when the status is presented, so the
 order of statuses alone fixes each decision. The report's zone and
 ``evt_ns_withheld`` are compared with the rest of the status. A sector takes
-its coefficients, settings, predictor step and epoch from the register model
-two cycles after its SOS word on ``fr_*``, the cycle in which the detector
-bank takes its table set. The model is told every front-end sector start, and
+its SEQ, zone, targets and start state from its SOS word on ``fr_*``, and its
+coefficients, settings, predictor step, gear and epoch from the register
+model two cycles later, the cycle in which the detector bank takes its table
+set. The gear that the testbench logs and counts for ``+min_regear`` is the
+one of that cycle. The model is told every front-end sector start, and
 drops the record of a sector whose SEQ a start has taken from its take to
 cycle ``t + 11`` of its run, as the chapter's section Reuse of SEQ states. The register
 model counts the records applied to each zone, restarts a zone at a copy
@@ -200,7 +202,8 @@ sector.
 
 With ``+llr_model=1`` the detector model runs on every sector of the
 closed-loop model's ``fr_*`` stream with the noise-predictor fields that the
-register model holds in the cycle of the SOS word. Every beat on
+register model holds two cycles after the SOS word, when the bank takes the
+sector's table set. Every beat on
 ``m_axis_llr`` (``tdata``, ``tkeep``, ``tlast`` and ``tuser`` with its
 erasure lanes) and every ``ns_*`` beat is compared with the packet it gives.
 The tests of the noise feature run this way.
@@ -763,7 +766,10 @@ After a reset cycle such a property expects the reset values.
        two zones with the noise raised and lowered and the epoch changed,
        against zone estimates and epochs tracked in the check itself; a sector
        whose slot a later sector has written up to the word before, up to and
-       past the word its first beat needs, or in another slot
+       past the word its first beat needs, or in another slot; a sector
+       whose zone fields and gear change in the SOS cycle and the cycle after,
+       as two records decided in those cycles change them, and which must
+       adapt from the values of the second cycle after its SOS word
      - Noise statistics chapter, as written in the model
      - passes
    * - ``top_ns_converge``
@@ -2221,6 +2227,20 @@ Sample read-back states. ``noise_model``, ``sample_path_model``,
 ``top_ns_discard`` and ``top_ns_replay_reset`` pass with the changed models.
 The directed cases of the register model fail when its handling of the
 reused event and of a blocked SEQ is taken out.
+
+The noise-statistics model had until then taken every field of a sector in
+the cycle of its SOS word, and the top-level detector model its
+noise-predictor fields too. Both now take the register fields two cycles
+later, as described under Noise statistics, asperities and the LLR stream.
+The new case of ``noise_model`` fails with the commit in the SOS cycle, where
+pattern 0 adapts to a ``p1`` of -42 instead of 22, and passes with the commit
+two cycles later. With the changed models ``noise_model``,
+``sample_path_model``, ``noise_unit_stats``, every ``top_ns_*`` test,
+``top_registers``, ``top_zone_race`` and ``top_reset_ns_records`` pass
+(``JOBS=3 TEST_JOBS=3``), and so does ``regs_unit``, which does not use
+them. No top-level case was checked for a record decided in the SOS cycle of
+a sector of the same zone or in the cycle after, so the top-level tests may
+not tell the two commit cycles apart.
 
 Open points
 -----------
