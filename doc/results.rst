@@ -815,6 +815,63 @@ synth-top`` was stopped after 100 minutes in ABC at module 27 of 64, with the
 engine's three largest modules still ahead, so the whole design has not been
 synthesized in one flow run. Its memory stayed at 2.1 GB.
 
+The extrinsic input, the sample buffer, the register block and the noise
+statistics changed after that run (a sector start that wins in its own cycle,
+line overflows named by the sector's take, noise records dropped when their
+SEQ is taken again and a commit two cycles after the SOS word) and were
+synthesized again on the final revision, one flow run each, while a layout
+ran beside them. Every one meets 1,739 ps before placement.
+
+.. list-table:: make synth of the changed units on the final revision, slow corner, slack in ps
+   :header-rows: 1
+
+   * - run
+     - standard cells
+     - macros
+     - worst slack
+     - worst slack between registers
+     - failing endpoints
+     - worst hold slack
+   * - ``wrc_ext_in``
+     - 2,057
+     - 3
+     - 383.3
+     - 955.6
+     - 0
+     - 40.1
+   * - ``wrc_sample_buffer``
+     - 10,900
+     - 14
+     - 179.6
+     - 690.4
+     - 0
+     - 62.2
+   * - ``wrc_regs``
+     - 48,183
+     - 0
+     - 424.7
+     - 915.5
+     - 0
+     - 63.4
+   * - ``wrc_noise_stats``
+     - 78,520
+     - 6
+     - 209.0
+     - 209.0
+     - 0
+     - 35.9
+
+The worst path of the noise statistics now runs inside ``u_bits`` from
+``pattern_reg`` to ``product1_reg`` (209.0 ps), because the path from
+``used_reg`` to ``term_sum_reg`` that had 69.1 ps is cut. The worst path of
+the sample buffer runs from its ``rb_slot`` input to the macro inputs
+(179.6 ps, against 228.3 ps before), and that of the extrinsic input from
+``slot_state`` to ``lock_valid`` (383.3 ps). The detector bank also changed,
+because it carries the sector's take from the window loader through the
+reassembler to the line FIFO, and the timing unit's estimator gained two
+flags. Neither was synthesized again, and the linked whole design was not
+timed again.
+
 The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
 synth-wrc_top_linked`` and ``make synth-summary``), five units at a time.
@@ -842,62 +899,52 @@ pair its branch metrics with every stage and width of the shipped unit. That
 parameter was added to ``rtl/wrc_sova_bm.v`` for the layout, and the engine
 keeps its default of two.
 
-.. list-table:: make pnr, state at the end of the session, slack in ps
+.. list-table:: make pnr on the final revision, slack in ps from the sign-off
    :header-rows: 1
 
    * - run
      - size
      - cells after synthesis
-     - macros
+     - cells after layout
      - state
      - worst setup slack
      - worst hold slack
+     - reset paths
    * - ``wrc_noise_stats_bits``
      - whole (submodule of ``wrc_noise_stats``)
-     - 41,665
-     - 0
-     - running at the end of the session: detailed routing in its second
-       pass (80 % done, 3,487 violations still open), after a first pass
-       that left 11,457
-     - after the clock tree 5.2 (WC), after global routing -0.15 (WC)
-     - after the clock tree 0.05 (BC), after global routing 15.7 (BC)
+     - 40,892
+     - 46,685
+     - every net routed, no DRC violation, passed
+     - 16.0 (WC), 671.2 (BC)
+     - 52.0 (WC), 23.1 (BC)
+     - 840.1 (WC setup), 56.1 (BC hold)
 
-The slack figures above come from the flow's own stage reports, which time
-with parasitics estimated from placement or from the global route and give
-the worst corner, not from the sign-off, which needs the routed database.
-After global routing the flow's repair left one path of the bit-noise unit
-failing by 0.15 ps at WC, from ``used_reg`` to ``term_sum_reg``, the path
-that had 69.1 ps before placement. The RTL of that unit belongs to the
-noise statistics and was not changed here. Hold was met after the clock tree
-(3,926 hold buffers, area up 5.3 %). In the floorplan the worst path
-(-59.0 ps) ran from the ``slot_p2`` port, which carries the SDC's 520 ps
-input delay although a register of ``wrc_noise_stats`` drives it.
+``wrc_noise_stats_bits`` is the first unit to pass the layout. Its RTL did
+not change in this revision, so the run, made from a copy of the revision
+before it, stands for the final one. The worst setup path at WC runs from the
+``in_first`` port, which carries the SDC's 520 ps input delay, to
+``e2_reg`` (16.0 ps), and the worst hold path at both corners from
+``beat_s2_reg`` to ``n6_s2_reg``. The path from ``used_reg`` to
+``term_sum_reg`` that failed by 0.15 ps after global routing on the
+revision before the cut no longer limits the unit. Synthesis took 2.5
+minutes, floorplan and placement 9, the clock tree 3.5, global routing 37
+(1.3 GB at most) and detailed routing 121 minutes, with 12.5 GB of memory at
+most, on four threads while up to ten simulations and two synthesis runs
+shared the eight cores.
 
-The ``wrc_noise_stats_bits`` run was started from a copy of the revision
-before this session's changes, with the same utilization, density and
-repair settings as ``make pnr`` but without the two floorplan hooks, so its
-floorplan timed the reset as well. Its reset paths had 1,063.7 ps of setup
-slack in the floorplan, because synthesis had already buffered the net
-inside the submodule. The run shared the machine with seven engineers'
-simulations (load average 16 to 18 on 8 cores). Synthesis took 4 minutes,
-floorplan and placement 14, the clock tree 5 and global routing 28 (1.3 GB
-at most), and the detailed router's first pass about an hour with 4.5 GB of
-memory. Its second pass began 2 hours 20 minutes after the start of the run.
-No sign-off figure after routing exists yet, and the run is neither passed
-nor failed.
-
-Not run, because the first run held the machine's heavy-job slot to the end
-of the session: ``wrc_timing_dd`` (the timing unit's decision-directed error
-path), ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
-``BIT_LANES=1``), ``wrc_sample_buffer`` (10,818 cells and 14
-``fakeram7_256x256``), the other timing submodules (``wrc_farrow_lane``,
+The runs of ``make pnr`` were started in the order ``wrc_noise_stats_bits``,
+``wrc_framer``, ``wrc_ext_in``, ``wrc_frontend`` and ``wrc_sample_buffer``
+from that copy, one at a time (``make pnr PNR_RUNS=...``). The extrinsic
+input and the sample buffer changed in this revision after the copy was
+taken, so runs of them from the copy would not stand for the final RTL.
+Not run: ``wrc_timing_dd``, ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
+``BIT_LANES=1``), the other timing submodules (``wrc_farrow_lane``,
 ``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),
-``wrc_frontend``, ``wrc_framer``, ``wrc_aligner``, ``wrc_ext_in``,
-``wrc_regs_zones``, ``wrc_noise_stats_update``, ``wrc_sova_acs``,
-``wrc_equalizer_lms``, ``wrc_equalizer_error`` and the detector-bank
-submodules with macros (``wrc_table_pool``, ``wrc_reassembler``,
-``wrc_llr_out``, ``wrc_detector_bank_replay``) and without
-(``wrc_window_loader``, ``wrc_scheduler``).
+``wrc_aligner``, ``wrc_regs_zones``, ``wrc_noise_stats_update``,
+``wrc_sova_acs``, ``wrc_equalizer_lms``, ``wrc_equalizer_error`` and the
+detector-bank submodules with macros (``wrc_table_pool``,
+``wrc_reassembler``, ``wrc_llr_out``, ``wrc_detector_bank_replay``) and
+without (``wrc_window_loader``, ``wrc_scheduler``).
 
 No run is defined yet for the FIR of the equalizer (63,627 cells) and the
 engine's survivor unit (114,840 cells), which need a size parameter that

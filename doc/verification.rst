@@ -1216,13 +1216,10 @@ creates the sector record and finds the group on ``eq_`` that holds sample
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` was run once on this revision with ``JOBS=2 TEST_JOBS=2``
-on the shared eight-core machine (load average 15 to 29). The tests ended
-``103 passed, 0 failed`` with ``top_ns_converge`` failing as listed in
-``dv/known_issues.txt``. ``sova_tables_sweep`` was added to the suite after
-that run had started and was run with ``make test-sova_tables_sweep
-BUILD=build/coverage COVERAGE=1`` into the same data folder, where it passed.
-The report of the merged data passes.
+The figures below come from ``make coverage`` in the clean ``bash .ci/run``
+of this revision (Cost of the coverage build). The tests ended ``131 passed,
+0 failed`` with ``timing_pullin_high`` and ``top_replay_gate_drop`` known as
+listed, and the report of the merged data passes.
 
 .. list-table:: line and branch coverage of the shipped RTL (``make coverage``)
    :header-rows: 1
@@ -1234,8 +1231,8 @@ The report of the merged data passes.
      - 79 of 79 (100 %)
      - 48 of 48 (100 %)
    * - detector
-     - 241 of 241 (100 %)
-     - 288 of 288 (100 %)
+     - 242 of 242 (100 %)
+     - 292 of 292 (100 %)
    * - equalizer
      - 280 of 283 (98.9 %)
      - 78 of 78 (100 %)
@@ -1246,55 +1243,46 @@ The report of the merged data passes.
      - 189 of 189 (100 %)
      - 70 of 70 (100 %)
    * - noise
-     - 370 of 373 (99.2 %)
-     - 124 of 124 (100 %)
+     - 384 of 387 (99.2 %)
+     - 132 of 132 (100 %)
    * - ram
      - 4 of 4 (100 %)
      - 12 of 12 (100 %)
    * - regs
-     - 112 of 112 (100 %)
-     - 83 of 84 (98.8 %)
+     - 123 of 123 (100 %)
+     - 93 of 94 (98.9 %)
    * - sample_buffer
-     - 73 of 73 (100 %)
+     - 78 of 78 (100 %)
      - 70 of 70 (100 %)
    * - sova
      - 679 of 679 (100 %)
      - 62 of 62 (100 %)
    * - timing
-     - 410 of 424 (96.7 %)
-     - 206 of 210 (98.1 %)
+     - 417 of 429 (97.2 %)
+     - 220 of 224 (98.2 %)
    * - wrc_ext_in
-     - 51 of 51 (100 %)
+     - 52 of 52 (100 %)
      - 42 of 42 (100 %)
    * - total
-     - 2,621 of 2,641 (99.2 %)
-     - 1,162 of 1,168 (99.5 %)
+     - 2,660 of 2,678 (99.3 %)
+     - 1,198 of 1,204 (99.5 %)
 
 ``wrc_top.v`` and ``wrc_framer.v`` hold only instances and continuous
 assignments and have no points. The exclusions take 100 lines and 4 branches,
 all inside functions that are evaluated at elaboration only (the macro choice
 of the RAM wrappers and the reset and defined-word vectors of the register
-block). Without the data of ``sova_tables_sweep``, four entries of the variance
-table of the engine's table unit (``wrc_sova_tables_rom.v``, one ``case``
-item per code) stay unreached, and the sova unit has 667 of 679 lines
-(98.2 %). The lines still unreached are
-saturation arms of the LMS target sum, the noise-statistics update and the
-timing loop filters, and seven entries of the timing unit's reciprocal table,
-so ``wrc_timing_dd.v`` alone is at 87.0 % of its lines. None is excluded.
+block). The lines still unreached are saturation arms of the LMS target sum,
+the noise-statistics update and the timing loop filters, and six entries of
+the timing unit's reciprocal table, so ``wrc_timing_dd.v`` alone is at
+88.4 % of its lines. The branches still unreached are the same saturation
+arms in the timing unit's sector logic and estimator, an EOS arm of the
+framer's tracker and one arm of the APB state. None is excluded.
 
-Of 111 cover points, 107 were hit. Four were not reached by any test in that
-run: the table pool at the detector chapter's 15 sets
-(``c_most_sets_in_use``), a reset with the line FIFO at 1,023 beats or more
-(``c_reset_full``), a reset during an APB transfer (``c_reset_apb_transfer``)
-and a one-beat noise-statistics run at the top level
-(``c_n3_one_beat_noise_run``). ``c_reset_full`` and ``c_reset_apb_transfer``
-are reached since by ``top_reset_full`` and ``top_reset_apb`` (see Merged
-design) and are no longer listed in the exclusion file. The other two stay
-listed as known issues. The codeword-end points were hit 1, 431
-and 5 times for groups of 3, 4 and 5 samples. Over the top-level tests, whose
-model counts the same groups, the model counted 1, 213 and 3 (the single
-group of 3 in ``top_boundary_three``). The other hits come from the target
-harness, whose model does not count them.
+Of 112 cover points, 110 were hit. The table pool at the detector chapter's
+15 sets (``c_most_sets_in_use``) and a one-beat noise-statistics run at the
+top level (``c_n3_one_beat_noise_run``) were not reached and stay listed as
+known issues in the exclusion file. The codeword-end points were hit 5, 718
+and 13 times for groups of 3, 4 and 5 samples.
 
 Cost of the coverage build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1342,12 +1330,14 @@ model twice. The mutant rows then find no plain objects in ccache, so the
 first row on each shared model compiles it whole.
 
 A clean ``bash .ci/run`` of the merged design (a fresh clone, an empty HOME,
-all eight cores, with a four-thread layout running beside it for most of the
-run) ended ``197 passed, 0 failed`` in 1,691 s: lint, elab, 116 tests with
-two listed known failures, coverage, five proofs and 77 mutant rows. The
-two-hour limit on two cores was not checked with a full run. The test step
-and the mutant rows recorded 3,769 and 4,717 CPU seconds, so a two-core run
-needs at least about 71 minutes before lint, elab and formal.
+all eight cores, with a four-thread layout running beside it) ended ``212
+passed, 0 failed`` in 2,052 s: lint, elab, 131 tests with two listed known
+failures, coverage (99.3 % of lines, 99.5 % of branches, 110 of 112 cover
+points), five proofs passed and two known, and 77 mutant rows (60 killed, 15
+equivalent, 2 waived). The two-hour limit on two cores was not checked with a
+full run. The test step and the mutant rows recorded 4,323 and 5,617 CPU
+seconds, so a two-core run needs at least about 83 minutes before lint, elab
+and formal.
 
 Four-state checks
 -----------------
@@ -2401,12 +2391,28 @@ with 392 errors in the records and reports of sectors whose fields changed,
 and with the drop disabled it fails at the first record it should drop, on
 the testbench's check and on the checker's ``a_record_seq_not_reused``.
 
+The branches of the per-sector estimator flags with their top-level tests,
+the reset form of the checker properties with the one-cycle reset tests, the
+same-cycle supersede and the overflow attribution by take with their tests
+and model, the known-issue gate, the noise statistics' late records and
+commit cycle with their tests and model, the line-window progress proofs and
+the specification corrections were then merged. ``make test`` on the merged
+design, before the noise model took the zone fields two cycles after the SOS
+word, ended ``131 passed, 0 failed`` with ``timing_pullin_high`` and
+``top_replay_gate_drop`` known as listed (``JOBS=6``, a layout and two
+synthesis runs beside it). ``make lint`` and ``make elab`` passed. The model
+change was then merged, after ``noise_model``, ``sample_path_model``,
+``noise_unit_stats``, ``regs_unit``, every ``top_ns_*`` test,
+``top_registers``, ``top_zone_race`` and ``top_reset_ns_records`` had passed
+on it.
+
 Late noise records and retaken slots
 ------------------------------------
 
 The tests of design review rows N4 and N6 were first run on the design before
-the noise statistics dropped late records, from the shared top-level binary, with the models changed as described under
-Noise statistics, asperities and the LLR stream. Both cases of row N4 produce
+the noise statistics dropped late records, from the shared top-level binary,
+with the models changed as described under Noise statistics, asperities and
+the LLR stream. Both cases of row N4 produce
 the late record: the first sector's last decision beat is on ``ns_*`` in
 cycle 2,508, and the sector start that took its SEQ for zone 1 was in cycle
 2,391. ``top_ns_seq_reuse`` fails. The design presents the record in cycle

@@ -144,32 +144,31 @@ Figures come from the make target named beside them. The results document
 | ADC-to-LLR latency | at most 700 cycles | met on the previous revision: at most 347 cycles; not rerun | `make target-ber-lms`, `make target-slip-lms` |
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,870 cycles over 8 replays on the previous revision; 15,924 cycles in `top_replay_time` with the 37-cycle table pool | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
-| timing at 575 MHz, slow corner, before placement | no negative slack | met on the previous revision for every unit and the linked whole design (worst 69.1 ps, noise statistics); of this revision's changed units only `wrc_timing` was synthesized again (198 ps, 73,883 cells); the noise statistics, registers and table pool were not | `make synth`, `make synth-wrc_timing` |
-| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met, not finished: `make pnr` and its sign-off and summary exist, but only one of its 24 runs was started. `wrc_noise_stats_bits` (41,665 cells, whole) was still in detailed routing at the end of the session; after global routing its worst setup slack was -0.15 ps at WC (`used_reg` to `term_sum_reg`) and its worst hold slack 15.7 ps at BC. That path is cut in this revision's RTL and not yet laid out again | `make pnr` |
-| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.4% of line points (2,644 of 2,661) and 99.5% of branch points (1,190 of 1,196) over `make test`, every unit at 97.4% or above, one file under 90% of lines (`wrc_timing_dd.v`, 87.0%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
-| cover points | every point of the test plan reached | not met: 108 of 112 reached in the last whole run, the other 4 listed with their reasons; `c_reset_full` and `c_reset_apb_transfer` were reached since by `top_reset_full` and `top_reset_apb` in a coverage build of those two tests, so 2 stay listed | `make coverage`, `make test TESTS="top_reset_apb top_reset_full" COVERAGE=1` |
+| timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again and meet; the detector bank and the timing unit changed and were not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats` and the other units |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole) passes with every net routed, no DRC violation, 16.0 ps of setup slack at WC and 23.1 ps of hold slack at BC; the others were not finished or not run | `make pnr` |
+| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.3% of line points (2,660 of 2,678) and 99.5% of branch points (1,198 of 1,204) over the tests of `make test`, every unit at 97.2% or above, one file under 90% of lines (`wrc_timing_dd.v`, 88.4%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
+| cover points | every point of the test plan reached | not met: 110 of 112 reached, the other 2 listed with their reasons | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the line-window bound of rule 1, run at a small size, ends in two counterexamples listed as known (a due line window finds no half at step 22, a queued line window waits 11 cycles against the small size's 10 at step 35), and the replay progress bound is not proved | `make formal` |
-| unit and top-level tests | all pass | 116 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail and are listed as known issues | `make test` |
+| unit and top-level tests | all pass | 131 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
 ## Known issues
 
 Not built or not run:
 
-- Layout (`make pnr`): one run of 24 was started, `wrc_noise_stats_bits`
-  whole, on the RTL before this revision's fix of its tightest path, and it
-  had not finished detailed routing at the end of the session (after global
-  routing -0.15 ps of setup slack). The other 23 runs, among them the timing
-  unit's submodules, the branch-metric unit at `BIT_LANES` 1 and the sample
-  buffer with its 14 macros, were not run. The equalizer FIR, the survivor
-  unit, the detector-bank lane and the glue of the split units and of
-  `wrc_top` have no layout run defined yet.
+- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits` passes. The
+  other runs, among them the timing unit's submodules, the branch-metric unit
+  at `BIT_LANES` 1 and the sample buffer with its 14 macros, were not
+  finished or not run (results document, Layout). The equalizer FIR, the
+  survivor unit, the detector-bank lane and the glue of the split units and
+  of `wrc_top` have no layout run defined yet.
 - The whole design was not synthesized in one flow run (`make synth-top` was
   stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
   the one before). `make synth` times the whole design from unit netlists
-  linked at the top, with no optimization across unit boundaries. The noise
-  statistics, the register block and the table pool changed in this revision
-  and were not synthesized again.
+  linked at the top, with no optimization across unit boundaries. The table
+  pool, the detector bank and the timing unit changed since their last run
+  and were not synthesized again, and the linked whole design was not timed
+  again.
 - Gate level (`make gate`): the target exists and starts the linked netlists
   of `make synth` from X in Icarus, but it was not run, because no synthesis
   netlists were built on this revision. The functional gate-level test (a
@@ -180,8 +179,9 @@ Not built or not run:
   previous revision and were not rerun after the first-read pull-in change,
   which also lets the equalizer adapt on a first read's preamble samples.
 - The slot and reservation rules of the replay path, and the noise
-  statistics' read-back from the sample buffer, were not model-checked, and
-  the read-back change had no review of its own.
+  statistics' read-back from the sample buffer, were not model-checked. The
+  read-back had an outside review of its chapters, whose six findings are
+  rows N4 to N9 of the design review, two of them fixed in the RTL.
 
 Targets missed:
 
@@ -218,16 +218,15 @@ Targets missed:
   `make formal` for its run time.
 - Cover points: two points are not reached and are listed with their
   reasons in `dv/coverage/exclusions.txt` (the table pool at 15 sets, a
-  one-beat noise-statistics run at the top level). `make coverage` was not
-  run again after the two reset points were reached. The review rows T1 to
-  T6 of the first-read change have tests but no cover points.
+  one-beat noise-statistics run at the top level). The review rows T1 to T6
+  of the first-read change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
-  code ended `197 passed, 0 failed` in 1,691 s on the 8-core machine, with a
-  layout of four threads running beside it for most of the run, inside the
-  half hour that CI aims at. It was not run on 2 cores. The CPU seconds that
-  the test step and the mutant rows recorded (3,769 and 4,717 s) put a 2-core
-  run at no less than about 71 minutes before lint, elab and formal, inside
-  the two-hour limit but not by much.
+  code ended `212 passed, 0 failed` in 2,052 s on the 8-core machine, with a
+  layout of four threads running beside it, past the half hour that CI aims
+  at. It was not run on 2 cores. The CPU seconds that the test step and the
+  mutant rows recorded (4,323 and 5,617 s) put a 2-core run at no less than
+  about 83 minutes before lint, elab and formal, inside the two-hour limit
+  but not by much.
 
 Failing tests and defects:
 
@@ -252,6 +251,9 @@ Failing tests and defects:
   p1 = p2 = 0, where the double-precision estimate gives about 11 and -9.
   Design and bit-exact model agree, so the adaptation rule itself is
   suspected; it was not investigated.
+- The register chapter does not order a result and a sector start of the
+  same SEQ in one cycle. The register model then marks the new row as having
+  a result, and the design is reported to clear it. No test meets the case.
 - `evt_pool_exhausted` pulses once inside reset from a random initial state
   (seen in the top-level testbench, which ignores events during reset). It
   does not reach IRQ_RAW.
@@ -292,6 +294,32 @@ Weaknesses found in review and by the tests:
   short zone period, not in the committed tests).
 - With its reset coefficients the equalizer is a pass-through filter. Software
   must program a zone's taps and target before reading.
+- The timing estimator loses a window's sums when the EOS word is the last
+  window word, ZPS_SKIP is 0 and the next SOS word follows in the very next
+  word, which needs a stop of the ADC words, because the gate must stay low
+  for 16 cycles. The load then uses a stale phase for about seven words of
+  that short sector. The model does not lose them.
+- The slot table tells a sector's take apart from later takes of its slot by a
+  4-bit count, and about 10 takes can come before a line overflow event by
+  the bank's latency figure. No check at the top level covers a wrap of the
+  count. The supersede compare one cycle ahead of the take relies on SOS
+  words never arriving in consecutive cycles, which only an assertion checks.
+- The block of noise records after SEQ_OVERRUN covers noise records only.
+  Front-end, timing and equalizer records on a reused SEQ take whatever
+  result the row holds, as in any overrun.
+- The read-back budget of the noise statistics (noise-statistics chapter) is
+  an argument from the port's load. No test sets up its worst case, an abort
+  with both replay streams starting in the same window. No top-level case
+  changes a zone's noise fields between the SOS word and the commit two
+  cycles later, which only `noise_model` and `noise_unit_stats` check.
+- A listed known failure is judged by its failure lines. Unit testbenches
+  that print their detailed mismatches in lower case are judged by their
+  closing FAIL line and its count only, so `timing_pullin_high` would stay
+  known if a different single run failed.
+- `top_reset_full` checks that the line FIFO held 1,023 beats through an
+  internal counter, and `top_replay_retry_overflow` places its overflow by a
+  stall timed from the present pipeline latencies. Both fail rather than
+  pass if those change.
 - The target harness reads one internal net (`zone_freq_learned`) to split
   the acquisition figures into first reads and learned-frequency sectors, and
   the 20 noise realizations of an acquisition condition are 20 sectors of one
