@@ -918,10 +918,18 @@ keeps its default of two.
      - 16.0 (WC), 671.2 (BC)
      - 52.0 (WC), 23.1 (BC)
      - 840.1 (WC setup), 56.1 (BC hold)
+   * - ``wrc_framer``
+     - whole
+     - 8,341
+     - 8,296
+     - every net routed, no DRC violation, passed
+     - 443.0 (WC), 864.8 (BC)
+     - 21.8 (WC), 22.2 (BC)
+     - 840.8 (WC setup), 35.9 (BC hold)
 
-``wrc_noise_stats_bits`` is the first unit to pass the layout. Its RTL did
-not change in this revision, so the run, made from a copy of the revision
-before it, stands for the final one. The worst setup path at WC runs from the
+``wrc_noise_stats_bits`` and ``wrc_framer`` pass the layout. Their RTL did
+not change in this revision, so the runs, made from a copy of the revision
+before it, stand for the final one. The worst setup path at WC runs from the
 ``in_first`` port, which carries the SDC's 520 ps input delay, to
 ``e2_reg`` (16.0 ps), and the worst hold path at both corners from
 ``beat_s2_reg`` to ``n6_s2_reg``. The path from ``used_reg`` to
@@ -930,13 +938,17 @@ revision before the cut no longer limits the unit. Synthesis took 2.5
 minutes, floorplan and placement 9, the clock tree 3.5, global routing 37
 (1.3 GB at most) and detailed routing 121 minutes, with 12.5 GB of memory at
 most, on four threads while up to ten simulations and two synthesis runs
-shared the eight cores.
+shared the eight cores. The framer took 25 minutes in all, 17 of them in
+detailed routing with 3.7 GB of memory at most, and its worst hold path at
+WC runs from the ``al_sb`` port into the sync search (21.8 ps).
 
 The runs of ``make pnr`` were started in the order ``wrc_noise_stats_bits``,
 ``wrc_framer``, ``wrc_ext_in``, ``wrc_frontend`` and ``wrc_sample_buffer``
-from that copy, one at a time (``make pnr PNR_RUNS=...``). The extrinsic
-input and the sample buffer changed in this revision after the copy was
-taken, so runs of them from the copy would not stand for the final RTL.
+from that copy, one at a time (``make pnr PNR_RUNS=...``). The run of
+``wrc_ext_in`` was stopped in its synthesis at the end of the session, and
+``wrc_frontend`` and ``wrc_sample_buffer`` did not start. The extrinsic input
+and the sample buffer changed in this revision after the copy was taken, so
+runs of them from the copy would not have stood for the final RTL.
 Not run: ``wrc_timing_dd``, ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
 ``BIT_LANES=1``), the other timing submodules (``wrc_farrow_lane``,
 ``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),

@@ -145,7 +145,7 @@ Figures come from the make target named beside them. The results document
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,870 cycles over 8 replays on the previous revision; 15,924 cycles in `top_replay_time` with the 37-cycle table pool | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again and meet; the detector bank and the timing unit changed and were not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats` and the other units |
-| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole) passes with every net routed, no DRC violation, 16.0 ps of setup slack at WC and 23.1 ps of hold slack at BC; the others were not finished or not run | `make pnr` |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.3% of line points (2,660 of 2,678) and 99.5% of branch points (1,198 of 1,204) over the tests of `make test`, every unit at 97.2% or above, one file under 90% of lines (`wrc_timing_dd.v`, 88.4%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 110 of 112 reached, the other 2 listed with their reasons | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the line-window bound of rule 1, run at a small size, ends in two counterexamples listed as known (a due line window finds no half at step 22, a queued line window waits 11 cycles against the small size's 10 at step 35), and the replay progress bound is not proved | `make formal` |
@@ -156,8 +156,8 @@ Figures come from the make target named beside them. The results document
 
 Not built or not run:
 
-- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits` passes. The
-  other runs, among them the timing unit's submodules, the branch-metric unit
+- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits` and `wrc_framer`
+  pass. The other runs, among them the timing unit's submodules, the branch-metric unit
   at `BIT_LANES` 1 and the sample buffer with its 14 macros, were not
   finished or not run (results document, Layout). The equalizer FIR, the
   survivor unit, the detector-bank lane and the glue of the split units and
