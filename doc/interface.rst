@@ -200,11 +200,11 @@ head word have zero priors.
    * - slot of the tag not replayable when the packet starts
      - every beat is accepted and dropped up to ``tlast``, drop error
 
-A length error pulses ``evt_ext_length`` (EXT_LENGTH) in the cycle after the
-packet's ``tlast`` is accepted, records the tag and sets bit 14 of the last
-beat of the replay packet. Only a packet that replays can have a length error, so a
-dropped packet never raises EXT_LENGTH, whatever its length. A drop pulses ``evt_ext_drop`` (EXT_DROP) in the cycle after the first
-beat is accepted and records the tag. Both are counted (Registers).
+A length error raises EXT_LENGTH, records the tag and sets bit 14 of the
+last beat of the replay packet. Only a packet that replays can have a length
+error, so a dropped packet never raises EXT_LENGTH, whatever its length. A
+drop raises EXT_DROP and records the tag. Both are counted, and the register
+map gives the cycle in which each is set (Registers).
 
 Acceptance
 ~~~~~~~~~~

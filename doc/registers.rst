@@ -406,10 +406,12 @@ Status registers
      - ``7:0`` ZONE0, ``15:8`` ZONE1, ``23:16`` ZONE2, ``31:24`` ZONE3
 
 A source sets its IRQ_RAW bit at the end of the cycle in which its event
-occurs, and the bit stays set until software writes 1 to it. WB_OVERRUN and
-SEQ_OVERRUN, and EXT_DROP and EXT_LENGTH with their tags and counts, are set
-at the end of the cycle after their event. An event in the
-same cycle as the clearing write leaves the bit set. ``irq`` is a register output. It is high while any
+occurs, and the bit stays set until software writes 1 to it. An event in the
+same cycle as the clearing write leaves the bit set. WB_OVERRUN and
+SEQ_OVERRUN are set at the end of the cycle after their event, and EXT_DROP
+and EXT_LENGTH, with their tags and counts, at the end of the cycle after the
+packet's first beat or its ``tlast`` beat is accepted. A clearing write in that
+later cycle leaves the bit set. ``irq`` is a register output. It is high while any
 bit of IRQ_STATUS is set, from the cycle after the bit was set or unmasked,
 and it is low from the first clock edge of a reset until the release.
 
