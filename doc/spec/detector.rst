@@ -257,21 +257,21 @@ The scheduler follows four rules.
 4. An engine that is free and has no line-rate window due takes the next
    replay window, in codeword order.
 
-A line window is placed when it opens, on the lowest-numbered engine that
+A line window is placed when it opens. An engine is a line candidate when it
 meets all of the following:
 
 * it does not hold the other open line window, because both would be written
   in the same cycle;
 * both of its halves are free, or it runs a window and its other half is
   free;
-* its line output buffer holds fewer than two reserved windows.
+* it holds no replay window that has not started;
+* its line output buffer has room for the window's beats (Reassembly).
 
-An engine with both halves free is preferred to one that is running. With
-line traffic alone at most three windows are in use at once, so a free engine
-always exists, and a checker asserts that every line window finds a half.
-When a window has to queue behind a running one it starts the cycle after
-that window's last pair, which is at most 320 cycles later. The halves of an
-engine run in the order in which they were placed.
+The window goes to the lowest-numbered candidate whose halves are both free.
+If no such candidate exists, it is queued on the running candidate with the
+fewest pairs left (the lowest-numbered one on a tie) and starts after that
+window's last pair. The halves of an engine run in the order in which they
+were placed.
 
 An engine starts its next window in the cycle after the previous window's last
 pair when that window is ready. The engine's ``in_tag`` carries the set index,
@@ -279,8 +279,90 @@ the erasure flags of the pair, a mark on the pair that holds the window's last
 data bit and the context, so nothing else has to be delayed to match the
 engine. The table sets are read from one port that is busy for two cycles with
 each start (Table storage), so no engine starts a window in the cycle after a
-start, at most one engine starts in any other cycle, and the lowest-numbered
-engine wins. An engine that loses waits until the port is free again.
+start and at most one engine starts in any other cycle. A queued line window
+is granted the port before every other window, and of two queued line windows
+the one placed first wins. Otherwise the lowest-numbered engine wins. An
+engine that loses waits until the port is free again.
+
+Line window progress
+~~~~~~~~~~~~~~~~~~~~
+
+Rule 1 rests on the following figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - spacing of any two due line windows (codeword starts, Sector format)
+     - at least 56 cycles
+   * - spacing of the due windows of one codeword, at one word a cycle at most
+     - 112 cycles from window 0 to window 1, 128 cycles otherwise
+   * - pairs of any window, line or replay
+     - at most 320
+   * - a line window is ready after it opens
+     - 16 words, and window 0 waits for its table set until 32 cycles after
+       its CWS word
+   * - a replay window holds its engine out of placement after its dispatch
+     - at most 40 cycles
+
+Start. A queued window was placed while the window ahead of it was running,
+so that window's last pair comes at most 319 cycles after the placement. The
+queued window asks for the port in that cycle. It waits one more cycle when
+the port was granted in the cycle before, and otherwise only for an older
+queued window. An older queued window was placed at least 56 cycles earlier,
+so the window ahead of it ended at least 56 cycles before this window's limit,
+and it is granted within two cycles of asking. Every queued line window is
+therefore granted within 320 cycles of its placement, and a window placed on
+an idle engine is granted a few cycles after it is ready.
+
+Candidates. Between two placements only a replay dispatch can take a candidate
+away. A window that reads its last pair leaves its engine idle or running its
+queued window with the other half free, a replay window that starts leaves its
+engine running with its other half free, a loading window only ends, and
+reservations only shrink. A replay window is dispatched only while another
+engine, which is neither the chosen one nor the line target of that cycle,
+is a candidate for a full window. A due window therefore finds a candidate if
+a replay window was dispatched since the window due before it. Otherwise no
+engine holds a replay window that has not started, because such a window
+starts within 40 cycles.
+
+Halves. A queued window starts within 320 cycles, so an engine that holds a
+queued window at a due time got it from a window due in the 320 cycles before.
+For window ``w`` >= 3 of a codeword these are windows ``w - 1`` and
+``w - 2``, and window ``w - 1`` is also the open window that excludes its
+engine, so at most two engines are excluded. For window 2 the last window of
+the sector before can add a third. In both cases one engine is left that is
+neither excluded nor without a free half, and it is a candidate when its
+buffer has room.
+
+After another sector the count does not hold, because windows are due every
+56 cycles after short reads. Let ``N`` be the last window of another sector
+due before, at ``t``. If ``N`` was placed on an idle engine, it runs by the
+next due time, which is more than 32 cycles later, and its engine is a
+candidate because nothing else was placed on it. If ``N`` was queued, it waits
+for the running window that ends first, so every other running engine that
+held no queued window at ``t`` still runs, or has just become idle, at the
+next due time, and it is a candidate. A due window after another sector
+therefore finds no candidate only if the three engines other than the one
+``N`` went to held queued windows at ``t`` that still wait, and the same holds
+for window 1 with the engine of window 0 excluded. The count does not exclude
+that case, which needs three queued windows that still wait 112, 168 and 224
+cycles after their placement.
+
+Room. A line buffer holds 256 beats, two full windows. A window reserves the
+beats that its data bits take according to ``L`` when it opens, at most 128.
+When the sector's last word shows an abort, each open window returns the beats
+it will not write, and a cancelled window returns all of them. Each beat is
+returned when the reassembler drains it. A short or aborted read then holds
+only its own beats while it waits to be drained in codeword order, and the
+windows of short reads behind a late window do not fill the buffers. The count
+does not bound the room when full windows wait to be drained behind a late
+one.
+
+The two cases that the count leaves open rest on the placement behind the
+window that ends first, and the checkers of rule 1 assert the result in every
+test (Checkers).
 
 Replay windows
 --------------
@@ -312,7 +394,10 @@ Windows of a replay are dispatched one at a time, in codeword order. Window
 3. fewer than two replay windows are being read,
 4. an engine has both halves free, runs no window, holds no open line window
    and is not the line placement target of that cycle, and holds fewer than
-   two reserved replay windows. The highest-numbered such engine is taken.
+   two reserved replay windows. The highest-numbered such engine is taken,
+5. another engine, which is neither the chosen one nor the line placement
+   target of that cycle, is a line candidate with room for a full window
+   (Window loading and scheduling).
 
 On dispatch the window reserves its output space in the engine's replay
 buffer, enters the replay order queue and opens a half of the engine. A replay
@@ -491,11 +576,19 @@ Reassembly
 
 Each engine writes its LLRs, decisions and erasure flags in beats of four bits
 into its own buffer of 256 beats for each context (line and replay), which
-holds two full windows. The reassembler keeps the order of committed windows for each
-context and drains the buffers in that order, one beat a cycle. The line
-context is never stalled. The replay context follows its stream's
-backpressure, which only holds replay dispatch because every window has its
-buffer space reserved before it is placed.
+holds two full windows. The reassembler keeps the order of committed windows
+for each context in an order queue of 16 windows and drains the buffers in
+that order, one beat a cycle. The line context is never stalled. The replay
+context follows its stream's backpressure, which only holds replay dispatch
+because every window has its buffer space reserved before it is placed. Line
+space is reserved in beats (Window loading and scheduling), and replay space
+in windows, two for each engine.
+
+A line window stays in its order queue from its commit until its last beat is
+drained. The window at the head started within 320 cycles of its opening and
+reads at most 320 pairs, so it leaves the queue within about 700 cycles of its
+opening, and every window behind it opened later. Line windows open at least
+56 cycles apart, so at most 13 are in the queue at once.
 
 A beat is written when both of its pairs have come out of the engine, or when
 the window's last data bit is in its first pair. The window's flags (last
