@@ -108,6 +108,10 @@ module wrc_detector_bank (
   wire                      target_half;
   wire [       ENGINES-1:0] loading_mask;
   wire                      placing;
+  wire [               8:0] place_beats;
+  wire [               8:0] slot_reserve_beats;
+  wire [         SLOTS-1:0] slot_release;
+  wire [              17:0] slot_release_beats;
   wire [         SLOTS-1:0] slot_write;
   wire [         SLOTS-1:0] slot_open;
   wire [         SLOTS-1:0] slot_end;
@@ -157,6 +161,7 @@ module wrc_detector_bank (
       .target_half       (target_half),
       .loading_mask      (loading_mask),
       .placing           (placing),
+      .place_beats       (place_beats),
       .slot_write        (slot_write),
       .slot_open         (slot_open),
       .slot_end          (slot_end),
@@ -169,6 +174,9 @@ module wrc_detector_bank (
       .slot_first        (slot_first),
       .slot_data_end     (slot_data_end),
       .slot_erase_from   (slot_erase_from),
+      .slot_reserve_beats(slot_reserve_beats),
+      .slot_release      (slot_release),
+      .slot_release_beats(slot_release_beats),
       .slot_codeword_last(slot_codeword_last),
       .slot_abort        (slot_abort),
       .cmd_data          (cmd_data),
@@ -184,6 +192,7 @@ module wrc_detector_bank (
   wire [      ENGINES-1:0] next_half;
   wire [      ENGINES-1:0] next_context;
   wire [      ENGINES-1:0] running;
+  wire [    9*ENGINES-1:0] pairs_left;
   wire [      ENGINES-1:0] lane_fetch;
   wire [    3*ENGINES-1:0] lane_sub;
   wire [      ENGINES-1:0] lane_last;
@@ -204,6 +213,7 @@ module wrc_detector_bank (
   wire [         7:0] replay_open_tag;
   wire [ ENGINES-1:0] replay_mask;
   wire [ ENGINES-1:0] replay_full;
+  wire [ ENGINES-1:0] line_candidate;
   wire                replay_ready;
   wire [ENGINE_W-1:0] replay_ready_engine;
   wire                replay_ready_half;
@@ -286,6 +296,7 @@ module wrc_detector_bank (
           .next_half        (next_half[engine]),
           .next_context     (next_context[engine]),
           .running          (running[engine]),
+          .pairs_left       (pairs_left[9*engine+:9]),
           .replay_fetch     (lane_fetch[engine]),
           .replay_sub       (lane_sub[3*engine+:3]),
           .replay_last      (lane_last[engine]),
@@ -316,10 +327,9 @@ module wrc_detector_bank (
   wire [     ENGINE_W-1:0] open_engine = slot_open[0] ? slot_engine[0+:ENGINE_W] :
       slot_engine[ENGINE_W+:ENGINE_W];
   wire cancel_any = |slot_cancel;
-  wire [     ENGINE_W-1:0] cancel_engine = slot_cancel[0] ? slot_engine[0+:ENGINE_W] :
-      slot_engine[ENGINE_W+:ENGINE_W];
   wire [1:0] drain_valid;
   wire [2*ENGINE_W-1:0] drain_engine;
+  wire [ENGINES-1:0] line_pop;
 
   wrc_scheduler #(
       .ENGINES (ENGINES),
@@ -331,21 +341,26 @@ module wrc_detector_bank (
       .half_busy      (half_busy),
       .next_half      (next_half),
       .running        (running),
+      .pairs_left     (pairs_left),
       .loading_mask   (loading_mask),
       .replay_mask    (replay_mask),
+      .place_beats    (place_beats),
+      .placing        (placing),
       .target_valid   (target_valid),
       .target_engine  (target_engine),
       .target_half    (target_half),
+      .line_candidate (line_candidate),
       .reserve_valid  (open_any),
-      .reserve_context(CONTEXT_LINE),
       .reserve_engine (open_engine),
-      .release_valid  (cancel_any),
-      .release_context(CONTEXT_LINE),
-      .release_engine (cancel_engine),
-      .drain_valid    (drain_valid),
-      .drain_engine   (drain_engine),
+      .reserve_beats  (slot_reserve_beats),
+      .release_valid  (slot_release),
+      .release_engine (slot_engine),
+      .release_beats  (slot_release_beats),
+      .line_pop       (line_pop),
       .replay_reserve_valid(replay_open),
       .replay_reserve_engine(replay_open_engine),
+      .replay_drain_valid(drain_valid[1]),
+      .replay_drain_engine(drain_engine[2*ENGINE_W-1:ENGINE_W]),
       .replay_full    (replay_full),
       .start_request  (start_request),
       .start_set      (start_set),
@@ -413,8 +428,9 @@ module wrc_detector_bank (
   wire [ 7:0] replay_beat_tag;
 
   wrc_reassembler #(
-      .ENGINES (ENGINES),
-      .ENGINE_W(ENGINE_W)
+      .ENGINES    (ENGINES),
+      .ENGINE_W   (ENGINE_W),
+      .ORDER_DEPTH(16)
   ) u_reassembler (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -440,6 +456,7 @@ module wrc_detector_bank (
       .s_replay_order_tag   (replay_open_tag),
       .drain_valid        (drain_valid),
       .drain_engine       (drain_engine),
+      .line_pop           (line_pop),
       .m_line_valid       (line_valid),
       .m_line_llr         (line_llr),
       .m_line_erase       (line_erase),
@@ -541,6 +558,7 @@ module wrc_detector_bank (
       .loading_mask      (loading_mask),
       .placing           (placing),
       .target_engine     (target_engine),
+      .line_candidate    (line_candidate),
       .replay_full       (replay_full),
       .open_valid        (replay_open),
       .open_engine       (replay_open_engine),
@@ -571,6 +589,10 @@ module wrc_detector_bank (
       .rd_data_valid     (sb_rd_data_valid),
       .rd_data           (sb_rd_data)
   );
+
+  // line space is returned beat by beat, so the line drains are not read
+  wire unused_ok;
+  assign unused_ok = &{1'b0, drain_valid[0], drain_engine[ENGINE_W-1:0]};
 
   // table set of each sector for its slot
   assign snap_valid = alloc_valid | evt_pool_exhausted;

@@ -45,6 +45,7 @@ module wrc_detector_bank_lane #(
     output wire       next_half,
     output wire       next_context,
     output wire       running,
+    output wire [8:0] pairs_left,
 
     // replay windows read their pairs from a replay stream
     output wire        replay_fetch,
@@ -218,6 +219,14 @@ module wrc_detector_bank_lane #(
   assign next_half = next_half_reg;
   assign next_context = context_reg[next_half_reg];
   assign running = run_reg;
+
+  // pairs still to read, the current one included
+  wire [REL_W-1:0] rel_left = sample_end_reg[half_reg] - rel_reg;
+  assign pairs_left = run_reg ? rel_left[REL_W-1:1] : 9'd0;
+
+  // both ends are even
+  wire unused_ok;
+  assign unused_ok = &{1'b0, rel_left[0]};
 
   // input store, or the replay stream for a replay window
   wire fetch = run_reg & !rel_reg[1];

@@ -32,6 +32,7 @@ module wrc_detector_bank_replay #(
     input  wire [  ENGINES-1:0] loading_mask,
     input  wire                 placing,
     input  wire [ ENGINE_W-1:0] target_engine,
+    input  wire [  ENGINES-1:0] line_candidate,
     input  wire [  ENGINES-1:0] replay_full,
 
     // dispatch
@@ -154,12 +155,23 @@ module wrc_detector_bank_replay #(
     end
   end
 
+  // another engine stays a line candidate
+  reg [ENGINES-1:0] spare;
+  integer other;
+  always @(*) begin
+    for (other = 0; other < ENGINES; other = other + 1) begin
+      spare[other] = line_candidate[other] & (chosen != other[ENGINE_W-1:0]) &
+          !(placing & (target_engine == other[ENGINE_W-1:0]));
+    end
+  end
+  wire line_kept = |spare;
+
   wire priors_loaded = next_last_reg ? prior_done :
       (prior_full | (prior_entries >= next_need_reg));
   wire stream_free = !(&stream_active_reg);
   wire free_stream = stream_active_reg[0];
   wire dispatch = active_reg & settled_reg & (window_reg < total_reg) & priors_loaded &
-      stream_free & found;
+      stream_free & found & line_kept;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -37,6 +37,9 @@ module wrc_reassembler #(
     output wire [           1:0] drain_valid,
     output wire [2*ENGINE_W-1:0] drain_engine,
 
+    // line beats drained, one bit per engine
+    output wire [ENGINES-1:0] line_pop,
+
     // line context beats
     output wire        m_line_valid,
     output wire [23:0] m_line_llr,
@@ -326,6 +329,7 @@ module wrc_reassembler #(
 
   assign drain_valid  = drain_valid_reg;
   assign drain_engine = drain_engine_reg;
+  assign line_pop     = buffer_pop[CONTEXT_LINE*ENGINES+:ENGINES];
 
   // line outputs
   wire [ENTRY_W-1:0] line_entry = out_entry[CONTEXT_LINE*ENTRY_W+:ENTRY_W];

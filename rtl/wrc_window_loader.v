@@ -33,6 +33,7 @@ module wrc_window_loader #(
     input  wire                target_half,
     output wire [ ENGINES-1:0] loading_mask,
     output wire                placing,
+    output wire [         8:0] place_beats,
 
     // per-slot commands, slot s in bits of index s
     output reg [           1:0] slot_write,
@@ -47,6 +48,9 @@ module wrc_window_loader #(
     output reg [           1:0] slot_first,
     output reg [          19:0] slot_data_end,
     output reg [          19:0] slot_erase_from,
+    output reg [           8:0] slot_reserve_beats,
+    output reg [           1:0] slot_release,
+    output reg [          17:0] slot_release_beats,
     output reg [           1:0] slot_codeword_last,
     output reg [           1:0] slot_abort,
     output reg [          31:0] cmd_data,
@@ -73,6 +77,9 @@ module wrc_window_loader #(
   localparam [REL_W-1:0] DATA_END_FULL = 10'd576;
   localparam [WRC_CW_LEN_W+1:0] DATA_END_FULL_WIDE = 18'd576;
   localparam [REL_W-1:0] ERASE_NONE = 10'd1023;
+  localparam [REL_W-1:0] DATA_START = 10'd64;
+  localparam BEATS_W = 9;
+  localparam [BEATS_W-1:0] BEATS_BEFORE_DATA = 9'd15;
 
   // input register
   reg                  in_valid_reg;
@@ -165,6 +172,8 @@ module wrc_window_loader #(
   reg [         SLOTS-1:0] slot_committed_next;
   reg [         SLOTS-1:0] slot_ready_reg;
   reg [         SLOTS-1:0] slot_ready_next;
+  reg [ SLOTS*BEATS_W-1:0] slot_beats_reg;
+  reg [ SLOTS*BEATS_W-1:0] slot_beats_next;
 
   genvar engine;
   generate
@@ -187,6 +196,8 @@ module wrc_window_loader #(
   reg [SLOTS*REL_W-1:0] erase_from_cmd;
   reg [SLOTS-1:0] last_cmd;
   reg [SLOTS-1:0] abort_cmd;
+  reg [SLOTS-1:0] release_cmd;
+  reg [SLOTS*BEATS_W-1:0] release_beats_cmd;
   reg alloc_cmd;
   reg close_cmd;
   reg exhausted_cmd;
@@ -202,6 +213,7 @@ module wrc_window_loader #(
   reg [REL_W-1:0] data_end;
   reg was_committed;
   reg was_ready;
+  reg trimmed;
 
   always @(*) begin
     active_next = active_reg;
@@ -218,6 +230,7 @@ module wrc_window_loader #(
     slot_last_next = slot_last_reg;
     slot_committed_next = slot_committed_reg;
     slot_ready_next = slot_ready_reg;
+    slot_beats_next = slot_beats_reg;
 
     write_cmd = {SLOTS{1'b0}};
     open_cmd = {SLOTS{1'b0}};
@@ -230,6 +243,8 @@ module wrc_window_loader #(
     erase_from_cmd = {SLOTS{ERASE_NONE}};
     last_cmd = slot_last_reg;
     abort_cmd = {SLOTS{1'b0}};
+    release_cmd = {SLOTS{1'b0}};
+    release_beats_cmd = {(SLOTS * BEATS_W) {1'b0}};
     alloc_cmd = 1'b0;
     close_cmd = 1'b0;
     exhausted_cmd = 1'b0;
@@ -238,6 +253,7 @@ module wrc_window_loader #(
     data_end = {REL_W{1'b0}};
     was_committed = 1'b0;
     was_ready = 1'b0;
+    trimmed = 1'b0;
     open_index = open_slot ? 1 : 0;
 
     if (in_valid_reg & in_sector) begin
@@ -267,6 +283,7 @@ module wrc_window_loader #(
         slot_last_next[open_slot] = next_last_reg;
         slot_committed_next[open_slot] = 1'b0;
         slot_ready_next[open_slot] = 1'b0;
+        slot_beats_next[open_index*BEATS_W+:BEATS_W] = place_beats;
         window_next = window_reg + 1'b1;
         open_word_next = open_word_reg + (first_window ? 14'd112 : 14'd128);
       end
@@ -294,7 +311,8 @@ module wrc_window_loader #(
           if (word_eos) begin
             received_end = {index, 2'b00} + {{(REL_W - 2) {1'b0}}, word_last_lane} + 1'b1;
             data_end = slot_data_end_next[slot*REL_W+:REL_W];
-            if (word_abort & word_cwe & (received_end < data_end)) begin
+            trimmed = word_abort & word_cwe & (received_end < data_end);
+            if (trimmed) begin
               data_end = received_end;
             end
             end_cmd[slot] = 1'b1;
@@ -303,6 +321,14 @@ module wrc_window_loader #(
             last_cmd[slot] = slot_last_next[slot] |
                 (word_abort & word_cwe & (received_end <= DATA_END_FULL));
             abort_cmd[slot] = word_abort & last_cmd[slot];
+            // the beats that the window will not write go back
+            release_cmd[slot] = 1'b1;
+            if (data_end <= DATA_START) begin
+              release_beats_cmd[slot*BEATS_W+:BEATS_W] = slot_beats_next[slot*BEATS_W+:BEATS_W];
+            end else if (trimmed) begin
+              release_beats_cmd[slot*BEATS_W+:BEATS_W] = slot_beats_next[slot*BEATS_W+:BEATS_W] -
+                  ({1'b0, index} - BEATS_BEFORE_DATA);
+            end
             if (data_end <= 10'd64) begin
               cancel_cmd[slot] = 1'b1;
               slot_committed_next[slot] = 1'b0;
@@ -332,6 +358,14 @@ module wrc_window_loader #(
 
   assign placing = |open_cmd;
 
+  // beats of the next window, ceil((data_end - 64) / 4)
+  wire [REL_W+1:0] next_data_bits = {2'b00, next_data_end_reg} - {2'b00, DATA_START} + 12'd3;
+  assign place_beats = (next_data_end_reg > DATA_START) ? next_data_bits[BEATS_W+1:2] :
+      {BEATS_W{1'b0}};
+
+  wire unused_ok;
+  assign unused_ok = &{1'b0, next_data_bits[REL_W+1], next_data_bits[1:0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg <= 1'b0;
@@ -354,6 +388,7 @@ module wrc_window_loader #(
       slot_last_reg <= {SLOTS{1'b0}};
       slot_committed_reg <= {SLOTS{1'b0}};
       slot_ready_reg <= {SLOTS{1'b0}};
+      slot_beats_reg <= {(SLOTS * BEATS_W) {1'b0}};
     end else begin
       active_reg <= active_next;
       keep_reg <= keep_next;
@@ -379,6 +414,7 @@ module wrc_window_loader #(
       slot_last_reg <= slot_last_next;
       slot_committed_reg <= slot_committed_next;
       slot_ready_reg <= slot_ready_next;
+      slot_beats_reg <= slot_beats_next;
     end
   end
 
@@ -397,6 +433,9 @@ module wrc_window_loader #(
       slot_first <= {SLOTS{1'b0}};
       slot_data_end <= {(SLOTS * REL_W) {1'b0}};
       slot_erase_from <= {(SLOTS * REL_W) {1'b0}};
+      slot_reserve_beats <= {BEATS_W{1'b0}};
+      slot_release <= {SLOTS{1'b0}};
+      slot_release_beats <= {(SLOTS * BEATS_W) {1'b0}};
       slot_codeword_last <= {SLOTS{1'b0}};
       slot_abort <= {SLOTS{1'b0}};
       cmd_data <= 32'd0;
@@ -427,6 +466,9 @@ module wrc_window_loader #(
       slot_first <= slot_first_next;
       slot_data_end <= data_end_cmd;
       slot_erase_from <= erase_from_cmd;
+      slot_reserve_beats <= place_beats;
+      slot_release <= release_cmd;
+      slot_release_beats <= release_beats_cmd;
       slot_codeword_last <= last_cmd;
       slot_abort <= abort_cmd;
       cmd_data <= in_data_reg;

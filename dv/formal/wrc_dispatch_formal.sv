@@ -7,8 +7,13 @@ module wrc_dispatch_formal (
     input logic         placing,
     input logic         reserve_valid,
     input logic [  1:0] reserve_engine,
-    input logic         release_valid,
-    input logic [  1:0] release_engine,
+    input logic [ 35:0] pairs_left,
+    input logic [  8:0] place_beats,
+    input logic [  8:0] reserve_beats,
+    input logic [  1:0] release_valid,
+    input logic [  3:0] release_engine,
+    input logic [ 17:0] release_beats,
+    input logic [  3:0] line_pop,
     input logic [  1:0] drain_valid,
     input logic [  3:0] drain_engine,
     input logic         replay_start,
@@ -38,11 +43,11 @@ module wrc_dispatch_formal (
   logic [1:0] target_engine;
   logic       target_half;
   logic [3:0] replay_full;
+  logic [3:0] line_candidate;
   logic [3:0] replay_mask;
   logic       open_valid;
   logic [1:0] open_engine;
   logic       replay_end;
-  logic [7:0] hold;
 
   wrc_scheduler u_scheduler (
       .clk                  (clk),
@@ -50,21 +55,26 @@ module wrc_dispatch_formal (
       .half_busy            (half_busy),
       .next_half            (next_half),
       .running              (running),
+      .pairs_left           (pairs_left),
       .loading_mask         (loading_mask),
       .replay_mask          (replay_mask),
+      .place_beats          (place_beats),
+      .placing              (placing),
       .target_valid         (target_valid),
       .target_engine        (target_engine),
       .target_half          (target_half),
+      .line_candidate       (line_candidate),
       .reserve_valid        (reserve_valid),
-      .reserve_context      (1'b0),
       .reserve_engine       (reserve_engine),
+      .reserve_beats        (reserve_beats),
       .release_valid        (release_valid),
-      .release_context      (1'b0),
       .release_engine       (release_engine),
-      .drain_valid          (drain_valid),
-      .drain_engine         (drain_engine),
+      .release_beats        (release_beats),
+      .line_pop             (line_pop),
       .replay_reserve_valid (open_valid),
       .replay_reserve_engine(open_engine),
+      .replay_drain_valid   (drain_valid[1]),
+      .replay_drain_engine  (drain_engine[3:2]),
       .replay_full          (replay_full),
       .start_request        (4'd0),
       .start_set            (16'd0),
@@ -97,6 +107,7 @@ module wrc_dispatch_formal (
       .loading_mask      (loading_mask),
       .placing           (placing),
       .target_engine     (target_engine),
+      .line_candidate    (line_candidate),
       .replay_full       (replay_full),
       .open_valid        (open_valid),
       .open_engine       (open_engine),
@@ -130,21 +141,23 @@ module wrc_dispatch_formal (
 
   // the bank places a line window only on the scheduler's target, one replay at a time,
   // and returns only reservations it holds
-  assign hold = u_scheduler.hold_reg[7:0];
   always_comb begin
     if (!rst_n) assume (!replay_start && !placing);
     if (placing) assume (target_valid);
     if (reserve_valid) assume (placing && reserve_engine == target_engine);
     if (replay_start) assume (!u_replay.active_reg);
     for (int slot = 0; slot < 3; slot++) assume (slot_length[16*slot+:16] <= 16'd36864);
+    assume (reserve_beats <= 9'd128);
     for (int engine = 0; engine < 4; engine++) begin
-      if (release_valid && release_engine == 2'(engine)) assume (hold[2*engine+:2] != 2'd0);
-      if (drain_valid[0] && drain_engine[1:0] == 2'(engine)) assume (hold[2*engine+:2] != 2'd0);
       if (drain_valid[1] && drain_engine[3:2] == 2'(engine)) begin
-        assume (u_scheduler.hold_reg[8+2*engine+:2] != 2'd0);
+        assume (u_scheduler.replay_hold_reg[2*engine+:2] != 2'd0);
       end
+      assume (10'(u_scheduler.line_beats_reg[9*engine+:9]) +
+              10'(reserve_valid && reserve_engine == 2'(engine) ? reserve_beats : 9'd0) >=
+              10'(release_valid[0] && release_engine[1:0] == 2'(engine) ? release_beats[8:0] : 9'd0) +
+              10'(release_valid[1] && release_engine[3:2] == 2'(engine) ? release_beats[17:9] : 9'd0) +
+              10'(line_pop[engine]));
     end
-    assume (!(release_valid && drain_valid[0] && release_engine == drain_engine[1:0]));
   end
 
   // engine state in the cycle the replay unit chose its engine
@@ -166,7 +179,7 @@ module wrc_dispatch_formal (
 
   // a window that meets every dispatch condition waits at most one cycle
   wire due = u_replay.active_reg && u_replay.window_reg < u_replay.total_reg &&
-      u_replay.priors_loaded && u_replay.stream_free && u_replay.found;
+      u_replay.priors_loaded && u_replay.stream_free && u_replay.found && u_replay.line_kept;
   logic due_reg;
   always_ff @(posedge clk) due_reg <= rst_n && due && !dispatch;
 
@@ -186,6 +199,7 @@ module wrc_dispatch_formal (
                                u_replay.window_reg < u_replay.total_reg) ||
                              u_replay.next_last_reg == (u_replay.window_reg + 7'd1 == u_replay.total_reg));
       a_replay_reservations : assert (!(dispatch && replay_full[chosen]));
+      a_line_kept : assert (!dispatch || (u_replay.spare & ~4'(1 << chosen)) != 4'd0);
     end
   end
 

@@ -28,16 +28,18 @@ module wrc_progress_formal #(
   end
   assign rst_n = (boot == 2'd2);
 
-  // scheduler
+  // scheduler, with every line window reserving one beat of a two-beat buffer
   logic [ HALVES-1:0] half_busy;
   logic [ENGINES-1:0] next_half;
   logic [ENGINES-1:0] next_context;
   logic [ENGINES-1:0] running;
+  logic [       35:0] pairs_left;
   logic [ENGINES-1:0] loading_mask;
   logic [ENGINES-1:0] replay_mask;
   logic               target_valid;
   logic [        1:0] target_engine;
   logic               target_half;
+  logic [ENGINES-1:0] line_candidate;
   logic               reserve_valid;
   logic [        1:0] reserve_engine;
   logic               drain_valid;
@@ -46,28 +48,37 @@ module wrc_progress_formal #(
   logic [       15:0] start_set;
   logic [ENGINES-1:0] start_grant;
   logic               table_read;
+  logic               placing;
 
-  wrc_scheduler u_scheduler (
+  wrc_scheduler #(
+      .BUFFER_BEATS(2),
+      .WINDOW_BEATS(1)
+  ) u_scheduler (
       .clk                  (clk),
       .rst_n                (rst_n),
       .half_busy            (half_busy),
       .next_half            (next_half),
       .running              (running),
+      .pairs_left           (pairs_left),
       .loading_mask         (loading_mask),
       .replay_mask          (replay_mask),
+      .place_beats          (9'd1),
+      .placing              (placing),
       .target_valid         (target_valid),
       .target_engine        (target_engine),
       .target_half          (target_half),
+      .line_candidate       (line_candidate),
       .reserve_valid        (reserve_valid),
-      .reserve_context      (1'b0),
       .reserve_engine       (reserve_engine),
-      .release_valid        (1'b0),
-      .release_context      (1'b0),
-      .release_engine       (2'd0),
-      .drain_valid          ({1'b0, drain_valid}),
-      .drain_engine         ({2'd0, drain_engine}),
+      .reserve_beats        (9'd1),
+      .release_valid        (2'b00),
+      .release_engine       (4'd0),
+      .release_beats        (18'd0),
+      .line_pop             (drain_valid ? 4'(1 << drain_engine) : 4'd0),
       .replay_reserve_valid (1'b0),
       .replay_reserve_engine(2'd0),
+      .replay_drain_valid   (1'b0),
+      .replay_drain_engine  (2'd0),
       .replay_full          (),
       .start_request        (start_request),
       .start_set            (start_set),
@@ -81,7 +92,7 @@ module wrc_progress_formal #(
   logic [      2:0] gap;
   logic [SLOTS-1:0] slot_valid;
   wire              line_due = rst_n && gap >= 3'(SPACING);
-  wire              placing = line_due && target_valid;
+  assign placing = line_due && target_valid;
   wire              open_slot = slot_valid[0];
   logic [      1:0] slot_engine      [SLOTS];
   logic [SLOTS-1:0] slot_half;
@@ -142,7 +153,8 @@ module wrc_progress_formal #(
   assign reserve_engine = line_open_engine;
 
   // replay windows, dispatched as the replay unit may: on an idle engine that is not the
-  // line target, with at most two replay windows read at once
+  // line target while another engine stays a line candidate, with at most two replay
+  // windows read at once
   logic [ENGINES-1:0] candidate;
   logic [        1:0] replay_count;
   logic               replay_open;
@@ -244,6 +256,7 @@ module wrc_progress_formal #(
         .next_half          (next_half[engine]),
         .next_context       (next_context[engine]),
         .running            (running[engine]),
+        .pairs_left         (pairs_left[9*engine+:9]),
         .replay_fetch       (),
         .replay_sub         (),
         .replay_last        (replay_last[engine]),
@@ -341,7 +354,11 @@ module wrc_progress_formal #(
   always_comb begin
     if (!rst_n) assume (!replay_pick);
     assume (replay_data_end >= 5'(2 * REPLAY_MIN) && replay_data_end <= 5'(4 * WORDS));
-    if (replay_pick) assume (candidate[replay_engine] && replay_count < 2'd2);
+    if (replay_pick) begin
+      assume (candidate[replay_engine] && replay_count < 2'd2);
+      assume ((line_candidate & ~4'(1 << replay_engine) &
+               ~(placing ? 4'(1 << target_engine) : 4'd0)) != 4'd0);
+    end
   end
 
   // rule 1

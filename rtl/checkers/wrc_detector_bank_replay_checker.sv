@@ -26,7 +26,9 @@ module wrc_detector_bank_replay_checker (
     input logic [3:0] replay_mask,
     input logic       next_last,
     input logic       prior_done,
-    input logic       active
+    input logic       active,
+    input logic       line_kept,
+    input logic [3:0] spare
 );
 
   // codeword order, checked against a window count of its own
@@ -97,8 +99,35 @@ module wrc_detector_bank_replay_checker (
       !replay_mask[target_engine] && !(dispatch && chosen == target_engine))
   else $error("wrc_detector_bank_replay: line window placed on replay engine %0d", target_engine);
 
+  // another engine stays a line candidate
+  a_line_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> (spare & ~(4'b1 << chosen)) != '0)
+  else $error("wrc_detector_bank_replay: window dispatched onto the last line candidate");
+
+  // a dispatched window starts well before the next line window is due
+  logic [5:0] masked[4];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      masked <= '{default: '0};
+    end else begin
+      for (int engine = 0; engine < 4; engine++) begin
+        masked[engine] <= replay_mask[engine] ? masked[engine] + 6'd1 : 6'd0;
+      end
+    end
+  end
+
+  generate
+    for (genvar engine = 0; engine < 4; engine++) begin : g_mask
+      a_mask_short :
+      assert property (@(posedge clk) disable iff (!rst_n) masked[engine] <= 6'd40)
+      else $error("wrc_detector_bank_replay: engine %0d held a replay window unstarted for %0d cycles",
+                  engine, masked[engine]);
+    end
+  endgenerate
+
   // a window that meets every dispatch condition waits at most one cycle
-  wire due = active && window < total && priors_loaded && !(&stream_active) && |candidate;
+  wire due = active && window < total && priors_loaded && !(&stream_active) && |candidate &&
+      line_kept;
 
   a_dispatch_prompt :
   assert property (@(posedge clk) disable iff (!rst_n) due && !dispatch |=> !due || dispatch)
@@ -138,5 +167,7 @@ bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_ba
     .replay_mask   (replay_mask),
     .next_last     (next_last_reg),
     .prior_done    (prior_done),
-    .active        (active_reg)
+    .active        (active_reg),
+    .line_kept     (line_kept),
+    .spare         (spare)
 );

@@ -1,15 +1,24 @@
 module wrc_scheduler_checker #(
-    parameter int ENGINES     = 4,
-    parameter int START_LIMIT = 320
+    parameter int ENGINES      = 4,
+    parameter int START_LIMIT  = 320,
+    parameter int BUFFER_BEATS = 256
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [2*ENGINES-1:0] half_busy,
-    input logic [  ENGINES-1:0] next_half,
-    input logic [  ENGINES-1:0] replay_mask,
-    input logic [  ENGINES-1:0] start_request,
-    input logic [  ENGINES-1:0] start_grant,
-    input logic [         15:0] hold
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [  2*ENGINES-1:0] half_busy,
+    input logic [    ENGINES-1:0] next_half,
+    input logic [    ENGINES-1:0] replay_mask,
+    input logic [    ENGINES-1:0] start_request,
+    input logic [    ENGINES-1:0] start_grant,
+    input logic [    ENGINES-1:0] queued,
+    input logic [    ENGINES-1:0] queue,
+    input logic [    ENGINES-1:0] empty,
+    input logic [    ENGINES-1:0] room,
+    input logic [  9*ENGINES-1:0] pairs_left,
+    input logic                   target_valid,
+    input logic [            1:0] target_engine,
+    input logic [  9*ENGINES-1:0] line_beats,
+    input logic [  2*ENGINES-1:0] replay_hold
 );
 
   a_grant_onehot :
@@ -24,14 +33,40 @@ module wrc_scheduler_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) |start_request |-> |start_grant)
   else $error("wrc_scheduler: requests left without a grant");
 
-  // two reserved windows at most per buffer
+  // line space in beats, replay space in windows
   generate
-    for (genvar slot = 0; slot < 8; slot++) begin : g_hold
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_hold
+      a_line_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(line_beats[9*engine+:9]) <= BUFFER_BEATS)
+      else $error("wrc_scheduler: %0d line beats reserved on engine %0d", line_beats[9*engine+:9],
+                  engine);
+
       a_hold_range :
-      assert property (@(posedge clk) disable iff (!rst_n) hold[2*slot+:2] <= 2'd2)
-      else $error("wrc_scheduler: reservation count %0d of buffer %0d", hold[2*slot+:2], slot);
+      assert property (@(posedge clk) disable iff (!rst_n) replay_hold[2*engine+:2] <= 2'd2)
+      else $error("wrc_scheduler: %0d replay windows reserved on engine %0d",
+                  replay_hold[2*engine+:2], engine);
+
+      // a queued line window goes behind the window that ends first
+      a_queue_soonest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          target_valid && !empty[target_engine] && queue[engine] && room[engine] |->
+          pairs_left[9*engine+:9] >= pairs_left[9*int'(target_engine)+:9])
+      else $error("wrc_scheduler: line window queued behind engine %0d, engine %0d ends first",
+                  target_engine, engine);
     end
   endgenerate
+
+  a_empty_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_valid && !empty[target_engine] |-> (empty & room) == '0)
+  else $error("wrc_scheduler: line window queued while an engine is free");
+
+  // queued line windows win the table port
+  a_queued_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start_request & queued) != '0 |-> (start_grant & queued) != '0)
+  else $error("wrc_scheduler: queued line window lost the table port");
 
   // rule 1, a line window starts within START_LIMIT cycles of the cycle its half was taken
   logic [2*ENGINES-1:0] busy_seen;
@@ -82,7 +117,8 @@ module wrc_scheduler_checker #(
 endmodule
 
 bind wrc_scheduler wrc_scheduler_checker #(
-    .ENGINES(ENGINES)
+    .ENGINES     (ENGINES),
+    .BUFFER_BEATS(BUFFER_BEATS)
 ) u_wrc_scheduler_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -91,5 +127,13 @@ bind wrc_scheduler wrc_scheduler_checker #(
     .replay_mask  (replay_mask),
     .start_request(start_request),
     .start_grant  (start_grant),
-    .hold         (hold_reg)
+    .queued       (queued_reg),
+    .queue        (queue),
+    .empty        (empty),
+    .room         (room),
+    .pairs_left   (pairs_left),
+    .target_valid (target_valid),
+    .target_engine(target_engine),
+    .line_beats   (line_beats_reg),
+    .replay_hold  (replay_hold_reg)
 );
