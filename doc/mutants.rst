@@ -408,7 +408,7 @@ numbers below are those of the current RTL.
    * - M11
      - detector
      - control
-     - ``wrc_detector_bank_lane.v:180``
+     - ``wrc_detector_bank_lane.v:181``
      - ``ready_reg[half_reg] <= 1'b0;``
      - ``ready_reg[half_reg] <= 1'b1;``
      - ``test-det_bank_stream``
@@ -416,7 +416,7 @@ numbers below are those of the current RTL.
    * - M12
      - detector
      - control
-     - ``wrc_window_loader.v:276``
+     - ``wrc_window_loader.v:293``
      - ``if (slot_valid_next[slot] & sector_keep) begin``
      - ``if (slot_valid_next[slot] | sector_keep) begin``
      - ``test-det_bank_stream``
@@ -424,7 +424,7 @@ numbers below are those of the current RTL.
    * - M13
      - detector
      - data
-     - ``wrc_scheduler.v:111``
+     - ``wrc_scheduler.v:147``
      - ``target_valid  = 1'b1;``
      - ``target_valid  = 1'b0;``
      - ``test-det_bank_stream``
@@ -672,7 +672,7 @@ numbers below are those of the current RTL.
    * - M69
      - replay_windows
      - control
-     - ``wrc_detector_bank_replay.v:467``
+     - ``wrc_detector_bank_replay.v:479``
      - ``ready_first <= 1'b0;``
      - ``ready_first <= 1'b1;``
      - ``test-top_replay_basic``
@@ -680,7 +680,7 @@ numbers below are those of the current RTL.
    * - M70
      - replay_windows
      - data
-     - ``wrc_detector_bank_replay.v:213``
+     - ``wrc_detector_bank_replay.v:225``
      - ``open_set <= {SET_W{1'b0}};``
      - ``open_set <= {SET_W{1'b1}};``
      - ``test-top_replay_basic``

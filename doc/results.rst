@@ -148,7 +148,7 @@ Results
    * - replay within 1.8 sector times
      - one-iteration replay under continuous reading, at most 16,718 cycles
        in the reference format
-     - at most 15,870 cycles (mean 15,531) over 8 replays
+     - at most 15,948 cycles (mean 15,709) over 8 replays
      - ``target-replay``, ``test-top_replay_time``
      - met
 
@@ -1044,16 +1044,20 @@ windows, Replay time). Every replay beat is compared with the model.
      - mean
      - limit
    * - 8, of which the first 7 ran while the line pass read without a pause
-     - 15,870 cycles (1.71 sector times)
-     - 15,531 cycles
+     - 15,948 cycles (1.72 sector times)
+     - 15,709 cycles
      - 16,718 cycles (1.8 sector times)
 
-The last replay ends after the last sector has been read and takes 14,165
-cycles. The run was repeated on the final revision, in which a window start
-that follows another start in the next cycle waits one cycle for the table
-port. The figures above are from that run, and the earlier revision measured
-15,869 cycles (mean 15,556). ``test-top_replay_time`` repeats the measurement for one replay among
-three sectors in ``make test`` and measured 15,923 cycles. The packet's first
+The last replay ends after the last sector has been read and takes 14,276
+cycles. The figures above are from the current scheduler, which queues a line
+window behind the running window that ends first, grants the table port to
+queued line windows first and dispatches a replay window only while another
+engine stays a line candidate. The revision before it measured 15,870 cycles
+(mean 15,531, last replay 14,165), and the one before that, in which a start
+that followed another start in the next cycle did not yet wait one cycle for
+the table port, 15,869 cycles (mean 15,556). ``test-top_replay_time`` repeats the measurement for one replay among
+three sectors in ``make test`` and measured 15,955 cycles on the current
+scheduler and 15,923 before. The packet's first
 beat waits two cycles for its lookup, which the time from the first
 presentation includes (at most 15,873 cycles). Replays were run one at a
 time; a decoder that asks for the next replay before the previous one has
@@ -1079,3 +1083,12 @@ fixed-tap design, and the acquisition also at 24 dB. The BER, mutual
 information and slip figures use one seed each. The runs of this list leave
 the noise statistics off, and the noise-statistics figures have their own
 section above.
+
+The detector bank's scheduling changed after the synthesis and layout runs
+above (placement behind the window that ends first, line space in beats, a
+line order queue of 16 windows, the port order of queued windows and the
+replay dispatch that keeps a line candidate). It adds about 370 flip-flops to
+``wrc_detector_bank`` (line counts of 9 instead of 2 bits, the queued flags
+and their order, the loader's beat counts and an order queue of 16 entries
+instead of 8 for each context) and no macro, and ``wrc_detector_bank`` was not
+synthesized again on it.

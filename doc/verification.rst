@@ -1539,12 +1539,16 @@ are in ``<build>/formal``.
          or takes in the same cycle.
        * The last window of a replay is dispatched only after the packet's
          ``tlast``.
+       * A replay window is dispatched only while another engine, neither
+         the chosen one nor the line target, is a line candidate with room
+         for a full window.
        * A window that meets every dispatch condition (priors loaded, a stream
-         free, an idle engine) waits at most one cycle.
+         free, an idle engine, a line candidate kept) waits at most one cycle.
      - k-induction (``smtbmc yices``, depth 3)
      - 4 to 5 s
      - ``wrc_detector_bank_replay_checker``: ``a_replay_idle``,
-       ``a_line_apart``, ``a_last_priors``, ``a_dispatch_prompt``
+       ``a_line_apart``, ``a_last_priors``, ``a_line_kept``,
+       ``a_dispatch_prompt``
    * - ``reassembler``
      - ``wrc_reassembler`` with 2 engines, beat buffers of 2 beats and
        order queues of 2 windows
@@ -1569,16 +1573,16 @@ are in ``<build>/formal``.
        replay unit, table pool and reassembler drains played by the wrapper
        with windows of 5 words and at most 10 pairs (see below)
      - * A line window that is due always finds an engine half (rule 1).
-     - bounded (``smtbmc yices``), 24 steps, fails at step 22 (known)
-     - 9 s
+     - bounded (``smtbmc yices``), 24 steps
+     - 15 s
      - ``wrc_window_loader_checker``: ``a_target_for_open``
    * - ``progress_bound``
      - as ``progress_target``, with every due line window assumed to find a
        half
      - * A line window starts at most 10 cycles after its half turned busy,
          the counterpart of the 320 cycles of rule 1.
-     - bounded (``smtbmc yices``), 36 steps, fails at step 35 (known)
-     - 38 s
+     - bounded (``smtbmc yices``), 36 steps
+     - 60 s
      - ``wrc_scheduler_checker``: ``a_line_start_bound`` (320 cycles)
 
 The checker assertions state the same properties over the full-size unit in
@@ -1590,10 +1594,11 @@ window) and the progress wrapper's checks of its own model
 
 The times are wall times of two runs of ``make formal`` on the 8-core
 machine at load averages between 21 and 27, which took 2 minutes 15 s and
-3 minutes for the whole target. The times of the two progress proofs are from
-one later run with all seven proofs, which ended ``formal: 5 passed, 2 known,
-0 failed of 7`` in 1 minute 36 s. ``abc pdr`` took
-35 s to 47 s for the two FIFO proofs at lower load.
+3 minutes for the whole target. The times of the two progress proofs and of
+``dispatch`` are from one later run with all seven proofs on the current
+scheduler, which ended ``formal: 7 passed, 0 known, 0 failed of 7`` in
+1 minute 31 s. ``abc pdr`` took 35 s to 47 s for the two FIFO proofs at lower
+load.
 
 The reassembler wrapper plays the engines and the window order. Windows are
 eight bits and the last window of a codeword holds one to eight, so a window
@@ -1650,10 +1655,13 @@ takes part in the start of a window.
    * - replay window ready after dispatch
      - when its stream holds two words
      - two or three cycles after dispatch
+   * - line output space
+     - 256 beats, a window reserves its beats, at most 128
+     - 2 beats, a window reserves 1
    * - line reservation drained
-     - when the window's last beat leaves the reassembler, in window order
-     - in placement order, one to three cycles after the window's last pair
-       once the windows ahead have drained
+     - beat by beat as the reassembler drains it, in window order
+     - whole, in placement order, one to three cycles after the window's last
+       pair once the windows ahead have drained
    * - start bound
      - 320 cycles
      - 10 cycles
@@ -1661,15 +1669,21 @@ takes part in the start of a window.
 A line window is due every 4 cycles and is placed on the scheduler's target
 when one is valid. Its commands reach the lane one cycle later, as the loader's
 registered commands do, and the engine stays in ``loading_mask`` for the five
-words. A replay window can be dispatched in any cycle on any engine that meets
-the replay unit's engine condition, which the ``dispatch`` proof proves of the
-replay unit, with at most two replay windows between dispatch and last pair.
+words. The scheduler runs with a line buffer of two beats, and every line
+window reserves one, which gives the two full windows an engine holds at full
+size. A replay window can be dispatched in any cycle on any engine that meets
+the replay unit's engine condition and leaves another line candidate, which
+the ``dispatch`` proof proves of the replay unit, with at most two replay
+windows between dispatch and last pair.
 The replay unit's own limits (one replay at a time, codeword order, priors,
 ``replay_full``) are left out, so the wrapper dispatches at least as freely as
 the bank. The table sets are derived, and the table port is modelled as the
 pool reports it, with every set not ready in the cycle after a request. Aborts,
-cancelled windows, sector boundaries and the set derivation of window 0 are not
-modelled. Every line window is loaded for its full length.
+cancelled windows, sector boundaries, short windows and the set derivation of
+window 0 are not modelled. Every line window is loaded for its full length, so
+the wrapper covers windows due at the spacing of one codeword and not the
+windows due every 56 cycles after short reads, which the detector chapter's
+count leaves open (Window loading and scheduling, Line window progress).
 
 The age of a window counts from the cycle in which its half turns busy with
 no replay mask on the engine, which is three cycles after the ``fr_*`` word
@@ -1677,46 +1691,32 @@ that holds its first sample, up to its start grant. ``a_line_start_bound`` of
 ``wrc_scheduler_checker`` computes the same age from the scheduler's ports in
 every top-level test, with 320 cycles as its limit.
 
-Both proofs end in a counterexample, and both are listed in
-``dv/known_issues.txt``.
+Both proofs pass at their depths, and ``progress_target`` also passed at 40
+steps in a run outside ``make formal`` that took about 14 minutes. Three rules
+of the scheduling take part in rule 1 (Line window progress): the placement
+behind the running window that ends first, the table port for queued line
+windows first, and the replay dispatch that keeps a line candidate. Each proof
+was rerun on copies with some of them taken out. Without the placement rule
+and without the line-candidate condition in the wrapper's dispatch
+assumption, ``progress_target`` fails ``a_line_target`` at step 22, and with
+either one of them it passes. Without the placement rule and without the port
+priority, ``progress_bound`` fails ``a_line_start_bound`` at step 35, and with
+either one of them it passes. At this size each rule alone closes the
+counterexample it is paired with, so the proofs do not show that the port
+priority or the kept candidate is needed beside the placement rule. The
+checker assertions ``a_queue_soonest``, ``a_queued_first``, ``a_line_kept``
+and ``a_mask_short`` check the three rules and the figures of the argument in
+every simulation. With ``START_LIMIT`` set to 16 in a copy of
+``wrc_scheduler_checker``, ``bank_detector`` failed on ``a_line_start_bound``
+(a window waited 17 cycles), so that checker is active in the bank tests.
 
-* ``progress_target``, step 22: a line window is due while the previous line
-  window still loads into engine 0, engine 2 runs a window with its other half
-  free but holds two line reservations because its finished window has not yet
-  drained, and the replay unit dispatched windows onto engines 1 and 3 in the
-  cycles before, which have not started. The scheduler has no target, so the
-  loader would lose the window. At full size the same state needs a finished
-  line window whose output has not left the reassembler (at least the
-  engine's 37 cycles after its last pair) and two replay windows dispatched onto the last idle engines
-  shortly before a line window is due, which the replay unit does because it
-  only avoids the line target of the dispatch cycle.
-* ``progress_bound``, step 35: a line window is placed on engine 2 one cycle
-  after engine 2 started a 10-pair window in its other half, so it can start
-  7 cycles after its half turned busy. In the cycle of that window's last pair
-  the table port is busy with engine 3's start of the cycle before, then
-  engine 1 and, two cycles later, engine 0 win the port. The queued window has
-  waited 11 cycles at step 35 and could start at 12. The same sequence at full
-  size would take 317 cycles behind a 320-pair window plus the 5-cycle port
-  wait, 322 cycles.
-
-In separate runs outside ``make formal``, the scheduler's line reservation
-count of every engine equalled the wrapper's count of that engine's windows
-in the drain queue, and no drain hit an empty count, through step 34 of
-``progress_bound`` and step 21 of ``progress_target``. These checks made the
-bounded run about four times slower and are not kept in the wrapper. With
-``START_LIMIT`` set to 16 in a copy of ``wrc_scheduler_checker``,
-``bank_detector`` failed on ``a_line_start_bound`` (a window waited 17
-cycles), so the checker is active in that test.
-
-Neither case was reproduced at full size. ``abc pdr`` ran 9 minutes on the
-property of ``progress_bound`` in an earlier form of the wrapper, without the
-two helper checks, and 14 minutes on both properties in a form whose line
-windows were due at any spacing of at least 4 cycles, and decided neither. In
-that form, with replay windows of 1 pair allowed, ``a_line_target`` failed at
-step 12, where a line window lost the table port three times to engines that
-started 1-pair windows every few cycles. No full-size engine can do that,
-because every window runs at least 33 pairs, so the wrapper's replay windows
-run at least 3 pairs.
+Both proofs are bounded. ``abc pdr`` ran 9 and 14 minutes on earlier forms of
+the wrapper, before the current scheduler, without deciding the unbounded
+properties, and it was not run on the current one. In one of those forms,
+with replay windows of 1 pair allowed, a line window lost the table port three
+times to engines that started 1-pair windows every few cycles. No full-size
+engine can do that, because every window runs at least 33 pairs, so the
+wrapper's replay windows run at least 3 pairs.
 
 The other wrappers assume what the surrounding units guarantee and no more. The
 line FIFO takes codewords one after another with ``tkeep`` packed on the
@@ -1746,25 +1746,26 @@ the faults below.
   ``a_replay_idle``, and a scheduler that places line windows on an engine
   with ``replay_mask`` set fails ``a_line_apart``, and a replay unit that
   holds its dispatch while either replay stream is active fails
-  ``a_dispatch_prompt``.
+  ``a_dispatch_prompt``. A replay unit that dispatches without a kept line
+  candidate (``& line_kept`` removed), or that counts the chosen engine as the
+  kept candidate, fails ``a_line_kept``.
 * ``reassembler``: the order queue popped on every beat instead of on the
   window's last beat (``take & head_entry[ENTRY_WINDOW_END]`` changed to
   ``take``) fails the proof. With the same fault in a copy,
   ``det_bank_overflow`` stops on ``a_line_in_order`` of the reassembler
   checker at cycle 791, ahead of every other checker.
 
-* ``progress_target`` and ``progress_bound`` end in counterexamples on the
-  design itself, so a fault counts as caught when it fails a step earlier. A
-  scheduler that never queues a line window behind a running one
-  (``queue[candidate] = running[candidate] &`` changed to
-  ``queue[candidate] = 1'b0 &``) fails ``a_line_target`` at step 10, where the
-  design holds to step 21. A line window placed in the half that is not next
-  in its engine's order (``target_half = next_half[target_engine]`` changed to
-  ``!next_half[target_engine]``) fails ``a_line_start_bound`` at step 15, where
-  the design holds to step 34. A lane that cannot start a window in the cycle
-  of the previous window's last pair (``can_start = !run_reg | last_pair``
-  changed to ``!run_reg``) also fails at step 35, so that fault is not told
-  apart from the design.
+* ``progress_target`` and ``progress_bound``: a scheduler that never queues a
+  line window behind a running one (``queue[candidate] = running[candidate] &``
+  changed to ``queue[candidate] = 1'b0 &``) fails ``a_line_target`` at step
+  10, and a line window placed in the half that is not next in its engine's
+  order (``target_half = next_half[target_engine]`` changed to
+  ``!next_half[target_engine]``) fails ``a_line_start_bound`` at step 15. A
+  lane that cannot start a window in the cycle of the previous window's last
+  pair (``can_start = !run_reg | last_pair`` changed to ``!run_reg``) leaves
+  ``progress_bound`` passing at 36 steps, and so does a queued window placed
+  behind the lowest-numbered running engine instead of the one that ends
+  first (see above). Neither fault is caught at this size.
 
 Two faults planted in ``wrc_llr_out_fifo`` left ``llr_out`` passing, and
 both are equivalent to the design: the spare entry never fills while a

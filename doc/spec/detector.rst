@@ -759,7 +759,12 @@ a replay stream holds every pair its engine reads, that an engine
 never reads a word that has not been written, that every engine receives a
 pair on every cycle of an open window, that every line window finds a half and
 starts within 320 cycles of its first sample, that at most one window starts
-in a cycle, that no buffer holds more than two reserved windows, and that the
+in a cycle, that no line buffer has more than its 256 beats reserved and no
+replay buffer more than two windows, that a line window is queued only when no
+engine is free and then behind the running window that ends first, that a
+queued line window asking for the table port is granted before any other
+window, that a replay window is dispatched only while another engine stays a
+line candidate and starts within 40 cycles of its dispatch, and that the
 table pool never has every set in use. For the table storage they assert that
 a window is granted only on a set in use whose derivation has finished, that
 the high half is read in the cycle after the grant, from the granted set and

@@ -142,13 +142,13 @@ Figures come from the make target named beside them. The results document
 | cycle slips at 17 dB (listed, no target) | measured after the fix | first reads: 454 events in 1 sector at -0.3%, none at +0.3%; learned frequency: none at either offset | `make target-slip-17db` |
 | design-review R4, equalizer write-back on | 200 sectors with the LMS and write-back on, main tap and phase bounded, no slip | met on the previous revision at +0.3% and -0.3%; not rerun | `make target-r4-wb` |
 | ADC-to-LLR latency | at most 700 cycles | met on the previous revision: at most 347 cycles; not rerun | `make target-ber-lms`, `make target-slip-lms` |
-| replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,870 cycles over 8 replays on the previous revision; 15,924 cycles in `top_replay_time` with the 37-cycle table pool | `make target-replay`, `make test-top_replay_time` |
+| replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,948 cycles over 8 replays; 15,955 cycles in `top_replay_time` | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again and meet; the detector bank and the timing unit changed and were not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats` and the other units |
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.3% of line points (2,660 of 2,678) and 99.5% of branch points (1,198 of 1,204) over the tests of `make test`, every unit at 97.2% or above, one file under 90% of lines (`wrc_timing_dd.v`, 88.4%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 110 of 112 reached, the other 2 listed with their reasons | `make coverage` |
-| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | five proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the line-window bound of rule 1, run at a small size, ends in two counterexamples listed as known (a due line window finds no half at step 22, a queued line window waits 11 cycles against the small size's 10 at step 35), and the replay progress bound is not proved | `make formal` |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 56 cycles after short reads, and the replay progress bound is not proved | `make formal` |
 | unit and top-level tests | all pass | 131 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
@@ -204,14 +204,15 @@ Targets missed:
 - The pull-in gear has 10 degrees of phase margin at the nominal loop delay,
   6 at one cycle more, and is unstable with a loop gain 20% above the
   reference (`timing_pullin_high`, listed).
-- Formal: the line-window progress of rule 1 was run at a small size with the
-  real scheduler and lanes and the timing scaled in the wrapper, because the
-  loader, lane and replay unit have no size parameter. Both proofs end in
-  counterexamples (`progress_target`, `progress_bound`, listed in
-  `dv/known_issues.txt`): replay windows dispatched onto the last idle engines
-  just before a line window is due can leave it without a half, and a queued
-  line window can wait for the table port past the bound. Neither was
-  reproduced at full size. The replay completion bound is not proved and is
+- Formal: the line-window progress of rule 1 is proved at a small size with
+  the real scheduler and lanes and the timing scaled in the wrapper, because
+  the loader, lane and replay unit have no size parameter. The wrapper has
+  line windows at the spacing of one codeword only. For the windows due every
+  56 cycles after short reads, and for the buffer room of full windows that
+  wait behind a late one, the detector chapter's count leaves a case open
+  (Window loading and scheduling, Line window progress), and rule 1 rests there
+  on the checker assertions in simulation. The replay completion bound is not
+  proved and is
   measured by `top_replay_time`; the start bound is asserted in simulation
   (`a_line_start_bound`, `a_start_bound`). The reassembler order
   proof is bounded at 14 steps. The path-metric spread proof lies outside
