@@ -11,29 +11,29 @@ module wrc_scheduler #(
     input wire rst_n,
 
     // engine state
-    input wire [        2*ENGINES-1:0] half_busy,
-    input wire [          ENGINES-1:0] next_half,
-    input wire [          ENGINES-1:0] running,
-    input wire [  ENGINES*PAIRS_W-1:0] pairs_left,
-    input wire [          ENGINES-1:0] loading_mask,
-    input wire [          ENGINES-1:0] replay_mask,
+    input wire [      2*ENGINES-1:0] half_busy,
+    input wire [        ENGINES-1:0] next_half,
+    input wire [        ENGINES-1:0] running,
+    input wire [ENGINES*PAIRS_W-1:0] pairs_left,
+    input wire [        ENGINES-1:0] loading_mask,
+    input wire [        ENGINES-1:0] replay_mask,
 
     // placement of a line window
-    input  wire [       BEATS_W-1:0] place_beats,
-    input  wire                      placing,
-    output reg                       target_valid,
-    output reg  [      ENGINE_W-1:0] target_engine,
-    output reg                       target_half,
-    output reg  [       ENGINES-1:0] line_candidate,
+    input  wire [ BEATS_W-1:0] place_beats,
+    input  wire                placing,
+    output reg                 target_valid,
+    output reg  [ENGINE_W-1:0] target_engine,
+    output reg                 target_half,
+    output reg  [ ENGINES-1:0] line_candidate,
 
     // line output space in beats, reserved on opening and returned as drained
-    input wire                    reserve_valid,
-    input wire [    ENGINE_W-1:0] reserve_engine,
-    input wire [     BEATS_W-1:0] reserve_beats,
-    input wire [             1:0] release_valid,
-    input wire [  2*ENGINE_W-1:0] release_engine,
-    input wire [   2*BEATS_W-1:0] release_beats,
-    input wire [     ENGINES-1:0] line_pop,
+    input wire                  reserve_valid,
+    input wire [  ENGINE_W-1:0] reserve_engine,
+    input wire [   BEATS_W-1:0] reserve_beats,
+    input wire [           1:0] release_valid,
+    input wire [2*ENGINE_W-1:0] release_engine,
+    input wire [ 2*BEATS_W-1:0] release_beats,
+    input wire [   ENGINES-1:0] line_pop,
 
     // replay output space in windows
     input  wire                replay_reserve_valid,
@@ -57,8 +57,8 @@ module wrc_scheduler #(
 
   reg [ENGINES*BEATS_W-1:0] line_beats_reg;
   reg [ENGINES*BEATS_W-1:0] line_beats_next;
-  reg [ ENGINES*HOLD_W-1:0] replay_hold_reg;
-  reg [ ENGINES*HOLD_W-1:0] replay_hold_next;
+  reg [ENGINES*HOLD_W-1:0] replay_hold_reg;
+  reg [ENGINES*HOLD_W-1:0] replay_hold_next;
 
   // reservation counts
   integer engine;
@@ -129,7 +129,7 @@ module wrc_scheduler #(
   reg [PAIRS_W-1:0] best_left;
   reg best_found;
   always @(*) begin
-    target_valid  = 1'b0;
+    target_valid = 1'b0;
     target_engine = {ENGINE_W{1'b0}};
     best_left = {PAIRS_W{1'b1}};
     best_found = 1'b0;
