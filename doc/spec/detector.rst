@@ -308,7 +308,8 @@ Rule 1 rests on the following figures.
 
 Start. A queued window was placed while the window ahead of it was running,
 so that window's last pair comes at most 319 cycles after the placement. The
-queued window asks for the port in that cycle. It waits one more cycle when
+queued window asks for the port in that cycle, or once it is ready if that
+comes later, at most 32 cycles after its opening. It waits one more cycle when
 the port was granted in the cycle before, and otherwise only for an older
 queued window. An older queued window was placed at least 56 cycles earlier,
 so the window ahead of it ended at least 56 cycles before this window's limit,
