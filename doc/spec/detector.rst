@@ -340,16 +340,18 @@ buffer has room.
 After another sector the count does not hold, because windows are due every
 56 cycles after short reads. Let ``N`` be the last window of another sector
 due before, at ``t``. If ``N`` was placed on an idle engine, it runs by the
-next due time, which is more than 32 cycles later, and its engine is a
-candidate because nothing else was placed on it. If ``N`` was queued, it waits
-for the running window that ends first, so every other running engine that
-held no queued window at ``t`` still runs, or has just become idle, at the
-next due time, and it is a candidate. A due window after another sector
-therefore finds no candidate only if the three engines other than the one
-``N`` went to held queued windows at ``t`` that still wait, and the same holds
-for window 1 with the engine of window 0 excluded. The count does not exclude
-that case, which needs three queued windows that still wait 112, 168 and 224
-cycles after their placement.
+next due time, which is more than 32 cycles later, and nothing else was placed
+on its engine. If ``N`` was queued behind a window that ends before the next
+due time, ``N`` runs by then in the same way. Otherwise ``N`` went behind the
+running window that ends first, so every other engine that ran a window
+without a queued one at ``t`` still runs it at the next due time. In each case
+an engine runs a window with its other half free, or is idle, and it is a
+candidate when its buffer has room. A due window after another sector
+therefore finds no half only if the three engines other than the one ``N``
+went to held queued windows at ``t`` that still wait, and the same holds for
+window 1 with the engine of window 0 excluded. The count does not exclude that
+case, which needs three queued windows that still wait at least 112, 168 and
+224 cycles after their placement.
 
 Room. A line buffer holds 256 beats, two full windows. A window reserves the
 beats that its data bits take according to ``L`` when it opens, at most 128.
