@@ -2407,6 +2407,20 @@ change was then merged, after ``noise_model``, ``sample_path_model``,
 ``top_registers``, ``top_zone_race`` and ``top_reset_ns_records`` had passed
 on it.
 
+The detector bank's scheduling was then changed so that rule 1 holds under
+replay traffic (Detector bank, Window loading and scheduling, Line window
+progress). Before the change a run of short reads behind a replayed sector
+left a line window without an engine half, which ``a_target_for_open``
+reported, and the small-size progress proofs ended in counterexamples. On the
+changed design ``bank_detector``, ``det_bank_stream``, ``det_bank_spacing``,
+``det_bank_overflow``, ``det_bank_corners``, ``xcheck``, ``xcheck_control``
+and ``xcheck_checkers`` passed, and so did 81 of the 82 ``top_*`` and
+``det_top_*`` tests (the replay, abort, gate-drop, spacing and pool tests
+among them), with ``top_replay_gate_drop`` failing as listed. ``make
+formal``, ``make lint`` and ``make elab`` passed. These were single runs with
+``JOBS=2`` beside other work, not a ``make test``, and the other unit tests
+were not run on the change.
+
 Late noise records and retaken slots
 ------------------------------------
 
