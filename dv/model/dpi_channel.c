@@ -66,6 +66,14 @@ typedef struct {
   int64_t seen_rise;
 } gate_t;
 
+/* channel fields from the command line, which replace those of the case */
+#define OVERRIDE_MAX 4
+
+typedef struct {
+  char key[32];
+  double value;
+} override_t;
+
 typedef struct {
   wrc_channel_cfg_t channel_cfg;
   wrc_afe_cfg_t afe_cfg;
@@ -90,6 +98,8 @@ typedef struct {
   int gate_rises;
   int gate_run;
   int64_t gate_cycle;
+  override_t override[OVERRIDE_MAX];
+  int override_count;
   char error[256];
 } dpi_state_t;
 
@@ -239,7 +249,24 @@ int sp_channel_set(const char *key, double value) {
   return set_afe_field(&state.afe_cfg, key, value);
 }
 
+/* called after sp_channel_defaults and before the case is loaded */
+int sp_channel_override(const char *key, double value) {
+  wrc_channel_cfg_t probe = state.channel_cfg;
+  if (state.override_count == OVERRIDE_MAX || strlen(key) >= sizeof(state.override[0].key) ||
+      set_channel_field(&probe, key, value)) {
+    return -1;
+  }
+  override_t *entry = &state.override[state.override_count++];
+  snprintf(entry->key, sizeof(entry->key), "%s", key);
+  entry->value = value;
+  return 0;
+}
+
 int sp_channel_open(void) {
+  for (int i = 0; i < state.override_count; i++) {
+    set_channel_field(&state.channel_cfg, state.override[i].key, state.override[i].value);
+    printf("channel: %s %g from the command line\n", state.override[i].key, state.override[i].value);
+  }
   wrc_channel_free(state.channel);
   state.channel = wrc_channel_new(&state.channel_cfg);
   wrc_afe_init(&state.afe, &state.afe_cfg);

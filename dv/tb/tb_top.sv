@@ -2,6 +2,10 @@ module tb_top;
 
   // channel and afe
   import "DPI-C" function void sp_channel_defaults();
+  import "DPI-C" function int sp_channel_override(
+    input string key,
+    input real   value
+  );
   import "DPI-C" function int sp_case_load(input string path);
   import "DPI-C" function string sp_case_error();
   import "DPI-C" function int sp_adc_cycle(
@@ -424,6 +428,8 @@ module tb_top;
   int           min_fine = -1;
   int           min_regear = -1;
   int           min_fresh = -1;
+  real          channel_phase;
+  int           channel_seed;
 
   initial forever #1 clk = ~clk;
 
@@ -687,6 +693,12 @@ module tb_top;
     sp_noise_expect(min_withheld, min_lost);
     sp_noise_expect_gear(min_coarse, min_fine, min_regear, min_fresh);
     sp_channel_defaults();
+    if ($value$plusargs("channel_phase=%f", channel_phase) &&
+        sp_channel_override("phase", channel_phase) != 0)
+      $fatal(1, "+channel_phase not taken");
+    if ($value$plusargs("channel_seed=%d", channel_seed) &&
+        sp_channel_override("seed", channel_seed) != 0)
+      $fatal(1, "+channel_seed not taken");
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
     if (sp_top_begin($test$plusargs("fir_check") ? 1 : 0) != 0)
