@@ -214,6 +214,9 @@ static struct {
   int expect_ready;
   int ready_reads;
   int overflow_pending;
+
+  /* fr_ sector whose SOS word must come while a replay's extrinsic packet is taken */
+  int expect_loading;
 } rp;
 
 static void fail(const char *text) {
@@ -274,6 +277,7 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "expect_overflows")) rp.expect_overflows = (int)value;
   else if (!strcmp(key, "overflow_after")) rp.overflow_after = (int)value;
   else if (!strcmp(key, "expect_ready")) rp.expect_ready = (int)value;
+  else if (!strcmp(key, "expect_loading")) rp.expect_loading = (int)value;
   else return -1;
   return 0;
 }
@@ -352,6 +356,7 @@ int rp_begin(const char *path, int seed) {
   rp.first_overflow_event = -1;
   rp.first_overflow = -1;
   rp.expect_ready = -1;
+  rp.expect_loading = -1;
   FILE *file = fopen(path, "r");
   if (!file) return -1;
   char line[512];
@@ -1350,6 +1355,25 @@ int rp_end(void) {
       snprintf(text, sizeof(text), "no RP_SLOTS read after the line packets showed the slot of fr_ sector %d ready",
                rp.expect_ready);
       fail(text);
+    }
+  }
+  if (rp.expect_loading >= 0) {
+    const rp_sector_t *s = rp.expect_loading < rp.sectors ? &rp.sector[rp.expect_loading] : NULL;
+    const rp_ext_t *loading = NULL;
+    for (int i = 0; s && i < rp.exts; i++) {
+      const rp_ext_t *e = &rp.ext[i];
+      if (e->outcome == WRC_EXT_REPLAY && e->started && e->first_accept < s->sos_cycle &&
+          (e->sent < e->beats || e->last_accept > s->sos_cycle))
+        loading = e;
+    }
+    if (!loading) {
+      snprintf(text, sizeof(text), "no replay's extrinsic packet was being taken at the SOS word of fr_ sector %d",
+               rp.expect_loading);
+      fail(text);
+    } else {
+      printf("replay: the extrinsic packet of tag %d was taken from cycle %lld to %lld, around the SOS word of fr_ "
+             "sector %d (tag %d) in cycle %lld\n", loading->tag, (long long)loading->first_accept,
+             (long long)loading->last_accept, rp.expect_loading, s->tag, (long long)s->sos_cycle);
     }
   }
   if (rp.expect_drops >= 0 && rp.drops != rp.expect_drops) {
