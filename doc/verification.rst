@@ -124,7 +124,9 @@ against the channel: a sector with an intact mark must leave the framer as
 ``9 + floor((L + 63) / 4)`` words and as a packet of ``ceil(L / 4)`` beats on
 ``m_axis_llr``, a sector whose gate fell early must end with the abort flag
 near the bit where it fell, and a sector with both marks beyond their
-thresholds must leave nothing.
+thresholds must leave nothing. ``L`` is taken from the ``fr_desc`` of the
+sector's own framer output, which the stream comparison holds to the framer
+model, so a case can change FR_LENGTH between sectors.
 
 Noise statistics, asperities and the LLR stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,7 +303,9 @@ cycles that ``read_gate`` must stay high for the sector and low after it. The
 testbench counts both runs on the port, takes the ``n``-th rise for the
 ``n``-th sector of the case, and fails the run when a run differs or the
 rise carries another tag. Polls go out every 64 cycles, or every ``n``
-cycles with ``+poll_every=n``.
+cycles with ``+poll_every=n``. ``+channel_phase`` and ``+channel_seed``
+replace the phase and the seed of the case's channel line, so that one case
+can be run from several phases and noise realizations.
 
 A reset test (``+test=reset``) holds ``rst_n`` low for ``+reset_cycles``
 cycles from ``+reset_at`` cycles after the first release, and fails unless
@@ -2017,7 +2021,10 @@ exactly at the offset asked for. The model can also hold ``tready`` of
 number of cycles after another's, and a case can require the first line
 overflow to come after a given sector's SOS word (``overflow_after``) and a
 settled RP_SLOTS read to show a given sector's slot ready once the line
-packets have closed (``expect_ready``).
+packets have closed (``expect_ready``). A case can also require that a
+replay's extrinsic packet is still being taken when the SOS word of a given
+sector is on ``fr_*`` (``expect_loading``), its first beat accepted before
+that word and its last beat after it.
 
 Order checker and watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2147,6 +2154,24 @@ Replay tests
        whole and bit-exact, its slot ready in RP_SLOTS, and a packet for tag
        68 replays it
      - line overflow attributed to the sector whose packet lost beats
+   * - ``top_replay_short_reads``
+     - reference equalizer and the learned word of -0.3 % in zone 0, framer
+       and timing settings at reset, sinks always ready: a 36,864-bit read
+       (tag 0x50), FR_LENGTH written to 8,192 during it, an 8,192-bit read
+       with its gate 72 bits after the first one's, FR_LENGTH written to 512
+       during that, then fifteen reads (tags 0x60 to 0x6E) whose gate falls
+       at codeword bit 8 and stays low for 64 bit times. The extrinsic packet
+       of tag 0x50 follows its line packet at once with a beat every cycle
+       and is still being taken at the last short read's SOS word. Every line
+       packet whole and equal to the model, none with the overflow flag, and the replay of
+       tag 0x50 bit-exact
+     - Detector bank, Window loading and scheduling, rule 1, under replay
+       traffic
+   * - ``top_replay_short_reads_phases``
+     - the case of ``top_replay_short_reads`` from the channel phases 0,
+       0.2, 0.4, 0.6 and 0.8, each with its own channel and decoder seed;
+       every run must pass
+     - as above, other alignments of the sectors to the clock
    * - ``top_pool_pinned_set``
      - a sector in zone 0 whose line windows have drained long before the
        next sector starts in zone 1 with other noise-predictor fields, then

@@ -63,6 +63,26 @@ $(eval $(call rp_top_test,top_replay_supersede_late1,replay_supersede_late1.case
 # a retry whose first read's line packet overflows after the retry took its slot
 $(eval $(call rp_top_test,top_replay_retry_overflow,replay_retry_overflow.case,64,+test=stream +stall=0 +llr_overflow=0))
 
+# a long read replayed from the end of its line packet while fifteen short reads follow
+TESTS += top_replay_short_reads top_replay_short_reads_phases
+
+$(eval $(call rp_top_test,top_replay_short_reads,replay_short_reads.case,73,+test=stream +stall=0 +rstall=0))
+
+# the same case from five other channel phases, each with its own noise; every run is reported
+RP_PHASE_RUNS := 0.0:74 0.2:75 0.4:76 0.6:77 0.8:78
+
+.PHONY: test-top_replay_short_reads_phases
+test-top_replay_short_reads_phases: $(BUILD)/sp/top/tb_top
+	@failed=0; for run in $(RP_PHASE_RUNS); do \
+	  phase=$${run%%:*}; seed=$${run##*:}; \
+	  echo "top_replay_short_reads_phases: channel phase $$phase, seed $$seed"; \
+	  $(RP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+$$seed +ldpc_seed=$$seed \
+	    +name=top_replay_short_reads_phase_$$phase +case=dv/tests/cases/replay_short_reads.case \
+	    +channel_phase=$$phase +channel_seed=$$seed +test=stream +stall=0 +rstall=0 || failed=$$((failed + 1)); \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "FAIL top_replay_short_reads_phases: $$failed of $(words $(RP_PHASE_RUNS)) runs"; exit 1; fi; \
+	echo "PASS top_replay_short_reads_phases"
+
 # one-iteration replay time in the reference format under continuous reading, outside make test
 .PHONY: target-replay
 target-replay: $(BUILD)/sp/top/tb_top
