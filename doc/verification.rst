@@ -2495,7 +2495,11 @@ format to do it, and the detector model is not run on their packets. The slot th
 the model gives a sector uses the replay model's lock flags, whose release
 the ports show only to within a few cycles, so a test that places a sector
 start next to the end of a replay's loading can find the model and the design
-on different slots.
+on different slots. The replay model takes a sector's noise-predictor fields
+in the cycle of its SOS word, while the detector bank takes the table set two
+cycles later (Detector bank, Table pool). A replay case that changed a
+zone's fields in those two cycles would therefore fail on that sector's line
+and replay beats although the design is right.
 
 The testbench does not probe ``evt_reused`` of the noise statistics, so a
 dropped record is compared through ``wb_valid`` and its effects on the
