@@ -2476,6 +2476,32 @@ top-level tests saw a change between the two, so the top-level tests do not
 tell the two commit cycles apart, and the new ``noise_model`` case and
 ``noise_unit_stats`` are what check the commit cycle.
 
+Line windows under replay traffic
+---------------------------------
+
+``top_replay_short_reads`` and ``top_replay_short_reads_phases`` were first
+run on the design before line windows were queued behind the window that ends
+first and before the replay unit kept a line candidate free. Every run
+stopped at ``a_target_for_open`` of the window loader's checker in cycle
+11,849 (11,848 from the phases 0.6 and 0.8), when the first line window of
+the fifth short read (tag 0x64) was due while the replay of tag 0x50 loaded.
+Run with the assertions reported without stopping
+(``+verilator+error+limit``), that window was never opened. The packet of
+tag 0x65 followed that of tag 0x63, the order checker failed every later line
+packet, and the run ended with one line packet missing, while the replay of
+tag 0x50 was whole and equal to the model. With four short reads instead of
+fifteen the case passed.
+
+On the changed design both tests pass. All 17 line packets and the 9,216
+replay beats of each run equal the model, no packet carries the overflow
+flag, and the replay of tag 0x50 takes 12,453 cycles from its first
+extrinsic transfer (12,454 from phase 0). The other replay tests of
+``dv/mk/replay.mk``, ``top_random_mix``, ``top_gate_drop``,
+``top_boundary_five``, ``top_boundary_three``, ``top_reset``,
+``top_abort_gap_sweep`` and ``top_offset_minus`` were run with the changed
+testbench on both designs, and ``top_pool_pinned_set`` on the changed design.
+All pass, and ``top_replay_gate_drop`` fails as listed.
+
 Open points
 -----------
 
