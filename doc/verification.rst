@@ -2499,7 +2499,9 @@ extrinsic transfer (12,454 from phase 0). The other replay tests of
 ``dv/mk/replay.mk``, ``top_random_mix``, ``top_gate_drop``,
 ``top_boundary_five``, ``top_boundary_three``, ``top_reset``,
 ``top_abort_gap_sweep`` and ``top_offset_minus`` were run with the changed
-testbench on both designs, and ``top_pool_pinned_set`` on the changed design.
+testbench on both designs, and ``top_pool_pinned_set``, ``top_ns_replay``,
+``top_ns_slot_lock``, ``top_ns_slot_taken``, ``top_ns_replay_discard``,
+``top_ns_replay_freeze`` and ``top_ns_replay_reset`` on the changed design.
 All pass, and ``top_replay_gate_drop`` fails as listed.
 
 Open points
