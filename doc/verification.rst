@@ -2163,8 +2163,8 @@ Replay tests
        at codeword bit 8 and stays low for 64 bit times. The extrinsic packet
        of tag 0x50 follows its line packet at once with a beat every cycle
        and is still being taken at the last short read's SOS word. Every line
-       packet whole and equal to the model, none with the overflow flag, and the replay of
-       tag 0x50 bit-exact
+       packet whole and equal to the model, none with the overflow flag, and
+       the replay of tag 0x50 bit-exact
      - Detector bank, Window loading and scheduling, rule 1, under replay
        traffic
    * - ``top_replay_short_reads_phases``
@@ -2482,9 +2482,10 @@ Line windows under replay traffic
 ``top_replay_short_reads`` and ``top_replay_short_reads_phases`` were first
 run on the design before line windows were queued behind the window that ends
 first and before the replay unit kept a line candidate free. Every run
-stopped at ``a_target_for_open`` of the window loader's checker in cycle
-11,849 (11,848 from the phases 0.6 and 0.8), when the first line window of
-the fifth short read (tag 0x64) was due while the replay of tag 0x50 loaded.
+stopped at ``a_target_for_open`` of the window loader's checker at
+simulation time 23,699 (23,697 from the phases 0.6 and 0.8), nine cycles
+after the SOS word of the fifth short read (tag 0x64), whose first line window
+was due while the replay of tag 0x50 loaded.
 Run with the assertions reported without stopping
 (``+verilator+error+limit``), that window was never opened. The packet of
 tag 0x65 followed that of tag 0x63, the order checker failed every later line
