@@ -2483,7 +2483,7 @@ Line windows under replay traffic
 run on the design before line windows were queued behind the window that ends
 first and before the replay unit kept a line candidate free. Every run
 stopped at ``a_target_for_open`` of the window loader's checker at
-simulation time 23,699 (23,697 from the phases 0.6 and 0.8), nine cycles
+simulation time 23,699 (23,697 from the phases 0.6 and 0.8), a few cycles
 after the SOS word of the fifth short read (tag 0x64), whose first line window
 was due while the replay of tag 0x50 loaded.
 Run with the assertions reported without stopping
