@@ -308,7 +308,8 @@ Rule 1 rests on the following figures.
 
 Start. A queued window was placed while the window ahead of it was running,
 so that window's last pair comes at most 319 cycles after the placement. The
-queued window asks for the port in that cycle. It waits one more cycle when
+queued window asks for the port in that cycle, or once it is ready if that
+comes later, at most 32 cycles after its opening. It waits one more cycle when
 the port was granted in the cycle before, and otherwise only for an older
 queued window. An older queued window was placed at least 56 cycles earlier,
 so the window ahead of it ended at least 56 cycles before this window's limit,
@@ -339,16 +340,18 @@ buffer has room.
 After another sector the count does not hold, because windows are due every
 56 cycles after short reads. Let ``N`` be the last window of another sector
 due before, at ``t``. If ``N`` was placed on an idle engine, it runs by the
-next due time, which is more than 32 cycles later, and its engine is a
-candidate because nothing else was placed on it. If ``N`` was queued, it waits
-for the running window that ends first, so every other running engine that
-held no queued window at ``t`` still runs, or has just become idle, at the
-next due time, and it is a candidate. A due window after another sector
-therefore finds no candidate only if the three engines other than the one
-``N`` went to held queued windows at ``t`` that still wait, and the same holds
-for window 1 with the engine of window 0 excluded. The count does not exclude
-that case, which needs three queued windows that still wait 112, 168 and 224
-cycles after their placement.
+next due time, which is more than 32 cycles later, and nothing else was placed
+on its engine. If ``N`` was queued behind a window that ends before the next
+due time, ``N`` runs by then in the same way. Otherwise ``N`` went behind the
+running window that ends first, so every other engine that ran a window
+without a queued one at ``t`` still runs it at the next due time. In each case
+an engine runs a window with its other half free, or is idle, and it is a
+candidate when its buffer has room. A due window after another sector
+therefore finds no half only if the three engines other than the one ``N``
+went to held queued windows at ``t`` that still wait, and the same holds for
+window 1 with the engine of window 0 excluded. The count does not exclude that
+case, which needs three queued windows that still wait at least 112, 168 and
+224 cycles after their placement.
 
 Room. A line buffer holds 256 beats, two full windows. A window reserves the
 beats that its data bits take according to ``L`` when it opens, at most 128.
@@ -759,7 +762,12 @@ a replay stream holds every pair its engine reads, that an engine
 never reads a word that has not been written, that every engine receives a
 pair on every cycle of an open window, that every line window finds a half and
 starts within 320 cycles of its first sample, that at most one window starts
-in a cycle, that no buffer holds more than two reserved windows, and that the
+in a cycle, that no line buffer has more than its 256 beats reserved and no
+replay buffer more than two windows, that a line window is queued only when no
+engine is free and then behind the running window that ends first, that a
+queued line window asking for the table port is granted before any other
+window, that a replay window is dispatched only while another engine stays a
+line candidate and starts within 40 cycles of its dispatch, and that the
 table pool never has every set in use. For the table storage they assert that
 a window is granted only on a set in use whose derivation has finished, that
 the high half is read in the cycle after the grant, from the granted set and
