@@ -8,7 +8,7 @@
 
 #define CASE_LINE 512
 #define SCRIPT_MAX 1024
-#define GAP_MAX 16
+#define GAP_MAX 128
 #define HOLD_MAX 16
 #define HOLD_READS 4096
 
@@ -22,11 +22,13 @@ typedef struct {
   int at;
 } script_t;
 
-/* adc words delivered with adc_valid low, placed at a codeword bit of a sector */
+/* adc words delivered with adc_valid low, placed at a codeword bit of a sector or after its gate fall */
 typedef struct {
   int sector;
   int bit;
+  int after_fall;           /* cycles from the gate's fall, -1 to place the gap at bit */
   int words;
+  int placed;
   int64_t first;
 } gap_t;
 
@@ -53,15 +55,20 @@ typedef struct {
   uint32_t value[MOVES_VALUES];
 } moves_t;
 
-/* gate-high and gate-low cycles that a case wants for a sector, and what read_gate showed */
-#define GATE_MAX 64
+/*
+ * gate-high and gate-low cycles that a case wants for a sector, the fe_ words between its EOS word and
+ * the next SOS word, and what read_gate and fe_ showed
+ */
+#define GATE_MAX 256
 
 typedef struct {
   int wanted;
   int want_high;
   int want_low;
+  int want_between;
   int seen_high;
   int seen_low;
+  int seen_between;
   int seen_tag;
   int64_t seen_rise;
 } gate_t;
@@ -90,6 +97,9 @@ typedef struct {
   int gate_rises;
   int gate_run;
   int64_t gate_cycle;
+  int fe_ends;              /* EOS words seen on fe_ */
+  int fe_between;           /* fe_ words since the last EOS word, -1 once the next SOS word came */
+  char override[CASE_LINE]; /* channel fields from the command line */
   char error[256];
 } dpi_state_t;
 
@@ -239,7 +249,25 @@ int sp_channel_set(const char *key, double value) {
   return set_afe_field(&state.afe_cfg, key, value);
 }
 
+static int parse_pairs(char *text, int (*apply)(void *, const char *, double), void *target);
+static int apply_channel(void *target, const char *key, double value);
+
+/* channel fields that a run sets over the case's channel lines, as key=value pairs */
+int sp_channel_override(const char *pairs) {
+  char text[CASE_LINE];
+  snprintf(state.override, sizeof(state.override), "%s", pairs);
+  snprintf(text, sizeof(text), "%s", pairs);
+  return parse_pairs(text, apply_channel, NULL);
+}
+
 int sp_channel_open(void) {
+  if (state.override[0]) {
+    char text[CASE_LINE];
+    snprintf(text, sizeof(text), "%s", state.override);
+    if (parse_pairs(text, apply_channel, NULL)) {
+      return -1;
+    }
+  }
   wrc_channel_free(state.channel);
   state.channel = wrc_channel_new(&state.channel_cfg);
   wrc_afe_init(&state.afe, &state.afe_cfg);
@@ -274,6 +302,7 @@ typedef struct {
   wrc_sector_cfg_t cfg;
   int want_high;
   int want_low;
+  int want_between;
 } sector_line_t;
 
 static int apply_sector(void *target, const char *key, double value) {
@@ -284,6 +313,10 @@ static int apply_sector(void *target, const char *key, double value) {
   }
   if (!strcmp(key, "low_cycles")) {
     line->want_low = (int)value;
+    return 0;
+  }
+  if (!strcmp(key, "between_words")) {
+    line->want_between = (int)value;
     return 0;
   }
   return set_sector_field(&line->cfg, key, value);
@@ -394,6 +427,8 @@ static int apply_gap(void *target, const char *key, double value) {
     gap->sector = (int)value;
   } else if (!strcmp(key, "bit")) {
     gap->bit = (int)value;
+  } else if (!strcmp(key, "after_fall")) {
+    gap->after_fall = (int)value;
   } else if (!strcmp(key, "words")) {
     gap->words = (int)value;
   } else {
@@ -446,7 +481,10 @@ static int resolve_gaps(void) {
     if (!sec || state.gap[i].words <= 0) {
       return -1;
     }
-    state.gap[i].first = cycle_of_bit(sec, state.gap[i].bit);
+    if (state.gap[i].after_fall < 0) {
+      state.gap[i].first = cycle_of_bit(sec, state.gap[i].bit);
+      state.gap[i].placed = 1;
+    }
   }
   return 0;
 }
@@ -468,7 +506,7 @@ static int apply_run(void *target, const char *key, double value) {
 }
 
 int sp_sector_add(const char *pairs) {
-  sector_line_t line = {.want_high = -1, .want_low = -1};
+  sector_line_t line = {.want_high = -1, .want_low = -1, .want_between = -1};
   wrc_sector_defaults(&line.cfg);
   char text[CASE_LINE];
   snprintf(text, sizeof(text), "%s", pairs);
@@ -476,7 +514,7 @@ int sp_sector_add(const char *pairs) {
     return -1;
   }
   int index = wrc_channel_add_sector(state.channel, &line.cfg);
-  if (index < 0 || (line.want_high < 0 && line.want_low < 0)) {
+  if (index < 0 || (line.want_high < 0 && line.want_low < 0 && line.want_between < 0)) {
     return index;
   }
   if (index >= GATE_MAX) {
@@ -485,6 +523,7 @@ int sp_sector_add(const char *pairs) {
   state.gate[index].wanted = 1;
   state.gate[index].want_high = line.want_high;
   state.gate[index].want_low = line.want_low;
+  state.gate[index].want_between = line.want_between;
   state.gate_wanted++;
   return index;
 }
@@ -576,6 +615,7 @@ int sp_case_load(const char *path) {
       } else {
         gap_t *gap = &state.gap[state.gap_count++];
         memset(gap, 0, sizeof(*gap));
+        gap->after_fall = -1;
         status = parse_pairs(rest, apply_gap, gap);
       }
     } else if (!strcmp(keyword, "hold")) {
@@ -649,7 +689,15 @@ int sp_adc_cycle(int vga_code, int offset_code, int *valid, int *gate, int *tag,
            wrc_channel_mix(state.channel_cfg.seed ^ 0x6761707300000000ULL, state.gap_draws++) % 1000 >=
                (uint64_t)state.adc_gaps;
   for (int i = 0; i < state.gap_count; i++) {
-    if (state.last.cycle >= state.gap[i].first && state.last.cycle < state.gap[i].first + state.gap[i].words) {
+    gap_t *gap = &state.gap[i];
+    if (!gap->placed) {
+      const wrc_sector_t *sec = wrc_channel_sector(state.channel, gap->sector);
+      if (sec->gate_fall_cycle >= 0) {
+        gap->first = sec->gate_fall_cycle + gap->after_fall;
+        gap->placed = 1;
+      }
+    }
+    if (gap->placed && state.last.cycle >= gap->first && state.last.cycle < gap->first + gap->words) {
       *valid = 0;
     }
   }
@@ -819,6 +867,24 @@ void sp_gate_port(int read_gate, int tag) {
   state.gate_cycle++;
 }
 
+/* the design's fe_ words outside reset: the n-th EOS word closes case sector n */
+void sp_fe_marks(int rst_n, int fe_valid, int fe_sb) {
+  if (!rst_n || !fe_valid) {
+    return;
+  }
+  if (wrc_sb_flag((uint32_t)fe_sb, WRC_SB_SOS) && state.fe_ends > 0 && state.fe_between >= 0) {
+    if (state.fe_ends - 1 < GATE_MAX) {
+      state.gate[state.fe_ends - 1].seen_between = state.fe_between;
+    }
+    state.fe_between = -1;
+  } else if (wrc_sb_flag((uint32_t)fe_sb, WRC_SB_EOS)) {
+    state.fe_ends++;
+    state.fe_between = 0;
+  } else if (state.fe_ends > 0 && state.fe_between >= 0) {
+    state.fe_between++;
+  }
+}
+
 static int gate_matches(int want, int seen) { return want < 0 || want == seen; }
 
 /* every sector with a wanted gate: its rise seen with its tag, and both runs as wanted */
@@ -833,12 +899,18 @@ int sp_gate_report(void) {
     int risen = i < state.gate_rises;
     int high = risen && gate->seen_high > 0 ? gate->seen_high : -1;
     int low = i + 1 < state.gate_rises ? gate->seen_low : -1;
+    int between = i + 1 < state.fe_ends || (i + 1 == state.fe_ends && state.fe_between < 0) ? gate->seen_between : -1;
     int good = risen && gate->seen_tag == sec->tag && gate_matches(gate->want_high, high) &&
-               gate_matches(gate->want_low, low);
+               gate_matches(gate->want_low, low) && gate_matches(gate->want_between, between);
     printf("%s: sector %d tag %d: read_gate high from cycle %lld for %d cycles, then low for %d, the case wants "
-           "%d and %d (-1 for none)\n",
+           "%d and %d (-1 for none)",
            good ? "gate" : "GATE", i, risen ? gate->seen_tag : -1, risen ? (long long)gate->seen_rise : -1LL, high,
            low, gate->want_high, gate->want_low);
+    if (gate->want_between >= 0) {
+      printf("; %d fe_ words between its EOS word and the next SOS word, the case wants %d", between,
+             gate->want_between);
+    }
+    printf("\n");
     bad += !good;
   }
   return bad;

@@ -109,6 +109,7 @@ extern int wrc_noise_expect_none(int tag);
 extern void sp_hold_read(int64_t cycle, int addr, uint32_t value);
 extern int sp_hold_report(void);
 extern void sp_gate_port(int read_gate, int tag);
+extern void sp_fe_marks(int rst_n, int fe_valid, int fe_sb);
 extern int sp_gate_report(void);
 
 int sp_top_begin(int fir_check) {
@@ -591,6 +592,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   adc.zone = sector_zone;
 
   sp_gate_port(read_gate, sector_tag);
+  sp_fe_marks(rst_n, fe_valid, fe_sb);
 
   /* settings of this cycle from the register model */
   wrc_regs_settings(top.regs, &top.settings);

@@ -2,6 +2,7 @@ module tb_top;
 
   // channel and afe
   import "DPI-C" function void sp_channel_defaults();
+  import "DPI-C" function int sp_channel_override(input string pairs);
   import "DPI-C" function int sp_case_load(input string path);
   import "DPI-C" function string sp_case_error();
   import "DPI-C" function int sp_adc_cycle(
@@ -370,6 +371,7 @@ module tb_top;
   string        test_name;
   string        run_name;
   string        case_path;
+  string        channel_fields;
   int           run_cycles;
   int           cycle = 0;
   int           reset_at = -1;
@@ -687,6 +689,8 @@ module tb_top;
     sp_noise_expect(min_withheld, min_lost);
     sp_noise_expect_gear(min_coarse, min_fine, min_regear, min_fresh);
     sp_channel_defaults();
+    if ($value$plusargs("channel=%s", channel_fields) && sp_channel_override(channel_fields) != 0)
+      $fatal(1, "+channel=%s not understood", channel_fields);
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
     if (sp_top_begin($test$plusargs("fir_check") ? 1 : 0) != 0)
