@@ -272,7 +272,9 @@ writes first.
 
 A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
 words are delivered with ``adc_valid`` low, which raises the erasure as an
-asperity would) and a register that must read one value from 600 cycles
+asperity would), or a number of cycles after the fall of a sector's gate
+(``gap sector=n after_fall=k words=w``, where ``k`` = 0 is the cycle of the
+EOS word), and a register that must read one value from 600 cycles
 after a sector's gate rise to 600 cycles after the next sector's (``hold``,
 at least two reads in the window), or a polled register that must show at
 least a given number of distinct values over the run (``moves``). With ``+fir_check`` the testbench also
@@ -297,10 +299,15 @@ packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
 polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
 keeps a ``gap_bits`` below the format's 64. A case sector with ``cut=1`` is
 cut at its ``drop_bit``, and its ``gate_cycles`` and ``low_cycles`` give the
-cycles that ``read_gate`` must stay high for the sector and low after it. The
+cycles that ``read_gate`` must stay high for the sector and low after it. A
+sector's ``between_words`` gives the number of ``fe_*`` words that the design
+must emit between the sector's EOS word and the next SOS word. The
 testbench counts both runs on the port, takes the ``n``-th rise for the
-``n``-th sector of the case, and fails the run when a run differs or the
-rise carries another tag. Polls go out every 64 cycles, or every ``n``
+``n``-th sector of the case and the ``n``-th EOS word on ``fe_*`` for its
+end, and fails the run when a run or a word count differs or the rise
+carries another tag. ``+channel=key=value`` sets a field of the case's
+channel line from the command line, so that one case runs from several
+channel phases. Polls go out every 64 cycles, or every ``n``
 cycles with ``+poll_every=n``.
 
 A reset test (``+test=reset``) holds ``rst_n`` low for ``+reset_cycles``
@@ -757,6 +764,26 @@ After a reset cycle such a property expects the reset values.
      - as ``top_abort_least_gap``
      - as ``top_abort_least_gap`` (gates of 15 to 20 cycles failed before,
        each run alone)
+   * - ``top_zps_zero_gap``
+     - a first read in zone 0 with ZPS_SKIP 0 whose gate is high for 21
+       cycles, so that its EOS word is the last estimator window word, then
+       16 cycles of gate low with ``adc_valid`` high only in the first and a
+       512-bit sector, so that the next SOS word directly follows the EOS
+       word on ``fe_*`` (``between_words=0``), from seven channel phases:
+       the checks of ``top_abort_least_gap``
+     - Timing recovery, Window and block values; Front end, Sector marking
+     - see Status
+   * - ``top_zps_gap_sweep``
+     - 68 such pairs from four channel phases at zero offset, in zone 0 as
+       first reads and in zone 1 from a learned frequency: gates of 20, 21,
+       22 and 24 cycles (the EOS word before, at and after the last window
+       word) with 0, 1, 2, 3, 4, 6, 9 and 15 ``fe_*`` words between the EOS
+       word and the next SOS word, and with the gate at 21 cycles either
+       the EOS word or the next SOS word erased by ``adc_valid`` low. A
+       second case does the same with ZPS_SKIP 1 and every gate one cycle
+       longer. ``dv/scripts/zps_gap_sweep.py`` writes both cases
+     - as ``top_zps_zero_gap``
+     - see Status
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a

@@ -116,3 +116,28 @@ target-slip-17db: det-top det-double
 TESTS += top_abort_least_gap top_abort_gap_sweep
 $(eval $(call sp_top_test,top_abort_least_gap,abort_least_gap.case,51,+test=stream +llr_model=1 +poll_every=4))
 $(eval $(call sp_top_test,top_abort_gap_sweep,abort_gap_sweep.case,52,+test=stream +llr_model=1 +poll_every=4))
+
+# a first read with ZPS_SKIP 0 whose EOS word is the last estimator window word, with the next SOS
+# word on fe_ right after it because adc_valid stays low through the gate-low gap; the sweep moves
+# the EOS word before, at and after the last window word with ZPS_SKIP 0 and 1 and puts 0 to 15
+# words between it and the next SOS word, for first reads and learned frequencies. every case runs
+# from several channel phases
+TESTS += top_zps_zero_gap top_zps_gap_sweep
+ZPS_ZERO_GAP_PHASES := 0.3 0.85 1.4 1.95 2.5 3.05 3.6
+ZPS_SWEEP_PHASES := 0.3 1.15 2.55 3.8
+
+# $(1) test, $(2) case files, $(3) seed, $(4) channel phases, $(5) more plusargs
+define sp_phase_test
+.PHONY: test-$(1)
+test-$(1): $(SP_TOP_BIN)
+	@runs=0; failed=0; for case in $(2); do for phase in $(4); do \
+	  runs=$$$$((runs + 1)); \
+	  echo "$(1): $$$$case from channel phase $$$$phase"; \
+	  $(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+$(3) +name=$(1)_$$$${case%.case}_phase_$$$$phase \
+	    +case=dv/tests/cases/$$$$case +channel=phase=$$$$phase $(5) || failed=$$$$((failed + 1)); \
+	done; done; \
+	test $$$$failed = 0 || { echo "FAIL $(1): $$$$failed of $$$$runs runs failed"; exit 1; }
+endef
+
+$(eval $(call sp_phase_test,top_zps_zero_gap,zps_zero_gap.case,53,$(ZPS_ZERO_GAP_PHASES),+test=stream +llr_model=1 +poll_every=4))
+$(eval $(call sp_phase_test,top_zps_gap_sweep,zps_gap_sweep.case zps_gap_sweep_skip1.case,54,$(ZPS_SWEEP_PHASES),+test=stream +llr_model=1 +poll_every=4))
