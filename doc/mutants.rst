@@ -360,7 +360,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:252``
+     - ``wrc_timing_zps.v:239``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -368,7 +368,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:267``
+     - ``wrc_timing_zps.v:254``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -384,7 +384,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:208``
+     - ``wrc_timing_zps.v:198``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -728,7 +728,7 @@ numbers below are those of the current RTL.
    * - M36
      - timing-estimator
      - data
-     - ``wrc_timing_zps.v:371``
+     - ``wrc_timing_zps.v:410``
      - ``product_first_reg <= delta_index_reg == 5'd1;``
      - ``product_first_reg <= delta_index_reg != 5'd1;``
      - ``test-timing_acq``
@@ -752,7 +752,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:522``
+     - ``wrc_timing_zps.v:561``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``

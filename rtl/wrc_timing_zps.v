@@ -179,10 +179,8 @@ module wrc_timing_zps (
     end
   end
 
-  // cordic pre-rotation: a block as it arrives, scaled by 32, and the sums, scaled by 2, in the
-  // step after the last block
+  // cordic pre-rotation of a block as it arrives, scaled by 32
   reg pre_valid_reg;
-  reg pre_sum_reg;
   reg [BLOCK_W-1:0] pre_index_reg;
   reg signed [XY_W-1:0] pre_x_reg;
   reg signed [XY_W-1:0] pre_y_reg;
@@ -194,42 +192,31 @@ module wrc_timing_zps (
   wire signed [XY_W-1:0] block_q_scaled = $signed(
       {{(XY_W - LANE_W - 5) {term_q[LANE_W-1]}}, term_q[LANE_W-1:0], 5'd0}
   );
-  wire signed [XY_W-1:0] sum_i_scaled = $signed(
-      {{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0}
-  );
-  wire signed [XY_W-1:0] sum_q_scaled = $signed(
-      {{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0}
-  );
-  wire signed [XY_W-1:0] entry_i = in_window ? block_i_scaled : sum_i_scaled;
-  wire signed [XY_W-1:0] entry_q = in_window ? block_q_scaled : sum_q_scaled;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pre_valid_reg <= 1'b0;
-      pre_sum_reg   <= 1'b0;
       pre_index_reg <= {BLOCK_W{1'b0}};
       pre_x_reg     <= {XY_W{1'b0}};
       pre_y_reg     <= {XY_W{1'b0}};
       pre_z_reg     <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
-      pre_valid_reg <= in_window || sum_go_reg;
-      pre_sum_reg   <= !in_window && sum_go_reg;
+      pre_valid_reg <= in_window;
       pre_index_reg <= relative[BLOCK_W-1:0];
-      if (!entry_q[XY_W-1]) begin
-        pre_x_reg <= entry_q;
-        pre_y_reg <= -entry_i;
+      if (!block_q_scaled[XY_W-1]) begin
+        pre_x_reg <= block_q_scaled;
+        pre_y_reg <= -block_i_scaled;
         pre_z_reg <= QUARTER_TURN;
       end else begin
-        pre_x_reg <= -entry_q;
-        pre_y_reg <= entry_i;
+        pre_x_reg <= -block_q_scaled;
+        pre_y_reg <= block_i_scaled;
         pre_z_reg <= -QUARTER_TURN;
       end
     end
   end
 
-  // cordic iterations, two per stage; the last stage writes the angles
+  // cordic iterations, two per stage; the last stage writes the block angle
   reg                      cordic_valid_reg[  0:STAGES-2];
-  reg                      cordic_sum_reg  [  0:STAGES-2];
   reg        [BLOCK_W-1:0] cordic_index_reg[  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_x_reg    [  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_y_reg    [  0:STAGES-2];
@@ -278,7 +265,6 @@ module wrc_timing_zps (
     if (!rst_n) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= 1'b0;
-        cordic_sum_reg[stage]   <= 1'b0;
         cordic_index_reg[stage] <= {BLOCK_W{1'b0}};
         cordic_x_reg[stage]     <= {XY_W{1'b0}};
         cordic_y_reg[stage]     <= {XY_W{1'b0}};
@@ -287,7 +273,6 @@ module wrc_timing_zps (
     end else if (fe_valid) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= (stage == 0) ? pre_valid_reg : cordic_valid_reg[stage-1];
-        cordic_sum_reg[stage]   <= (stage == 0) ? pre_sum_reg : cordic_sum_reg[stage-1];
         cordic_index_reg[stage] <= (stage == 0) ? pre_index_reg : cordic_index_reg[stage-1];
         cordic_x_reg[stage]     <= iter_x[2*stage+2];
         cordic_y_reg[stage]     <= iter_y[2*stage+2];
@@ -296,29 +281,83 @@ module wrc_timing_zps (
     end
   end
 
-  // block angles and the angle of the sums
+  // block angles
   wire               last_valid = cordic_valid_reg[STAGES-2];
-  wire               last_sum = cordic_sum_reg[STAGES-2];
   wire [BLOCK_W-1:0] last_index = cordic_index_reg[STAGES-2];
 
   reg                angle_valid_reg;
   reg  [BLOCK_W-1:0] angle_index_reg;
   reg  [ANGLE_W-1:0] angle_reg;
-  reg  [ANGLE_W-1:0] angle_centre_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      angle_valid_reg  <= 1'b0;
-      angle_index_reg  <= {BLOCK_W{1'b0}};
-      angle_reg        <= {ANGLE_W{1'b0}};
-      angle_centre_reg <= {ANGLE_W{1'b0}};
+      angle_valid_reg <= 1'b0;
+      angle_index_reg <= {BLOCK_W{1'b0}};
+      angle_reg       <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
-      angle_valid_reg <= last_valid && !last_sum;
-      if (last_valid && !last_sum) begin
+      angle_valid_reg <= last_valid;
+      if (last_valid) begin
         angle_index_reg <= last_index;
         angle_reg       <= iter_z[ITERATIONS];
       end
-      if (last_valid && last_sum) angle_centre_reg <= iter_z[ITERATIONS];
+    end
+  end
+
+  // angle of the sums, scaled by 2, on a cordic of its own with one iteration a step. the next
+  // window's first block can follow the last block directly, so the block cordic has no step for the
+  // sums. a window's sums come at most once in 22 steps, and the ten iterations end with a step to
+  // spare before the load phase reads the angle
+  localparam ITERATION_W = 4;
+  localparam [ITERATION_W-1:0] LAST_ITERATION = ITERATIONS - 1;
+
+  reg centre_busy_reg;
+  reg [ITERATION_W-1:0] centre_iteration_reg;
+  reg signed [XY_W-1:0] centre_x_reg;
+  reg signed [XY_W-1:0] centre_y_reg;
+  reg [ANGLE_W-1:0] centre_z_reg;
+
+  wire signed [XY_W-1:0] sum_i_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0}
+  );
+  wire signed [XY_W-1:0] sum_q_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0}
+  );
+  wire signed [XY_W-1:0] centre_x_shifted = centre_x_reg >>> centre_iteration_reg;
+  wire signed [XY_W-1:0] centre_y_shifted = centre_y_reg >>> centre_iteration_reg;
+  wire [ANGLE_W-1:0] centre_atan = atan_turns($signed({28'd0, centre_iteration_reg}));
+  wire centre_start = fe_valid && sum_go_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      centre_busy_reg      <= 1'b0;
+      centre_iteration_reg <= {ITERATION_W{1'b0}};
+      centre_x_reg         <= {XY_W{1'b0}};
+      centre_y_reg         <= {XY_W{1'b0}};
+      centre_z_reg         <= {ANGLE_W{1'b0}};
+    end else if (centre_start) begin
+      centre_busy_reg      <= 1'b1;
+      centre_iteration_reg <= {ITERATION_W{1'b0}};
+      if (!sum_q_scaled[XY_W-1]) begin
+        centre_x_reg <= sum_q_scaled;
+        centre_y_reg <= -sum_i_scaled;
+        centre_z_reg <= QUARTER_TURN;
+      end else begin
+        centre_x_reg <= -sum_q_scaled;
+        centre_y_reg <= sum_i_scaled;
+        centre_z_reg <= -QUARTER_TURN;
+      end
+    end else if (fe_valid && centre_busy_reg) begin
+      centre_busy_reg      <= centre_iteration_reg != LAST_ITERATION;
+      centre_iteration_reg <= centre_iteration_reg + 1'b1;
+      if (!centre_y_reg[XY_W-1]) begin
+        centre_x_reg <= centre_x_reg + centre_y_shifted;
+        centre_y_reg <= centre_y_reg - centre_x_shifted;
+        centre_z_reg <= centre_z_reg + centre_atan;
+      end else begin
+        centre_x_reg <= centre_x_reg - centre_y_shifted;
+        centre_y_reg <= centre_y_reg + centre_x_shifted;
+        centre_z_reg <= centre_z_reg - centre_atan;
+      end
     end
   end
 
@@ -509,7 +548,7 @@ module wrc_timing_zps (
   end
 
   // first bit instant after lane 0 of the load word: f = (-Zr - 8192) mod 2^14
-  wire [ANGLE_W-1:0] angle_load = angle_centre_reg + adv_reg;
+  wire [ANGLE_W-1:0] angle_load = centre_z_reg + adv_reg;
   wire [ANGLE_W-1:0] peak = -angle_load;
   wire [ FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
   wire [        1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);

@@ -338,7 +338,11 @@ pattern period. The sums over the window are
 place when the EOS word of the sector arrives before the last window word.
 Only the words of the sector decide this and the erasure rule of the fit, so
 the SOS of the next sector changes neither, even when it arrives while the
-window's results are still in the estimator.
+window's results are still in the estimator. The load of a sector is likewise
+formed from its own window alone, also when the next sector's window starts in
+the word right after the last window word. That happens when the EOS word is
+the last window word, the next SOS word follows it directly (the ADC paused
+while the gate was low) and the next sector's ``cfg_zps_skip`` is 0.
 
 Arctangent
 ~~~~~~~~~~

@@ -154,3 +154,78 @@ bind wrc_timing wrc_timing_checker u_timing_checker (
     .wb_valid  (wb_valid),
     .st_fit_valid(st_fit_valid)
 );
+
+// the estimator's checker shares the file of the unit's checker
+/* verilator lint_off DECLFILENAME */
+module wrc_timing_zps_checker #(
+    parameter ITERATION_W = 4,
+    parameter [ITERATION_W-1:0] LAST_ITERATION = 9
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   fe_valid,
+    input logic                   in_window,
+    input logic                   first_block,
+    input logic                   window_last,
+    input logic                   centre_start,
+    input logic                   centre_busy,
+    input logic [ITERATION_W-1:0] centre_iteration,
+    input logic                   slope_done,
+    input logic                   centre_read
+);
+
+  // windows ended, sums taken, arctangents of the sums finished and slopes finished
+  logic [7:0] window_count;
+  logic [7:0] start_count;
+  logic [7:0] centre_count;
+  logic [7:0] slope_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_count <= '0;
+      start_count  <= '0;
+      centre_count <= '0;
+      slope_count  <= '0;
+    end else if (fe_valid) begin
+      if (window_last) window_count <= window_count + 1'b1;
+      if (centre_start) start_count <= start_count + 1'b1;
+      if (centre_busy && centre_iteration == LAST_ITERATION) centre_count <= centre_count + 1'b1;
+      if (slope_done) slope_count <= slope_count + 1'b1;
+    end
+  end
+
+  // the next window's first block can follow the last block directly
+  a_sums_before_next_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fe_valid && in_window && first_block) |-> window_count == start_count + 8'(centre_start))
+  else $error("wrc_timing_zps: a window starts before the sums of the last one were taken");
+
+  a_centre_free :
+  assert property (@(posedge clk) disable iff (!rst_n) centre_start |-> !centre_busy)
+  else $error("wrc_timing_zps: sums taken while the last arctangent of the sums runs");
+
+  // the load phase reads the angle of the sums of the window whose slope it uses
+  a_centre_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fe_valid && centre_read) |-> !centre_busy && centre_count == slope_count)
+  else $error("wrc_timing_zps: load phase with the angle of the sums of another window");
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind wrc_timing_zps wrc_timing_zps_checker #(
+    .ITERATION_W   (ITERATION_W),
+    .LAST_ITERATION(LAST_ITERATION)
+) u_timing_zps_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fe_valid        (fe_valid),
+    .in_window       (in_window),
+    .first_block     (relative == 6'd0),
+    .window_last     (window_last),
+    .centre_start    (centre_start),
+    .centre_busy     (centre_busy_reg),
+    .centre_iteration(centre_iteration_reg),
+    .slope_done      (slope_done_reg),
+    .centre_read     (adv_ready_reg)
+);

@@ -294,11 +294,6 @@ Weaknesses found in review and by the tests:
   short zone period, not in the committed tests).
 - With its reset coefficients the equalizer is a pass-through filter. Software
   must program a zone's taps and target before reading.
-- The timing estimator loses a window's sums when the EOS word is the last
-  window word, ZPS_SKIP is 0 and the next SOS word follows in the very next
-  word, which needs a stop of the ADC words, because the gate must stay low
-  for 16 cycles. The load then uses a stale phase for about seven words of
-  that short sector. The model does not lose them.
 - The slot table tells a sector's take apart from later takes of its slot by a
   4-bit count, and about 10 takes can come before a line overflow event by
   the bank's latency figure. No check at the top level covers a wrap of the
