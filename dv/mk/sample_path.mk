@@ -41,7 +41,7 @@ test-sample_path_model:
 	$(SP_CC) $(SP_CFLAGS) -o $(SP_BUILD)/sample_path_check dv/tb/sample_path_check.c $(SP_MODEL_SRC) -lm
 	$(SP_BUILD)/sample_path_check
 
-# unit harness: $(1) test, $(2) top module, $(3) unit file list stem, $(4) seed, $(5) cycles
+# unit harness: $(1) test, $(2) top module, $(3) unit file list stem, $(4) seed, $(5) cycles, $(6) more plusargs
 define sp_unit_test
 test-$(1): $(SP_LIB)
 	@test -f $(RTL_DIR)/$(3).f || { echo "FAIL $(1): $(RTL_DIR)/$(3).f is missing"; exit 1; }
@@ -50,7 +50,7 @@ test-$(1): $(SP_LIB)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -F $(RTL_DIR)/$(3).f -F $(RTL_DIR)/$(3)_sim.f \
 		dv/tb/$(2).sv $(abspath $(SP_LIB)) -LDFLAGS -lm --Mdir $(SP_BUILD)/$(1) -o $(2) >$(SP_BUILD)/$(1).build.log 2>&1 \
 		|| { tail -n 30 $(SP_BUILD)/$(1).build.log; echo "FAIL $(1): build"; exit 1; }
-	$(SP_BUILD)/$(1)/$(2) $(SP_SIM_RUN) +verilator+seed+$(4) +seed=$(4) +cycles=$(5)
+	$(SP_BUILD)/$(1)/$(2) $(SP_SIM_RUN) +verilator+seed+$(4) +seed=$(4) +cycles=$(5) $(6)
 endef
 
 $(eval $(call sp_unit_test,unit_equalizer,tb_unit_eq,equalizer,11,200000))

@@ -31,6 +31,16 @@ $(TIMING_SIM): $(TIMING_LIB) $(RTL_DIR)/timing.f $(RTL_DIR)/timing_sim.f $(RTL_D
 		-LDFLAGS -lm --Mdir $(TIMING_BUILD)/tb -o tb_timing >$(TIMING_BUILD)/tb.build.log 2>&1 \
 		|| { tail -n 30 $(TIMING_BUILD)/tb.build.log; echo "FAIL timing: build"; exit 1; }
 
+# the timing unit harness with sectors cut around the last estimator window word and the adc paused
+# in the least gap, so that the next window can start in the word after the last window word
+TESTS += unit_timing_spacing unit_timing_spacing_comp
+.PHONY: test-unit_timing_spacing test-unit_timing_spacing_comp
+$(eval $(call sp_unit_test,unit_timing_spacing,tb_unit_tr,timing,16,200000,+spacing_cuts=1))
+
+# on seed 15 the last acquisition errors of a cut sector reach the loop filter after the next
+# sector's commit, which latched another acq_comp
+$(eval $(call sp_unit_test,unit_timing_spacing_comp,tb_unit_tr,timing,15,200000,+spacing_cuts=1))
+
 test-timing_acq: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=30 +phases=16 \
 		| tee $(TIMING_BUILD)/acq.log

@@ -924,11 +924,16 @@ static struct {
   int reset_left;
   int gate_previous;
   unit_rng_t cut_rng;       /* own generator, so the cuts leave the other draws of a seed unchanged */
+  int spacing_cuts;         /* cut at a word of the window and pause the adc in the gap */
   int cut_high;             /* cycles of gate left before a cut sector's gate falls */
+  int cut_target;           /* or the index of its eos word, from its sos word */
   int cut_low;              /* cycles of the least gap left after the cut */
   int cut_open;             /* the open sector is cut */
-  int cut_skip;             /* its zps_skip and its words so far */
+  int cut_skip;             /* zps_skip of the last sos and the words since it */
   int cut_words;
+  int gap_words;            /* words left in a least gap with the adc paused, -1 with the adc running */
+  int window_whole;         /* the last sector has no eos before its last window word */
+  int window_first;         /* and was a first read by the settings of its sos word */
   int seq;
   uint32_t fields;
   int random_eq;
@@ -937,6 +942,7 @@ static struct {
   int64_t resets;
   int64_t cuts;
   int64_t cuts_after_load;  /* cut with the eos word from the load word to before the last window word */
+  int64_t spacing[4][2];    /* whole windows followed by the next window after 0 to 3 words, learned and first read */
   int64_t writebacks;
   int64_t fives;
   int64_t threes;
@@ -986,8 +992,10 @@ static void tr_add_sectors(int count) {
   }
 }
 
-int sp_tr_begin(int seed) {
+int sp_tr_begin(int seed, int spacing_cuts) {
   memset(&tr, 0, sizeof(tr));
+  tr.spacing_cuts = spacing_cuts;
+  tr.gap_words = -1;
   tr.run.unit = "timing";
   tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
   tr.cut_rng.state = (uint64_t)seed * 0x100000001b3ULL + 29;
@@ -1058,6 +1066,7 @@ static void tr_next_inputs(int *zone_changed) {
     tr.gate_previous = 0;
     tr.cut_high = 0;
     tr.cut_low = 0;
+    tr.window_whole = 0;
     tr.seq = 0;
     tr.fields = 0;
     return;
@@ -1093,7 +1102,10 @@ static void tr_next_inputs(int *zone_changed) {
   /*
    * some sectors are cut 12 to 24 cycles after the gate rises and the gate rises again after the
    * least gap of 16 cycles, in the middle of the channel's sector, so the next sos can arrive while
-   * the cut sector's estimator results are still in flight
+   * the cut sector's estimator results are still in flight. with spacing cuts the eos word falls
+   * from nine words before to three words after the last estimator window word, most often on it,
+   * the adc mostly pauses in the gap, so that 0 to 3 words come between the eos word and the next
+   * sos word, and the next window mostly starts at its sos word
    */
   int gate = cy.gate;
   if (tr.cut_high > 0) {
@@ -1102,15 +1114,33 @@ static void tr_next_inputs(int *zone_changed) {
       tr.cut_low = 16;
     }
   }
+  if (tr.spacing_cuts && tr.cut_open && tr.gate_previous && tr.cut_low == 0 && tr.cut_words == tr.cut_target) {
+    tr.cut_low = 16;
+    tr.gap_words = chance(&tr.cut_rng, 0.7) ? (chance(&tr.cut_rng, 0.6) ? 0 : between(&tr.cut_rng, 1, 3)) : -1;
+    tr.cfg.zps_skip = chance(&tr.cut_rng, 0.8) ? 0 : 1;
+  }
+  int paused = 0;
   if (tr.cut_low > 0) {
     gate = 0;
+    paused = tr.spacing_cuts && tr.cut_low < 16 && tr.gap_words >= 0;
     tr.cut_low--;
   }
   if (gate && !tr.gate_previous) {
-    tr.cut_open = chance(&tr.cut_rng, 0.15);
+    /* words between the last window word of the previous sector and the first of this one */
+    int spacing = tr.cut_words + (tr.cfg.zps_skip & 3) - tr.cut_skip - WRC_TR_WINDOW;
+    if (tr.window_whole && spacing >= 0 && spacing < 4) {
+      tr.spacing[spacing][tr.window_first]++;
+    }
+    tr.window_whole = 1;
+    tr.window_first = tr.cfg.fit_en && !tr.zone[cy.zone & 3].freq_learned;
+    tr.cut_open = chance(&tr.cut_rng, tr.spacing_cuts ? 0.2 : 0.15);
     tr.cut_skip = tr.cfg.zps_skip & 3;
     tr.cut_words = 0;
-    if (tr.cut_open) {
+    if (tr.cut_open && tr.spacing_cuts) {
+      int last = tr.cut_skip + WRC_TR_WINDOW - 1;
+      tr.cut_target = chance(&tr.cut_rng, 0.5) ? last : last + between(&tr.cut_rng, -9, 3);
+      tr.cuts++;
+    } else if (tr.cut_open) {
       tr.cut_high = between(&tr.cut_rng, 12, 24);
       tr.cuts++;
     }
@@ -1126,7 +1156,15 @@ static void tr_next_inputs(int *zone_changed) {
     tr.random_eq = chance(&tr.rng, 0.5);
     tr.erasing = chance(&tr.rng, 0.3);
   }
-  if (chance(&tr.rng, 0.97) || sos || eos) {
+  int adc = chance(&tr.rng, 0.97);
+  if (paused) {
+    adc = tr.gap_words > 0;
+    tr.gap_words -= adc;
+  }
+  if (adc || sos || eos) {
+    if (eos && tr.cut_words < tr.cut_skip + WRC_TR_WINDOW - 1) {
+      tr.window_whole = 0;
+    }
     if (eos && tr.cut_open && tr.cut_words >= tr.cut_skip + 14 && tr.cut_words < tr.cut_skip + 21) {
       tr.cuts_after_load++;
     }
@@ -1226,8 +1264,18 @@ int sp_tr_end(void) {
                     (long long)tr.writebacks, (long long)tr.wb_clamps, (long long)tr.fits, (long long)tr.fit_clamps,
                     (long long)tr.tracking_lanes, (long long)tr.fives, (long long)tr.threes, (long long)tr.freq_sat,
                     (long long)tr.phase_sat, (long long)tr.resets, (long long)tr.cuts, (long long)tr.cuts_after_load);
+  int spaced = 1;
+  if (tr.spacing_cuts) {
+    printf("timing: whole windows followed by the next window after 0, 1, 2 and 3 words:");
+    for (int words = 0; words < 4; words++) {
+      printf(" %lld and %lld", (long long)tr.spacing[words][0], (long long)tr.spacing[words][1]);
+      spaced = spaced && tr.spacing[words][0] + tr.spacing[words][1] > 0;
+    }
+    printf(" (learned frequency and first read)\n");
+    spaced = spaced && tr.spacing[0][0] > 0 && tr.spacing[0][1] > 0;
+  }
   if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
-      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5) {
+      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5 || !spaced) {
     printf("timing: stimulus missed a required case\n");
     bad++;
   }

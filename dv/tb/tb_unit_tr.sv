@@ -1,6 +1,9 @@
 module tb_unit_tr;
 
-  import "DPI-C" function int sp_tr_begin(input int seed);
+  import "DPI-C" function int sp_tr_begin(
+    input int seed,
+    input int spacing_cuts
+  );
   import "DPI-C" function int sp_tr_end();
   import "DPI-C" function int sp_tr_zone_field(
     input int zone,
@@ -148,6 +151,7 @@ module tb_unit_tr;
 
   int cycles;
   int seed;
+  int spacing_cuts;
   int count = 0;
 
   task automatic load_settings();
@@ -183,7 +187,8 @@ module tb_unit_tr;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (sp_tr_begin(seed) != 0) $fatal(1, "timing model did not start");
+    if (!$value$plusargs("spacing_cuts=%d", spacing_cuts)) spacing_cuts = 0;
+    if (sp_tr_begin(seed, spacing_cuts) != 0) $fatal(1, "timing model did not start");
   end
 
   always @(posedge clk) begin

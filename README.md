@@ -245,6 +245,14 @@ Failing tests and defects:
   `top_learned_hold` (1) and `top_lms_asperity` (1, an asperity) slip. They
   were not investigated.
 - `timing_pullin_high` fails and is listed (above).
+- `unit_timing_spacing_comp` fails and is listed. A sector cut in its
+  acquisition cycles, with at most two words between its EOS word and the
+  next SOS word, has its last acquisition errors reach the loop filter after
+  the next sector's commit. The design then compensates them with the next sector's
+  `acq_comp` (TR_ACQ.COMP) and the model with their own sector's, and the
+  timing chapter (Loop filter) does not say which applies, so a few words at
+  the start of the next sector differ in phase by 1 to 4 in 256 of a sample
+  when the two sectors' fields differ.
 - At 18.2 dB with every sector a first read, one sector of 200 at +0.3% found
   no sync after the pull-in change; which one was not recorded.
 - In `top_ns_converge` the records of pattern 7 settle at exactly
