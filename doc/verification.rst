@@ -772,7 +772,10 @@ After a reset cycle such a property expects the reset values.
        word on ``fe_*`` (``between_words=0``), from seven channel phases:
        the checks of ``top_abort_least_gap``
      - Timing recovery, Window and block values; Front end, Sector marking
-     - see Status
+     - failed from every phase on the design before the window's sums took
+       an arctangent of their own (the load from an earlier window's angle,
+       loop offset code 0 against 1 and 45 of 128 LLR beats off at phase
+       0.3), passes now
    * - ``top_zps_gap_sweep``
      - 68 such pairs from four channel phases at zero offset, in zone 0 as
        first reads and in zone 1 from a learned frequency: gates of 20, 21,
@@ -783,7 +786,8 @@ After a reset cycle such a property expects the reset values.
        second case does the same with ZPS_SKIP 1 and every gate one cycle
        longer. ``dv/scripts/zps_gap_sweep.py`` writes both cases
      - as ``top_zps_zero_gap``
-     - see Status
+     - failed before in the ZPS_SKIP 0 case from every phase, only in the
+       pairs with the gate at 21 cycles and no word between, passes now
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
@@ -2478,6 +2482,41 @@ top-level tests saw a change between the two, so the top-level tests do not
 tell the two commit cycles apart, and the new ``noise_model`` case and
 ``noise_unit_stats`` are what check the commit cycle.
 
+A window's last word and the next SOS word
+------------------------------------------
+
+``top_zps_zero_gap`` and ``top_zps_gap_sweep`` were first run on the design
+before the estimator's sums took an arctangent of their own. The zero-gap
+case failed from all seven channel phases, each run with its first mismatch in
+``tr_data`` of the first sector's load-cycle word (cycle 270 or 271). From
+phase 0.3 the closed loop's offset code read 0 where the model gives 1 from
+cycle 291, and 45 of the 128 LLR beats of tag 62 differed. From phase 0.85
+the AFE codes and the LLR beats matched and only the streams from ``tr_*``
+on differed. The ZPS_SKIP 0 case of the sweep failed from all four phases.
+Its ``tr_*`` words left the model only in the two pairs with the gate at 21
+cycles and no word between the EOS word and the next SOS word (tags 17, 18,
+81 and 82) and in the four pairs with an erased EOS or SOS word, which have
+the same spacing (tags 129 to 136). The ZPS_SKIP 1 case passed. The
+zero-gap case with its ``gap`` line removed, so that the ADC runs through
+the gate-low gap and 15 words lie between, matched the model in every stream
+from phase 0.3 and failed only on its own ``between_words`` check, and with
+``between_words=1`` the zero-gap case also failed that check.
+
+On the changed design both tests pass from every phase, and so do
+``top_abort_least_gap``, ``top_abort_gap_sweep``, ``top_static_fir``,
+``top_offset_minus``, ``top_gate_drop``, ``top_random_mix``, ``top_reset``,
+``top_learned_hold``, ``top_lms_asperity`` (the two older cases with ``gap``
+lines), ``top_replay_basic``, ``top_ns_status``, ``channel_model`` and
+``sample_path_model``. The other tests were not run. Two wider cases from
+the same script with other lists, not kept, were run from three phases each,
+one with ZPS_SKIP 0 and one with ZPS_SKIP 1. They hold gates of 12 to 26
+cycles with 0, 1 and 3 words between, 94 pairs a run. All six runs
+passed, and the ZPS_SKIP 0 case also matched the model in every stream from
+two phases with ``adc_gaps=30`` on the channel line. Only its
+``between_words`` checks and the outcome of four sectors failed there,
+because the testbench predicts a sector's outcome from its written marks
+without regard to ADC gaps.
+
 Open points
 -----------
 
@@ -2502,3 +2541,9 @@ on different slots.
 The testbench does not probe ``evt_reused`` of the noise statistics, so a
 dropped record is compared through ``wb_valid`` and its effects on the
 registers.
+
+The slip count of the top-level testbench pairs the ``k``-th ``tr_*`` word
+with the ``k``-th ADC word that had ``adc_valid`` high. A word that the front
+end emits with ``adc_valid`` low (an ADC gap under the gate, or an EOS word in
+a gap) shifts that pairing for the rest of the run. No test that sets
+``+max_slips`` has such a word.
