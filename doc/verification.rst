@@ -274,7 +274,9 @@ writes first.
 
 A case can also hold an ADC gap at a codeword bit of a sector (``gap``, the
 words are delivered with ``adc_valid`` low, which raises the erasure as an
-asperity would) and a register that must read one value from 600 cycles
+asperity would), or a number of cycles after the fall of a sector's gate
+(``gap sector=n after_fall=k words=w``, where ``k`` = 0 is the cycle of the
+EOS word), and a register that must read one value from 600 cycles
 after a sector's gate rise to 600 cycles after the next sector's (``hold``,
 at least two reads in the window), or a polled register that must show at
 least a given number of distinct values over the run (``moves``). With ``+fir_check`` the testbench also
@@ -299,13 +301,17 @@ packet for that tag, and the POOL_EXHAUSTED bit and POOL_TAG in the last
 polled reads of IRQ_RAW and DROP_TAGS. A case sector with ``short_gap=1``
 keeps a ``gap_bits`` below the format's 64. A case sector with ``cut=1`` is
 cut at its ``drop_bit``, and its ``gate_cycles`` and ``low_cycles`` give the
-cycles that ``read_gate`` must stay high for the sector and low after it. The
+cycles that ``read_gate`` must stay high for the sector and low after it. A
+sector's ``between_words`` gives the number of ``fe_*`` words that the design
+must emit between the sector's EOS word and the next SOS word. The
 testbench counts both runs on the port, takes the ``n``-th rise for the
-``n``-th sector of the case, and fails the run when a run differs or the
-rise carries another tag. Polls go out every 64 cycles, or every ``n``
-cycles with ``+poll_every=n``. ``+channel_phase`` and ``+channel_seed``
-replace the phase and the seed of the case's channel line, so that one case
-can be run from several phases and noise realizations.
+``n``-th sector of the case and the ``n``-th EOS word on ``fe_*`` for its
+end, and fails the run when a run or a word count differs or the rise
+carries another tag. ``+channel=key=value`` sets a field of the case's
+channel line from the command line, and ``+channel_phase`` and
+``+channel_seed`` set its phase and seed, so that one case can be run from
+several phases and noise realizations. Polls go out every 64 cycles, or every
+``n`` cycles with ``+poll_every=n``.
 
 A reset test (``+test=reset``) holds ``rst_n`` low for ``+reset_cycles``
 cycles from ``+reset_at`` cycles after the first release, and fails unless
@@ -761,6 +767,30 @@ After a reset cycle such a property expects the reset values.
      - as ``top_abort_least_gap``
      - as ``top_abort_least_gap`` (gates of 15 to 20 cycles failed before,
        each run alone)
+   * - ``top_zps_zero_gap``
+     - a first read in zone 0 with ZPS_SKIP 0 whose gate is high for 21
+       cycles, so that its EOS word is the last estimator window word, then
+       16 cycles of gate low with ``adc_valid`` high only in the first and a
+       512-bit sector, so that the next SOS word directly follows the EOS
+       word on ``fe_*`` (``between_words=0``), from seven channel phases:
+       the checks of ``top_abort_least_gap``
+     - Timing recovery, Window and block values; Front end, Sector marking
+     - failed from every phase on the design before the window's sums took
+       an arctangent of their own (the load from an earlier window's angle,
+       loop offset code 0 against 1 and 45 of 128 LLR beats off at phase
+       0.3), passes now
+   * - ``top_zps_gap_sweep``
+     - 68 such pairs from four channel phases at zero offset, in zone 0 as
+       first reads and in zone 1 from a learned frequency: gates of 20, 21,
+       22 and 24 cycles (the EOS word before, at and after the last window
+       word) with 0, 1, 2, 3, 4, 6, 9 and 15 ``fe_*`` words between the EOS
+       word and the next SOS word, and with the gate at 21 cycles either
+       the EOS word or the next SOS word erased by ``adc_valid`` low. A
+       second case does the same with ZPS_SKIP 1 and every gate one cycle
+       longer. ``dv/scripts/zps_gap_sweep.py`` writes both cases
+     - as ``top_zps_zero_gap``
+     - failed before in the ZPS_SKIP 0 case from every phase, only in the
+       pairs with the gate at 21 cycles and no word between, passes now
    * - ``noise_model``
      - the models alone: variance and predictor codes come back unchanged,
        the log table, the double-precision estimate on synthetic noise of a
@@ -2520,6 +2550,41 @@ testbench on both designs, and ``top_pool_pinned_set``, ``top_ns_replay``,
 ``top_ns_replay_freeze`` and ``top_ns_replay_reset`` on the changed design.
 All pass, and ``top_replay_gate_drop`` fails as listed.
 
+A window's last word and the next SOS word
+------------------------------------------
+
+``top_zps_zero_gap`` and ``top_zps_gap_sweep`` were first run on the design
+before the estimator's sums took an arctangent of their own. The zero-gap
+case failed from all seven channel phases, each run with its first mismatch in
+``tr_data`` of the first sector's load-cycle word (cycle 270 or 271). From
+phase 0.3 the closed loop's offset code read 0 where the model gives 1 from
+cycle 291, and 45 of the 128 LLR beats of tag 62 differed. From phase 0.85
+the AFE codes and the LLR beats matched and only the streams from ``tr_*``
+on differed. The ZPS_SKIP 0 case of the sweep failed from all four phases.
+Its ``tr_*`` words left the model only in the two pairs with the gate at 21
+cycles and no word between the EOS word and the next SOS word (tags 17, 18,
+81 and 82) and in the four pairs with an erased EOS or SOS word, which have
+the same spacing (tags 129 to 136). The ZPS_SKIP 1 case passed. The
+zero-gap case with its ``gap`` line removed, so that the ADC runs through
+the gate-low gap and 15 words lie between, matched the model in every stream
+from phase 0.3 and failed only on its own ``between_words`` check, and with
+``between_words=1`` the zero-gap case also failed that check.
+
+On the changed design both tests pass from every phase, and so do
+``top_abort_least_gap``, ``top_abort_gap_sweep``, ``top_static_fir``,
+``top_offset_minus``, ``top_gate_drop``, ``top_random_mix``, ``top_reset``,
+``top_learned_hold``, ``top_lms_asperity`` (the two older cases with ``gap``
+lines), ``top_replay_basic``, ``top_ns_status``, ``channel_model`` and
+``sample_path_model``. The other tests were not run. Two wider cases from
+the same script with other lists, not kept, were run from three phases each,
+one with ZPS_SKIP 0 and one with ZPS_SKIP 1. They hold gates of 12 to 26
+cycles with 0, 1 and 3 words between, 94 pairs a run. All six runs
+passed, and the ZPS_SKIP 0 case also matched the model in every stream from
+two phases with ``adc_gaps=30`` on the channel line. Only its
+``between_words`` checks and the outcome of four sectors failed there,
+because the testbench predicts a sector's outcome from its written marks
+without regard to ADC gaps.
+
 Open points
 -----------
 
@@ -2548,3 +2613,9 @@ and replay beats although the design is right.
 The testbench does not probe ``evt_reused`` of the noise statistics, so a
 dropped record is compared through ``wb_valid`` and its effects on the
 registers.
+
+The slip count of the top-level testbench pairs the ``k``-th ``tr_*`` word
+with the ``k``-th ADC word that had ``adc_valid`` high. A word that the front
+end emits with ``adc_valid`` low (an ADC gap under the gate, or an EOS word in
+a gap) shifts that pairing for the rest of the run. No test that sets
+``+max_slips`` has such a word.

@@ -2,10 +2,7 @@ module tb_top;
 
   // channel and afe
   import "DPI-C" function void sp_channel_defaults();
-  import "DPI-C" function int sp_channel_override(
-    input string key,
-    input real   value
-  );
+  import "DPI-C" function int sp_channel_override(input string pairs);
   import "DPI-C" function int sp_case_load(input string path);
   import "DPI-C" function string sp_case_error();
   import "DPI-C" function int sp_adc_cycle(
@@ -374,6 +371,7 @@ module tb_top;
   string        test_name;
   string        run_name;
   string        case_path;
+  string        channel_fields;
   int           run_cycles;
   int           cycle = 0;
   int           reset_at = -1;
@@ -693,11 +691,13 @@ module tb_top;
     sp_noise_expect(min_withheld, min_lost);
     sp_noise_expect_gear(min_coarse, min_fine, min_regear, min_fresh);
     sp_channel_defaults();
+    if ($value$plusargs("channel=%s", channel_fields) && sp_channel_override(channel_fields) != 0)
+      $fatal(1, "+channel=%s not understood", channel_fields);
     if ($value$plusargs("channel_phase=%f", channel_phase) &&
-        sp_channel_override("phase", channel_phase) != 0)
+        sp_channel_override($sformatf("phase=%.17g", channel_phase)) != 0)
       $fatal(1, "+channel_phase not taken");
     if ($value$plusargs("channel_seed=%d", channel_seed) &&
-        sp_channel_override("seed", channel_seed) != 0)
+        sp_channel_override($sformatf("seed=%0d", channel_seed)) != 0)
       $fatal(1, "+channel_seed not taken");
     run_cycles = sp_case_load(case_path);
     if (run_cycles <= 0) $fatal(1, "case %s: %s", case_path, sp_case_error());
