@@ -272,6 +272,7 @@ int sp_channel_open(void) {
     if (parse_pairs(text, apply_channel, NULL)) {
       return -1;
     }
+    printf("channel: %s from the command line\n", state.override);
   }
   wrc_channel_free(state.channel);
   state.channel = wrc_channel_new(&state.channel_cfg);
