@@ -694,7 +694,7 @@ module tb_top;
     if ($value$plusargs("channel=%s", channel_fields) && sp_channel_override(channel_fields) != 0)
       $fatal(1, "+channel=%s not understood", channel_fields);
     if ($value$plusargs("channel_phase=%f", channel_phase) &&
-        sp_channel_override($sformatf("phase=%.17g", channel_phase)) != 0)
+        sp_channel_override($sformatf("phase=%g", channel_phase)) != 0)
       $fatal(1, "+channel_phase not taken");
     if ($value$plusargs("channel_seed=%d", channel_seed) &&
         sp_channel_override($sformatf("seed=%0d", channel_seed)) != 0)
