@@ -466,6 +466,19 @@ After a reset cycle such a property expects the reset values.
        rises with the next gate rise after the least gap, resets
      - Timing recovery chapter
      - passes
+   * - ``unit_timing_spacing``
+     - the ``unit_timing`` harness on seed 16 with sectors cut from nine words
+       before to three words after the last estimator window word, the ADC
+       mostly paused in the least gap and the next window mostly starting at
+       its SOS word, so that whole windows of learned frequencies and first
+       reads are followed by the next window after 0 to 3 words
+     - Timing recovery chapter (Window and block values)
+     - passes
+   * - ``unit_timing_spacing_comp``
+     - the same on seed 15
+     - Timing recovery chapter (Loop filter)
+     - fails as listed: the latency compensation of a cut sector's last
+       acquisition errors after the next sector's commit
    * - ``timing_acq``
      - timing unit and equalizer on the channel at 30 dB, 16 phases at
        -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over
@@ -2450,6 +2463,71 @@ sector in its SOS cycle and at its commit, none of the 165 commits of these
 top-level tests saw a change between the two, so the top-level tests do not
 tell the two commit cycles apart, and the new ``noise_model`` case and
 ``noise_unit_stats`` are what check the commit cycle.
+
+Estimator sums at the least word spacing
+----------------------------------------
+
+The estimator took a window's sums into its block CORDIC in the step after
+the last block, and only when that step held no window word. When the EOS
+word was the last window word, the next SOS word followed it directly and the
+next sector's ``cfg_zps_skip`` was 0, the next window's first block took that
+step, and the sector loaded with the centre angle of an earlier window. The
+sums now have a CORDIC of their own, and the timing chapter (Window and block
+values) states that a sector's load comes from its own window at this spacing
+too.
+
+``unit_timing_spacing`` runs the ``unit_timing`` harness with sectors cut
+from nine words before to three words after the last window word, the ADC
+mostly paused in the least gap and the next window mostly starting at its
+SOS word. On seed 16 it cut 86 sectors. The next window followed the whole
+windows of 7 learned-frequency sectors and 1 first read with no word between,
+of 5 and 5 with one word, of 3 and 1 with two and of 5 and 1 with three.
+On the design before the change it failed with 9,670 mismatches, the first in
+``tr_data`` and ``tr_mu`` at cycle 12,502. On the changed design it passes
+with 6,615,492 fields compared. Run by hand on seeds 17, 18, 101, 103 and
+104, the changed design matches the model in every field (seed 103 has no
+mid-run reset, so the harness's stimulus check fails there). ``unit_timing``
+runs the same stimulus as before and passes with the same 6,630,674 fields.
+A copy of the changed design that takes the sums only in a step without a
+window word stops at ``a_sums_before_next_window`` in cycle 12,482 of the
+same run, and one whose arctangent of the sums runs three iterations too long
+stops at ``a_centre_ready``.
+
+On seeds 15, 19 and 102 the harness shows a second disagreement, with 6, 56
+and 8 mismatches on the changed design. A sector cut in its acquisition
+cycles, with at most two words between its EOS word and the next SOS word,
+has its last acquisition errors reach the loop filter after the next sector's
+commit. The design compensates them with the next sector's ``acq_comp``, the
+model with that of the error's own cycle, and the timing chapter (Loop
+filter) does not say which applies. A scratch copy of the design that carried
+each cycle's ``acq_comp`` with its control into the loop passed seeds 15, 16,
+19 and 102. It was not kept, and ``unit_timing_spacing_comp`` (seed 15) is
+listed as known with its six mismatch lines.
+
+On the changed design ``unit_timing``, ``unit_timing_spacing``,
+``timing_acq``, ``timing_acq_clean``, ``timing_slip``, ``timing_learn``,
+``timing_pullin`` and ``timing_fit_erase`` pass, and ``timing_pullin_high``
+and ``unit_timing_spacing_comp`` fail as listed. The logs of the seven tests
+of ``dv/mk/timing.mk`` equal those of the design before the change line for
+line. ``top_abort_least_gap``, ``top_abort_gap_sweep``, ``top_gate_drop``,
+``top_gate_fast``, ``top_spacing_shortest``, ``top_slip_first_read``,
+``top_offset_minus``, ``top_offset_zero``, ``top_offset_plus``,
+``top_learned_hold``, ``top_wb_discard``, ``top_pool_spacing_36``,
+``top_pool_spacing_37``, ``top_random_mix``, ``top_reset``,
+``top_boundary_five``, ``top_boundary_three``, ``top_impairments``,
+``top_registers``, ``top_zone_race``, ``top_ns_status``, ``top_ns_discard``,
+``top_ns_replay_discard``, ``top_ns_seq_reuse_abort``,
+``top_ns_slot_taken_abort``, ``top_replay_full`` and
+``top_replay_unknown_tag`` pass, and ``top_replay_gate_drop`` fails as
+listed. ``spath_r15_abort``, ``spath_r13_acquisition`` (worst condition
+0.0295 T at 24 dB) and ``spath_r14_noise_free`` (at most 0.0234 T at
+preamble bit 80) pass, and so do ``xcheck``, ``xcheck_control`` and
+``xcheck_checkers``. The two acquisition runs first failed in a build folder
+without ``det/double_main``, which their make rules do not build, and passed
+after ``make det-double``. ``make lint`` and ``make elab`` pass. Mutant rows
+M05, M06, M36 and M39 are killed and M08 is waived as before. The other
+tests, the double-precision targets of the timing chapter and synthesis were
+not run on the changed design.
 
 Open points
 -----------
