@@ -744,7 +744,7 @@ numbers below are those of the current RTL.
    * - M38
      - timing-tracking
      - data
-     - ``wrc_timing.v:419``
+     - ``wrc_timing.v:422``
      - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] < tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
      - ``out_data[WRC_TR_W*lane+:WRC_TR_W] = (lane[2:0] <= tr_count_reg) ? lane_sample[WRC_TR_W*lane+:WRC_TR_W] :``
      - ``test-timing_slip``

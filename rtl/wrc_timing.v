@@ -72,6 +72,7 @@ module wrc_timing (
   localparam FREQ_W = 16;
   localparam I_W = 24;
   localparam ACQ_SHIFT_W = 5;
+  localparam ACQ_COMP_W = 3;
   localparam GAIN_W = 9;
 
   // delay line slots around the nco word
@@ -194,7 +195,6 @@ module wrc_timing (
   wire [GAIN_W-1:0] sector_kp2;
   wire [GAIN_W-1:0] sector_ki1;
   wire [GAIN_W-1:0] sector_ki2;
-  wire [2:0] sector_acq_comp;
   wire load_next;
   wire commit;
   wire signed [I_W-1:0] commit_value;
@@ -209,6 +209,7 @@ module wrc_timing (
   wire [LANES-1:0] track_lanes;
   wire [ACQ_SHIFT_W-1:0] acq_shift_p;
   wire [ACQ_SHIFT_W-1:0] acq_shift_i;
+  wire [ACQ_COMP_W-1:0] acq_comp;
 
   wrc_timing_sector u_sector (
       .clk              (clk),
@@ -258,7 +259,6 @@ module wrc_timing (
       .sector_kp2       (sector_kp2),
       .sector_ki1       (sector_ki1),
       .sector_ki2       (sector_ki2),
-      .sector_acq_comp  (sector_acq_comp),
       .load_next        (load_next),
       .commit           (commit),
       .commit_value     (commit_value),
@@ -273,6 +273,7 @@ module wrc_timing (
       .cycle_track      (track_lanes),
       .cycle_acq_p      (acq_shift_p),
       .cycle_acq_i      (acq_shift_i),
+      .cycle_acq_comp   (acq_comp),
       .wb_valid         (wb_valid),
       .wb_seq           (wb_seq),
       .wb_freq          (wb_freq),
@@ -308,9 +309,10 @@ module wrc_timing (
   );
 
   // cycle control, carried with the instants
-  localparam CTL_W = 1 + 1 + 1 + LANES + LANES + LANES + 2 * ACQ_SHIFT_W + WRC_SB_W;
+  localparam CTL_W = 1 + 1 + 1 + LANES + LANES + LANES + 2 * ACQ_SHIFT_W + ACQ_COMP_W + WRC_SB_W;
   localparam CTL_SB_LSB = 0;
-  localparam CTL_AI_LSB = CTL_SB_LSB + WRC_SB_W;
+  localparam CTL_COMP_LSB = CTL_SB_LSB + WRC_SB_W;
+  localparam CTL_AI_LSB = CTL_COMP_LSB + ACQ_COMP_W;
   localparam CTL_AP_LSB = CTL_AI_LSB + ACQ_SHIFT_W;
   localparam CTL_TRACKS_LSB = CTL_AP_LSB + ACQ_SHIFT_W;
   localparam CTL_LABEL_LSB = CTL_TRACKS_LSB + LANES;
@@ -328,6 +330,7 @@ module wrc_timing (
     track_lanes,
     acq_shift_p,
     acq_shift_i,
+    acq_comp,
     word_sb
   };
 
@@ -480,7 +483,7 @@ module wrc_timing (
       .cycle_erase      (out_erase),
       .acq_shift_p      (ctl4_reg[CTL_AP_LSB+:ACQ_SHIFT_W]),
       .acq_shift_i      (ctl4_reg[CTL_AI_LSB+:ACQ_SHIFT_W]),
-      .cfg_acq_comp     (sector_acq_comp),
+      .acq_comp         (ctl4_reg[CTL_COMP_LSB+:ACQ_COMP_W]),
       .clear            (step && load_next),
       .commit           (commit),
       .commit_value     (commit_value),

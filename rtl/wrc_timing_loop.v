@@ -20,9 +20,9 @@ module wrc_timing_loop (
     input wire [ 4:0] cycle_erase,
     input wire [ 4:0] acq_shift_p,
     input wire [ 4:0] acq_shift_i,
+    input wire [ 2:0] acq_comp,
 
     // loop filter, cycle k in the step of cycle k + 5
-    input wire        [ 2:0] cfg_acq_comp,
     input wire               clear,
     input wire               commit,
     input wire signed [23:0] commit_value,
@@ -185,6 +185,7 @@ module wrc_timing_loop (
   reg signed [HELD_W-1:0] track_i_reg;
   reg                     le_valid_reg;
   reg                     le_acq_reg;
+  reg        [       2:0] le_comp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -194,9 +195,11 @@ module wrc_timing_loop (
       track_p_reg <= {HELD_W{1'b0}};
       track_i_reg <= {HELD_W{1'b0}};
       le_acq_reg  <= 1'b0;
+      le_comp_reg <= 3'd0;
     end else if (step) begin
       le_valid_reg <= cycle_valid;
       le_acq_reg   <= cycle_valid && cycle_acq;
+      le_comp_reg  <= acq_comp;
       track_p_reg  <= held_wide(track_p_wide);
       track_i_reg  <= held_wide(track_i_wide);
       if (cycle_valid && cycle_acq) begin
@@ -226,8 +229,9 @@ module wrc_timing_loop (
       {{(HIST_W - P_W) {history_reg[2][P_W-1]}}, history_reg[2]}
   );
   wire signed [HIST_W-1:0] history_next = p_hist + history0 + history1 + history2;
-  // shifted a step ahead, with the sector's compensation shift
-  wire signed [HIST_W-1:0] history_shift_next = history_next >>> cfg_acq_comp;
+  // shifted a step ahead with the compensation shift of the error's own cycle, which is on the cycle
+  // inputs in that step. the next sector's commit can come between the cycle and its filter step
+  wire signed [HIST_W-1:0] history_shift_next = history_next >>> acq_comp;
 
   wire signed [DIFF_W-1:0] p_wide = $signed({{(DIFF_W - P_W) {p_reg[P_W-1]}}, p_reg});
   wire signed [DIFF_W-1:0] comp_history = $signed(
@@ -239,10 +243,10 @@ module wrc_timing_loop (
   ) + $signed(
       {{(DIFF_W - HELD_W) {track_p_reg[HELD_W-1]}}, track_p_reg}
   );
-  wire signed [DIFF_W-1:0] comp_p = p_wide >>> cfg_acq_comp;
+  wire signed [DIFF_W-1:0] comp_p = p_wide >>> le_comp_reg;
   wire signed [DIFF_W-1:0] comp_sum = comp_p + comp_history;
   localparam signed [DIFF_W-1:0] DIFF_ZERO = 0;
-  wire signed [DIFF_W-1:0] comp = (le_acq_reg && cfg_acq_comp != 3'd0) ? comp_sum : DIFF_ZERO;
+  wire signed [DIFF_W-1:0] comp = (le_acq_reg && le_comp_reg != 3'd0) ? comp_sum : DIFF_ZERO;
   wire signed [DIFF_W-1:0] p_raw = le_p_wide - comp;
   wire p_high = p_raw > P_MAX;
   wire p_low = p_raw < P_MIN;

@@ -56,7 +56,6 @@ module wrc_timing_sector (
     output wire        [ 8:0] sector_kp2,
     output wire        [ 8:0] sector_ki1,
     output wire        [ 8:0] sector_ki2,
-    output wire        [ 2:0] sector_acq_comp,
 
     // loop control in the step of the nco word
     output wire               load_next,
@@ -75,6 +74,7 @@ module wrc_timing_sector (
     output wire [4:0] cycle_track,
     output wire [4:0] cycle_acq_p,
     output wire [4:0] cycle_acq_i,
+    output wire [2:0] cycle_acq_comp,
 
     // write-back, fit status and events
     output wire        wb_valid,
@@ -338,26 +338,26 @@ module wrc_timing_sector (
   wire [ACQ_SHIFT_W-1:0] acq_shift_p = acq_first ? acq_kp1_reg : acq_kp2_reg;
   wire [ACQ_SHIFT_W-1:0] acq_shift_i = acq_first ? acq_ki1_reg : acq_ki2_reg;
 
-  assign sector_fit      = fit_reg;
-  assign sector_freq     = commit_freq_reg;
-  assign sector_prog     = $signed(prog_reg);
-  assign sector_clamp    = clamp_reg;
-  assign sector_seq      = seq_reg;
-  assign sector_g1       = g1_reg;
-  assign sector_g2       = g2_reg;
-  assign sector_kp1      = trk_kp1_reg;
-  assign sector_kp2      = trk_kp2_reg;
-  assign sector_ki1      = trk_ki1_reg;
-  assign sector_ki2      = trk_ki2_reg;
-  assign sector_acq_comp = acq_comp_reg;
-  assign take_first      = trk_first;
-  assign take_pull       = trk_pull;
-  assign cycle_acq       = mode == MODE_ACQ;
-  assign cycle_link      = link_reg;
-  assign cycle_use       = use_lanes;
-  assign cycle_label     = labels;
-  assign cycle_track     = track_lanes;
-  assign cycle_acq_p     = acq_shift_p;
-  assign cycle_acq_i     = acq_shift_i;
+  assign sector_fit     = fit_reg;
+  assign sector_freq    = commit_freq_reg;
+  assign sector_prog    = $signed(prog_reg);
+  assign sector_clamp   = clamp_reg;
+  assign sector_seq     = seq_reg;
+  assign sector_g1      = g1_reg;
+  assign sector_g2      = g2_reg;
+  assign sector_kp1     = trk_kp1_reg;
+  assign sector_kp2     = trk_kp2_reg;
+  assign sector_ki1     = trk_ki1_reg;
+  assign sector_ki2     = trk_ki2_reg;
+  assign take_first     = trk_first;
+  assign take_pull      = trk_pull;
+  assign cycle_acq      = mode == MODE_ACQ;
+  assign cycle_link     = link_reg;
+  assign cycle_use      = use_lanes;
+  assign cycle_label    = labels;
+  assign cycle_track    = track_lanes;
+  assign cycle_acq_p    = acq_shift_p;
+  assign cycle_acq_i    = acq_shift_i;
+  assign cycle_acq_comp = acq_comp_reg;
 
 endmodule

@@ -820,7 +820,7 @@ of cycle ``m + 1`` and the integrator of cycle ``m + 2``:
 
 For an acquisition error the latency compensation ``C`` removes the
 corrections that are already on their way to the NCO but not yet seen by the
-detector, with ``c = cfg_acq_comp``:
+detector, with ``c`` the ``acq_comp`` of the sector of cycle ``m - 5``:
 
 ``C = (p[m] >>> c) + ((p[m-1] + p[m-2] + p[m-3] + p[m-4]) >>> c)``
 
@@ -834,6 +834,16 @@ acquisition error reaches the filter at ``m = r + 13`` or ``r + 14`` and the
 first tracking error of cycle ``r`` at ``m = r + 18``.
 The commit and the first-read load replace the integrator update of their
 cycle, in that order of priority.
+
+Every error is formed and scaled with the values of the sector whose sample
+gave it, which travel with its cycle: an acquisition error with the shifts of
+its gear and the ``acq_comp`` of cycle ``m - 5``, and a tracking error with
+the gear, gains and normalization of cycle ``m - 3``. This matters when the
+next sector's SOS cycle is committed while errors of the sector before are
+still on their way to the filter. That happens when a SOS word restarts an
+open sector, and when at most two words lie between a sector's EOS word and
+the next SOS word, which needs a pause of the ADC words in the gap. Those
+errors still move ``p`` and the integrator after the commit.
 
 Configuration fields
 --------------------
@@ -1064,5 +1074,6 @@ register block by keeping every record it sees, without the framer's result.
 The bound checker asserts that ``tr_count`` is 3 to 5, that the NCO phase
 stays below ``2^24 + 2^19``, that instants rise within a word, that every
 ``fe_*`` word leaves as one ``tr_*`` word with its sideband, that SOS and EOS
-alternate, that ``tr_track`` is set only in lanes below ``tr_count``, and that
-write-back and fit records are single pulses.
+alternate, that ``tr_track`` is set only in lanes below ``tr_count``, that
+the loop filter compensates an acquisition error with the ``acq_comp`` of its
+own sector, and that write-back and fit records are single pulses.

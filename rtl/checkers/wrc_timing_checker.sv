@@ -14,7 +14,12 @@ module wrc_timing_checker (
     input logic [25:0] nco_phase,
     input logic [23:0] correction,
     input logic        wb_valid,
-    input logic        st_fit_valid
+    input logic        st_fit_valid,
+    input logic [ 2:0] cfg_acq_comp,
+    input logic        nco_sos,
+    input logic        nco_acq,
+    input logic [ 2:0] loop_next_comp,
+    input logic [ 2:0] loop_comp
 );
 
   localparam int SB_SOS = 0;
@@ -126,6 +131,42 @@ module wrc_timing_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (tr_valid && tr_track != 5'd0) |-> (open || tr_sb[SB_SOS]) && !tr_sb[SB_EOS])
   else $error("wrc_timing: tracking lanes outside a sector");
 
+  // an acquisition error is compensated with the acq_comp of its own sector, also when the next
+  // sector's commit comes before the error reaches the loop filter
+  localparam int COMP_DELAY = 5;
+  logic [2:0] sector_comp;
+  logic       acq_delay   [COMP_DELAY];
+  logic [2:0] comp_delay  [COMP_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sector_comp <= '0;
+      for (int stage = 0; stage < COMP_DELAY; stage++) begin
+        acq_delay[stage]  <= 1'b0;
+        comp_delay[stage] <= '0;
+      end
+    end else if (fe_valid) begin
+      if (nco_sos) sector_comp <= cfg_acq_comp;
+      acq_delay[0]  <= nco_acq;
+      comp_delay[0] <= sector_comp;
+      for (int stage = 1; stage < COMP_DELAY; stage++) begin
+        acq_delay[stage]  <= acq_delay[stage-1];
+        comp_delay[stage] <= comp_delay[stage-1];
+      end
+    end
+  end
+
+  // the history sum is shifted in the step before the filter step of the error
+  a_comp_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fe_valid && acq_delay[3]) |-> loop_next_comp == comp_delay[3])
+  else $error("wrc_timing: history shift %0d, sector acq_comp %0d", loop_next_comp, comp_delay[3]);
+
+  a_comp_own_sector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fe_valid && acq_delay[4]) |-> loop_comp == comp_delay[4])
+  else $error("wrc_timing: compensation %0d, sector acq_comp %0d", loop_comp, comp_delay[4]);
+
   a_fit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) st_fit_valid |=> !st_fit_valid)
   else $error("wrc_timing: fit status longer than one cycle");
@@ -137,22 +178,27 @@ module wrc_timing_checker (
 endmodule
 
 bind wrc_timing wrc_timing_checker u_timing_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .fe_valid  (fe_valid),
-    .fe_sb     (fe_sb),
-    .tr_valid  (tr_valid),
-    .tr_count  (tr_count),
-    .tr_data   (tr_data),
-    .tr_erase  (tr_erase),
-    .tr_track  (tr_track),
-    .tr_sb     (tr_sb),
-    .tr_index  (tr_index),
-    .tr_mu     (tr_mu),
-    .nco_phase (nco_phase),
-    .correction($unsigned(correction)),
-    .wb_valid  (wb_valid),
-    .st_fit_valid(st_fit_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fe_valid      (fe_valid),
+    .fe_sb         (fe_sb),
+    .tr_valid      (tr_valid),
+    .tr_count      (tr_count),
+    .tr_data       (tr_data),
+    .tr_erase      (tr_erase),
+    .tr_track      (tr_track),
+    .tr_sb         (tr_sb),
+    .tr_index      (tr_index),
+    .tr_mu         (tr_mu),
+    .nco_phase     (nco_phase),
+    .correction    ($unsigned(correction)),
+    .wb_valid      (wb_valid),
+    .st_fit_valid  (st_fit_valid),
+    .cfg_acq_comp  (cfg_acq_comp),
+    .nco_sos       (word_sos),
+    .nco_acq       (word_valid && cycle_acq),
+    .loop_next_comp(u_loop.acq_comp),
+    .loop_comp     (u_loop.le_comp_reg)
 );
 
 // the estimator's checker shares the file of the unit's checker
