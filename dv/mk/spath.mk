@@ -65,11 +65,11 @@ test-spath_r15_abort: det-top
 		+drops=2222 +expect_missed=0 +latency=700)
 
 # acquisition at 24 dB from 4 phases, first read and learned frequency, 8 sectors a condition
-test-spath_r13_acquisition: det-top
+test-spath_r13_acquisition: det-top det-double
 	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/acquisition SNRS=24 PHASES=4 SEEDS=8 TOOLS=rtl bash dv/targets/targets.sh acquisition
 
 # noise-free acquisition from 16 phases: the error at preamble bit 80 within the timing chapter's bound
-test-spath_r14_noise_free: det-top
+test-spath_r14_noise_free: det-top det-double
 	BUILD=$(BUILD) OUT=$(SPATH_BUILD)/noise_free PHASES=16 LIMIT=$(SPATH_R14_LIMIT) bash dv/targets/targets.sh noise-free
 
 # targets of the issue, outside make test
