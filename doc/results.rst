@@ -668,10 +668,10 @@ lanes share.
      - 0
      - 35.9
    * - ``wrc_timing``
-     - 74,218
+     - 74,523
      - 0
-     - 194.0
-     - 221.7
+     - 175.3
+     - 251.2
      - 0
      - 71.9
    * - ``wrc_equalizer``
@@ -750,8 +750,9 @@ no path fails. The tightest unit is the noise statistics, whose worst path
 (69.1 ps of slack) runs inside the bit-noise unit ``u_bits``, from
 ``used_reg`` to ``term_sum_reg``. The same path had 90.8 ps in the run on the
 revision before the read-back. Next come the timing
-unit (194.0 ps overall, from the ``fe_valid`` port into the tracking
-detector's sum, and 221.7 ps between registers) and the engine's
+unit (175.3 ps overall, from the ``fe_valid`` port into the tracking
+accumulator, and 251.2 ps between registers, from ``tr_count_reg`` into the
+acquisition loop error) and the engine's
 branch-metric unit (332.8 ps, ``u_bm`` between its product and prediction
 registers). The worst path of the front end (141.2 ps) starts at the
 ``zone_asym`` port, which carries the 520 ps input delay of the SDC and is
@@ -807,13 +808,20 @@ statistics read their samples back from the sample buffer and no longer keep
 a ring of 32,768 bits (eight ``fakeregfile_128x64``).
 
 The units above were synthesized on the final revision, except the front
-end, timing unit, aligner, framer and sample buffer, whose RTL did not change
-after their runs on the revision before this one. The engine took 17 minutes
-on a quiet machine. An earlier run of it under a load of 40 to 50 took 66
-minutes, and one before that was stopped after 88 minutes. ``make
-synth-top`` was stopped after 100 minutes in ABC at module 27 of 64, with the
-engine's three largest modules still ahead, so the whole design has not been
-synthesized in one flow run. Its memory stayed at 2.1 GB.
+end, aligner, framer and sample buffer, whose RTL did not change after their
+runs on the revision before this one. The timing unit was synthesized again
+(``make synth-wrc_timing``) after its estimator gave the sums their own
+arctangent and its loop filter took the compensation shift carried with each
+cycle. The iteration of that arctangent, a variable shift of the 18-bit
+``X`` and ``Y`` and an add in one step, meets 1,739 ps. Its slowest
+endpoint, ``centre_x_reg``, has 296.2 ps of slack, on a path that starts at
+``centre_iteration_reg``. Yosys took 7.5 minutes of the run under a load
+average of about 14. The engine took 17 minutes on a quiet machine. An
+earlier run of it under a load of 40 to 50 took 66 minutes, and one before
+that was stopped after 88 minutes. ``make synth-top`` was stopped after 100
+minutes in ABC at module 27 of 64, with the engine's three largest modules
+still ahead, so the whole design has not been synthesized in one flow run.
+Its memory stayed at 2.1 GB.
 
 The extrinsic input, the sample buffer, the register block and the noise
 statistics changed after that run (a sector start that wins in its own cycle,
@@ -868,9 +876,8 @@ the sample buffer runs from its ``rb_slot`` input to the macro inputs
 (179.6 ps, against 228.3 ps before), and that of the extrinsic input from
 ``slot_state`` to ``lock_valid`` (383.3 ps). The detector bank also changed,
 because it carries the sector's take from the window loader through the
-reassembler to the line FIFO, and the timing unit's estimator gained two
-flags. Neither was synthesized again, and the linked whole design was not
-timed again.
+reassembler to the line FIFO, and it was not synthesized again. The linked
+whole design was not timed again after these runs and the timing unit's.
 
 The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
