@@ -475,10 +475,11 @@ After a reset cycle such a property expects the reset values.
      - Timing recovery chapter (Window and block values)
      - passes
    * - ``unit_timing_spacing_comp``
-     - the same on seed 15
+     - the same on seed 15, where the last acquisition errors of a cut sector
+       reach the loop filter after the next sector's commit, with another
+       ``acq_comp``
      - Timing recovery chapter (Loop filter)
-     - fails as listed: the latency compensation of a cut sector's last
-       acquisition errors after the next sector's commit
+     - passes
    * - ``timing_acq``
      - timing unit and equalizer on the channel at 30 dB, 16 phases at
        -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over
@@ -2501,8 +2502,9 @@ commit. The design compensates them with the next sector's ``acq_comp``, the
 model with that of the error's own cycle, and the timing chapter (Loop
 filter) does not say which applies. A scratch copy of the design that carried
 each cycle's ``acq_comp`` with its control into the loop passed seeds 15, 16,
-19 and 102. It was not kept, and ``unit_timing_spacing_comp`` (seed 15) is
-listed as known with its six mismatch lines.
+19 and 102. It was not kept, and ``unit_timing_spacing_comp`` (seed 15) was
+listed as known with its six mismatch lines until the mend of the next
+section.
 
 On the changed design ``unit_timing``, ``unit_timing_spacing``,
 ``timing_acq``, ``timing_acq_clean``, ``timing_slip``, ``timing_learn``,
@@ -2523,11 +2525,74 @@ listed. ``spath_r15_abort``, ``spath_r13_acquisition`` (worst condition
 0.0295 T at 24 dB) and ``spath_r14_noise_free`` (at most 0.0234 T at
 preamble bit 80) pass, and so do ``xcheck``, ``xcheck_control`` and
 ``xcheck_checkers``. The two acquisition runs first failed in a build folder
-without ``det/double_main``, which their make rules do not build, and passed
-after ``make det-double``. ``make lint`` and ``make elab`` pass. Mutant rows
+without ``det/double_main``, which their make rules did not build then, and
+passed after ``make det-double``. ``make lint`` and ``make elab`` pass. Mutant rows
 M05, M06, M36 and M39 are killed and M08 is waived as before. The other
 tests, the double-precision targets of the timing chapter and synthesis were
 not run on the changed design.
+
+Acquisition compensation after the next commit
+----------------------------------------------
+
+An acquisition error reaches the loop filter five steps after its cycle. When
+a sector is cut during acquisition and at most two words lie between its EOS
+word and the next SOS word, the last of those steps come after the next
+sector's commit. The loop filter took its compensation shift from the sector
+registers, so it compensated those errors with the next sector's
+``acq_comp``, while the model takes that of the error's own cycle. The timing
+chapter (Loop filter) now states that every error is formed and scaled with
+the values of its own sector. The cycle control carries ``acq_comp`` from the
+NCO step to the loop filter beside the shifts of the acquisition gear, and
+the filter shifts the history sum in the step before with the value of the
+same cycle. The acquisition shifts and gear were already carried with the
+cycle, and the tracking gear, gains and normalization are registered at the
+take of their cycle, so neither changed. The unit model already kept
+``acq_comp`` with every cycle and did not change.
+
+``unit_timing_spacing_comp`` (seed 15) now passes with 6,614,344 fields
+compared, and the same mode run by hand on seeds 19 and 102 passes with
+6,604,587 and 6,606,256 fields, where the design before the mend had 6, 56
+and 8 mismatches. Run by hand, seeds 16, 17, 18, 101 and 104 also pass, and
+seed 103 compares every field without a mismatch and fails the stimulus
+check as before. ``unit_timing`` compares the same 6,630,674 fields and
+``unit_timing_spacing`` the same 6,615,492 as before the mend.
+
+The unit's checker latches ``cfg_acq_comp`` at every commit, delays it with
+the acquisition flag of every NCO step, and compares it with the shift that
+the loop filter uses for that cycle (``a_comp_own_sector``) and with the
+shift of the history sum one step earlier (``a_comp_history``). The design
+before the mend, with those two checker inputs connected to the sector
+register that it compensated with, stops at ``a_comp_own_sector`` on seed 15.
+With that property off, ``a_comp_history`` stops seeds 18, 102 and 104, and
+with both off seed 102 shows its 8 mismatches while seeds 18 and 104 pass, so
+the wrong history shift changed no output field on those two seeds.
+
+On the mended design ``unit_timing``, ``unit_timing_spacing``,
+``unit_timing_spacing_comp``, ``timing_acq``, ``timing_acq_clean``,
+``timing_slip``, ``timing_learn``, ``timing_pullin`` and
+``timing_fit_erase`` pass, and ``timing_pullin_high`` fails as listed. The
+logs of the seven tests of ``dv/mk/timing.mk``, whose harness holds
+``cfg_acq_comp`` at 0, equal those of the design before the estimator change
+line for line. ``top_abort_least_gap``, ``top_abort_gap_sweep``,
+``top_gate_drop``, ``top_gate_fast``, ``top_spacing_shortest``,
+``top_slip_first_read``, ``top_offset_minus``, ``top_offset_zero``,
+``top_offset_plus`` and ``top_random_mix`` pass. ``make lint`` and ``make
+elab`` pass. Mutant row M38, whose line moved with the new field of the
+cycle control, and rows M97 to M99 of ``wrc_timing_sector.v`` are killed
+(``dv/mutants/run.sh M38 M97 M98 M99``). The other mutant rows were not run.
+
+The rules of ``spath_r13_acquisition`` and ``spath_r14_noise_free`` now
+build ``det/double_main`` themselves. ``make test-spath_r14_noise_free`` in
+an empty build folder built both models and passed in 220 s, with at most
+0.0234 T at preamble bit 80 as before. ``spath_r13_acquisition`` was not run
+again.
+
+``make synth-wrc_timing`` gives 74,523 cells and meets 1,739 ps at the slow
+corner with 175.3 ps of slack, 251.2 ps between registers and no failing
+endpoint (results document, Synthesis and timing). The other tests, the
+top-level tests not named here, ``xcheck``, the double-precision targets of
+the timing chapter, the other synthesis runs and layout were not run on the
+mended design.
 
 Open points
 -----------

@@ -245,14 +245,6 @@ Failing tests and defects:
   `top_learned_hold` (1) and `top_lms_asperity` (1, an asperity) slip. They
   were not investigated.
 - `timing_pullin_high` fails and is listed (above).
-- `unit_timing_spacing_comp` fails and is listed. A sector cut in its
-  acquisition cycles, with at most two words between its EOS word and the
-  next SOS word, has its last acquisition errors reach the loop filter after
-  the next sector's commit. The design then compensates them with the next sector's
-  `acq_comp` (TR_ACQ.COMP) and the model with their own sector's, and the
-  timing chapter (Loop filter) does not say which applies, so a few words at
-  the start of the next sector differ in phase by 1 to 4 in 256 of a sample
-  when the two sectors' fields differ.
 - At 18.2 dB with every sector a first read, one sector of 200 at +0.3% found
   no sync after the pull-in change; which one was not recorded.
 - In `top_ns_converge` the records of pattern 7 settle at exactly
@@ -307,6 +299,12 @@ Weaknesses found in review and by the tests:
   the bank's latency figure. No check at the top level covers a wrap of the
   count. The supersede compare one cycle ahead of the take relies on SOS
   words never arriving in consecutive cycles, which only an assertion checks.
+- `unit_timing_spacing_comp` (seed 15) reaches the compensation of a cut
+  sector's last acquisition errors after the next commit only in the filter
+  step itself. The history sum, shifted one step earlier, crosses the commit
+  only when at most one word lies before the next SOS word. Seeds 18, 102 and
+  104 reach that case, and only on 102 did it change output fields of the
+  design before the mend. They were run by hand and are not committed tests.
 - The block of noise records after SEQ_OVERRUN covers noise records only.
   Front-end, timing and equalizer records on a reused SEQ take whatever
   result the row holds, as in any overrun.
