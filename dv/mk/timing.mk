@@ -41,6 +41,12 @@ $(eval $(call sp_unit_test,unit_timing_spacing,tb_unit_tr,timing,16,200000,+spac
 # sector's commit, which latched another acq_comp
 $(eval $(call sp_unit_test,unit_timing_spacing_comp,tb_unit_tr,timing,15,200000,+spacing_cuts=1))
 
+# on seed 102 a cut sector with at most one word before the next sos word also shifts the loop's
+# error history with the next sector's acq_comp
+TESTS += unit_timing_spacing_history
+.PHONY: test-unit_timing_spacing_history
+$(eval $(call sp_unit_test,unit_timing_spacing_history,tb_unit_tr,timing,102,200000,+spacing_cuts=1))
+
 test-timing_acq: $(TIMING_SIM)
 	$(TIMING_SIM) +verilator+seed+5 +verilator+rand+reset+2 +test=acq +snr=30 +phases=16 \
 		| tee $(TIMING_BUILD)/acq.log
