@@ -490,6 +490,12 @@ After a reset cycle such a property expects the reset values.
        ``acq_comp``
      - Timing recovery chapter (Loop filter)
      - passes
+   * - ``unit_timing_spacing_history``
+     - the same on seed 102, where a cut sector with at most one word before
+       the next SOS word also has its error history shifted after the next
+       sector's commit
+     - Timing recovery chapter (Loop filter)
+     - passes
    * - ``timing_acq``
      - timing unit and equalizer on the channel at 30 dB, 16 phases at
        -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over

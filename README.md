@@ -300,12 +300,6 @@ Weaknesses found in review and by the tests:
   the bank's latency figure. No check at the top level covers a wrap of the
   count. The supersede compare one cycle ahead of the take relies on SOS
   words never arriving in consecutive cycles, which only an assertion checks.
-- `unit_timing_spacing_comp` (seed 15) reaches the compensation of a cut
-  sector's last acquisition errors after the next commit only in the filter
-  step itself. The history sum, shifted one step earlier, crosses the commit
-  only when at most one word lies before the next SOS word. Seeds 18, 102 and
-  104 reach that case, and only on 102 did it change output fields of the
-  design before the mend. They were run by hand and are not committed tests.
 - The block of noise records after SEQ_OVERRUN covers noise records only.
   Front-end, timing and equalizer records on a reused SEQ take whatever
   result the row holds, as in any overrun.
