@@ -31,6 +31,7 @@ typedef struct {
   int words;
   int aborted;
   int closed;
+  int length;               /* L of fr_desc, which the stream comparison holds to the framer model */
   int end_count;            /* tr_count of the group that held the last codeword bit */
 } fr_seen_t;
 
@@ -236,9 +237,8 @@ static void track_eq(const wrc_word_t *rtl) {
  * aligner took as sector sample K + c0 + L - 1 counted from lane 0 of the
  * sos group on eq_; its group is the one the aligner packed it from.
  */
-static int end_group_count(int seq, int c0) {
+static int end_group_count(int seq, int c0, int length) {
   int keep = top.settings.al_skip < WRC_AL_MIN_SKIP ? WRC_AL_MIN_SKIP : top.settings.al_skip;
-  int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
   int sample = keep + c0 + length - 1;
   const tr_map_t *map = &top.tr_map[seq & 7];
   return sample >= 0 && sample < map->samples ? map->count[sample] : 0;
@@ -383,6 +383,7 @@ static void track_fr(const wrc_word_t *rtl) {
       memset(seen, 0, sizeof(*seen));
       seen->seq = wrc_sb_seq(rtl->sb);
       seen->tag = wrc_sb_tag(rtl->sb);
+      seen->length = (int)(rtl->desc >> 16 & 0xffff);
     }
   }
   if (top.fr_open < 0) {
@@ -397,7 +398,7 @@ static void track_fr(const wrc_word_t *rtl) {
     int seq;
     int c0 = wrc_fr_last_start(top.fr, &seq);
     if (!seen->aborted && c0 >= 0 && seq == seen->seq) {
-      seen->end_count = end_group_count(seq, c0);
+      seen->end_count = end_group_count(seq, c0, seen->length);
       top.end_counts[seen->end_count % 6]++;
     }
   }
@@ -846,32 +847,68 @@ static const packet_t *find_packet(int tag, int nth) {
 
 static int near(int seen, int expected, int slack) { return seen >= expected - slack && seen <= expected + slack; }
 
+/* a channel sector with the framer sector that it matches and what is expected of it */
+typedef struct {
+  int kind;
+  int nth;
+  int length;
+  int last_bit;
+} sector_expect_t;
+
+/*
+ * The n-th sector of a tag with output matches the n-th framer sector of that
+ * tag, and takes its codeword length from that sector's fr_desc, because
+ * FR_LENGTH can change between sectors. A sector without framer output is
+ * judged with the last setting.
+ */
+static void expect_sectors(wrc_channel_t *ch, int sectors, int margin, sector_expect_t *expect) {
+  int fallback = wrc_fr_codeword_length(top.settings.fr.codeword_length);
+  for (int i = 0; i < sectors; i++) {
+    const wrc_sector_t *sec = wrc_channel_sector(ch, i);
+    sector_expect_t *e = &expect[i];
+    e->kind = EXPECT_NONE;
+    e->nth = 0;
+    e->length = fallback;
+    e->last_bit = 0;
+    for (int j = 0; j < i; j++) {
+      e->nth += wrc_channel_sector(ch, j)->tag == sec->tag &&
+                (expect[j].kind == EXPECT_HIT || expect[j].kind == EXPECT_ABORT);
+    }
+    if (sec->gate_fall_cycle < 0) {
+      continue;
+    }
+    const fr_seen_t *seen = find_fr(sec->tag, e->nth);
+    if (seen && seen->length > 0) {
+      e->length = seen->length;
+    }
+    e->kind = expect_sector(sec, e->length, margin, &e->last_bit);
+  }
+}
+
 static int sector_summary(int want_llr, int first_sector, int margin) {
   wrc_channel_t *ch = sp_channel_handle();
   int bad = 0;
-  int length = wrc_fr_codeword_length(top.settings.fr.codeword_length);
   int sectors = ch ? wrc_channel_sector_count(ch) : 0;
   int checked[4] = {0, 0, 0, 0};
   int overflow_checked = 0;
+  sector_expect_t *expect = calloc(sectors > 0 ? (size_t)sectors : 1, sizeof(*expect));
+  if (!expect) {
+    printf("sectors: out of memory\n");
+    return 1;
+  }
+  expect_sectors(ch, sectors, margin, expect);
   for (int i = first_sector; i < sectors; i++) {
     const wrc_sector_t *sec = wrc_channel_sector(ch, i);
     if (sec->gate_fall_cycle < 0) {
       continue;
     }
-    int last_bit = 0;
-    int kind = expect_sector(sec, length, margin, &last_bit);
+    int kind = expect[i].kind;
+    int nth = expect[i].nth;
+    int length = expect[i].length;
+    int last_bit = expect[i].last_bit;
     checked[kind]++;
     if (kind == EXPECT_UNSURE) {
       continue;
-    }
-    int nth = 0;
-    for (int j = 0; j < i; j++) {
-      const wrc_sector_t *earlier = wrc_channel_sector(ch, j);
-      int earlier_last = 0;
-      int earlier_kind = earlier->gate_fall_cycle < 0 || earlier->tag != sec->tag
-                             ? EXPECT_NONE
-                             : expect_sector(earlier, length, margin, &earlier_last);
-      nth += earlier_kind == EXPECT_HIT || earlier_kind == EXPECT_ABORT;
     }
     const fr_seen_t *seen = find_fr(sec->tag, nth);
     const packet_t *packet = find_packet(sec->tag, nth);
@@ -952,6 +989,7 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
     printf("sectors: no sector with output to check\n");
     bad++;
   }
+  free(expect);
   return bad;
 }
 
