@@ -1959,11 +1959,11 @@ every beat of ``m_axis_llr`` and ``m_axis_rllr`` with its own, field by
 field, and replay packets are matched to replays in the order in which they
 started.
 
-The lock of a replay is released, in the model, when the next replay starts
-or when its last replay beat is transferred. The design releases it earlier,
-when the last window has read its last pair, which the ports do not show. The
-cases therefore place every new sector either well inside a loading replay
-or after its output. The model logs the slot that each sector takes and the
+The design releases the lock of a replay when its last window has read its
+last pair, which the detector bank signals on ``replay_end`` (a port of that
+unit). The model releases the lock at the edge that ends the cycle of
+``replay_end``, after a sector start of that cycle, or when the next replay
+starts. The model logs the slot that each sector takes and the
 slots held at that moment, and a case can require a number of sectors that
 take the slot of the sector just before them (``expect_reuse``).
 
@@ -2467,8 +2467,8 @@ against the design's own decision stream and not against an independent
 prediction. A sector dropped by the detector bank's pool is produced only by
 ``top_pool_spacing_36`` and ``top_pool_spacing_37``, which break the sector
 format to do it, and the detector model is not run on their packets. The slot that
-the model gives a sector uses the replay model's lock flags, whose release
-the ports show only to within a few cycles, so a test that places a sector
+the model gives a sector uses the replay model's lock flags, which fall at the
+edge after the bank's ``replay_end``, a cycle that the ports do not show, so a sector
 start next to the end of a replay's loading can find the model and the design
 on different slots.
 

@@ -198,6 +198,9 @@ static struct {
   /* sector whose SOS word has yet to take its slot */
   int take_due;
 
+  /* replay_end was seen, and the lock falls after the take of its cycle */
+  int release_due;
+
   /* line stream hold and line overflows */
   int llr_hold_sector;
   int64_t llr_hold_start;
@@ -419,6 +422,7 @@ static void rp_abandon_all(void) {
   rp.ext_valid = 0;
   rp.stall = 0;
   rp.take_due = -1;
+  rp.release_due = 0;
   rp.first_overflow = -1;
   rp.overflow_pending = 0;
   memset(rp.events, 0, sizeof(rp.events));
@@ -929,6 +933,18 @@ static int settle_cycle(rp_ext_t *begin) {
     take_slot(rp.take_due, cycle.take_slot, held);
     rp.take_due = -1;
   }
+
+  /* the lock falls at the edge that ends the cycle of replay_end, after that cycle's take */
+  if (rp.release_due) {
+    rp.release_due = 0;
+    for (int i = 0; i < rp.exts; i++) {
+      rp_ext_t *e = &rp.ext[i];
+      if (e->outcome != WRC_EXT_REPLAY || !e->locked || e == begin) continue;
+      e->locked = 0;
+      rp.flag_event[e->slot] = rp.cycle;
+      wrc_rp_unlock(&rp.table, e->slot);
+    }
+  }
   if (lookup) looked_up(lookup, cycle.lookup_outcome, cycle.lookup_slot);
   if (!begin) return -1;
 
@@ -1390,4 +1406,10 @@ void rp_llr_overflow(void) {
   rp.overflow_pending = 1;
   if (rp.first_overflow_event < 0) rp.first_overflow_event = rp.cycle - 1;
   printf("replay: cycle %lld line overflow\n", (long long)(rp.cycle - 1));
+}
+
+/* the detector bank's replay_end, a port of that unit, in the cycle before this one */
+void rp_replay_end(void) {
+  if (!rp.enabled || rp.in_reset) return;
+  rp.release_due = 1;
 }

@@ -325,6 +325,7 @@ module tb_top;
       .rllr_hold   (ldpc_rllr_hold),
       .llr_hold    (ldpc_llr_hold),
       .llr_overflow(dut.evt_llr_overflow),
+      .replay_end  (dut.u_detector_bank.replay_end),
       .apb_done    (s_apb_psel && s_apb_penable && s_apb_pready),
       .apb_write   (s_apb_pwrite),
       .apb_addr    (s_apb_paddr),
