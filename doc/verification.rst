@@ -2000,7 +2000,11 @@ and in bursts (``+stall``, ``+stall_burst``, ``+rstall``,
 after the first replay packet has been sent, which keeps that replay loading.
 Except in ``top_replay_rule_broken``, it never makes ``tready`` of
 ``m_axis_rllr`` wait for ``s_axis_ext``, as the stream dependency rule
-requires.
+requires. A case can also limit the requests to codewords of at least a given
+length (``min_bits``), send every packet a given number of times in a row
+(``repeat``), so that each copy reserves the slot that the replay before it
+has locked, and ask for nothing while a given number of packets and replays
+are outstanding (``queue_max``).
 
 The extrinsic beat is driven from the middle of the cycle, from the reset and
 ``s_axis_ext_tready`` of that cycle, because both come from registers. The

@@ -137,6 +137,9 @@ static struct {
   int enabled;
   int share;
   int every;
+  int min_bits;
+  int repeat;
+  int queue_max;
   int delay_min;
   int delay_max;
   int gap;
@@ -251,6 +254,9 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   }
   if (!strcmp(key, "share")) rp.share = (int)value;
   else if (!strcmp(key, "every")) rp.every = (int)value;
+  else if (!strcmp(key, "min_bits")) rp.min_bits = (int)value;
+  else if (!strcmp(key, "repeat")) rp.repeat = (int)value;
+  else if (!strcmp(key, "queue_max")) rp.queue_max = (int)value;
   else if (!strcmp(key, "delay_min")) rp.delay_min = (int)value;
   else if (!strcmp(key, "delay_max")) rp.delay_max = (int)value;
   else if (!strcmp(key, "gap")) rp.gap = (int)value;
@@ -609,13 +615,25 @@ static void request_replay(int index, int pass, const int8_t *llr, int64_t ready
   free(prior);
 }
 
+/* packets not yet sent and replays still running */
+static int queued(void) {
+  int n = rp.exts - rp.ext_head;
+  for (int i = 0; i < rp.ext_head; i++)
+    n += rp.ext[i].outcome == WRC_EXT_REPLAY && rp.ext[i].started && !rp.ext[i].done && !rp.ext[i].abandoned;
+  return n;
+}
+
 static void decide_line(int index) {
   rp_sector_t *s = &rp.sector[index];
   if (!rp.enabled || rp.early || rp.share == 0 || !s->modelled) return;
   if (rp.every > 1 && index % rp.every) return;
+  if (s->line.received < rp.min_bits) return;
+  if (rp.queue_max > 0 && queued() >= rp.queue_max) return;
   if (draw(100) >= rp.share) return;
   int64_t ready = rp.cycle + rp.delay_min + draw(rp.delay_max - rp.delay_min + 1);
-  request_replay(index, 1, s->line.llr, ready, rp.prior_mode);
+
+  /* a packet sent again right behind the first reserves the locked slot, so the replays follow each other */
+  for (int n = 0; n < (rp.repeat > 1 ? rp.repeat : 1); n++) request_replay(index, 1, s->line.llr, ready, rp.prior_mode);
 }
 
 /* an accepted beat of m_axis_llr */
@@ -638,7 +656,8 @@ void rp_line_beat(int data, int keep, int last, int user) {
       return;
     }
     rp_sector_t *s = &rp.sector[rp.line_open];
-    if (rp.early && rp.enabled && (rp.every <= 1 || rp.line_open % rp.every == 0)) {
+    if (rp.early && rp.enabled && (rp.every <= 1 || rp.line_open % rp.every == 0) &&
+        (rp.queue_max <= 0 || queued() < rp.queue_max)) {
       /* the sector is still being written: its priors cannot come from its llrs */
       int bits = (int)(s->desc >> 16 & 0xffff);
       int8_t *prior = calloc((size_t)bits, 1);
