@@ -2171,6 +2171,76 @@ shows that the priors drive the decisions, not an accuracy figure. The
 register and interrupt checks of the replay model run only on the registers
 that a case polls.
 
+Scheduling stress
+~~~~~~~~~~~~~~~~~
+
+The stress tests hold the detector bank's scheduling (Detector bank, Window
+loading and scheduling) to the model under random traffic. Before each run,
+``dv/scripts/sched_stress_case.py`` draws reads from the test's seed, appends
+them to the settings of ``dv/tests/cases/sched_stress.case`` (the reference
+equalizer in every zone, write-back of the front end, timing and equalizer)
+and writes the case into the build folder, where it stays. Every read has its
+own tag, so a run holds at most 236 reads. The reads come in groups of four
+kinds, drawn afresh for each group:
+
+* a run of 8 to 24 reads of 512 bits, nine in ten of them at the least
+  gate-low gap of 64 bits, three in four with the gate falling at codeword
+  bits 0 to 48 and one in ten before bit 0 (one group in five),
+* a read of 16,384 to 36,864 bits, a read of 2,048 to 16,384 bits after the
+  least gap and then such a run, so that the first read's replay can load
+  while the others are read (one group in five),
+* a read of 4,096 to 36,864 bits, half of them full length, one in eight with
+  an early gate fall,
+* a read of 512 to 36,864 bits, weighted toward both ends, six in ten
+  complete and the others with the gate falling before bit 0, in the first
+  window, anywhere in the codeword or in the tail.
+
+Gaps outside the runs go from 64 bits to 12,000. Most early gate falls also
+cut the write, so the next read follows after its gap, and codewords of 1 to
+36,864 bits reach the bank. FR_LENGTH is written before every read whose
+length differs from the one before, 8 cycles before its sector start or at a
+random point of the read before it. A group keeps the zone or draws a new one,
+and one read in twelve has its primary mark, or both marks, nine bits off. The
+channel offset is drawn within plus or minus 0.1 % at 22 dB. The decoder
+model draws its share of requests, delay, extrinsic gaps and priors (line
+LLRs or random bytes) from the seed, and the run lasts 120,000 cycles beyond
+the last read so that queued replays can finish.
+
+Every internal stream, line beat and replay beat is compared with the model,
+the order checkers hold every packet of both streams to its codeword, a
+missing packet fails the run, and every checker of the design and the
+testbench stays on, so an assertion stops the run. ``m_axis_llr`` is always
+ready. With backpressure the line FIFO can overflow legally behind long
+reads, and neither the replay model nor the sector check predicts an overflow
+or accepts a codeword dropped whole, so a line sink that stalls is not part of
+these tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - decoder model
+     - ``m_axis_rllr`` sink
+   * - ``top_sched_stress_1``
+     - codewords of 4,096 bits or more, every packet sent three times, no
+       request while a packet or replay is outstanding
+     - always ready
+   * - ``top_sched_stress_2``
+     - every third sector, asked for at its first line beat, at most two
+       outstanding
+     - stalls in 10 % of the cycles and bursts of up to 400
+   * - ``top_sched_stress_3``
+     - every codeword after its line packet, at most two outstanding
+     - stalls in 30 % of the cycles and bursts of up to 2,000
+   * - ``top_sched_stress_4``
+     - codewords of 2,048 bits or more, every packet sent twice, no request
+       while one is outstanding
+     - stalls in 5 % of the cycles
+   * - ``top_sched_stress_5``
+     - codewords of 1,024 bits or more, every packet sent three times, no
+       request while one is outstanding
+     - always ready
+
 Status
 ------
 
