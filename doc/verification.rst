@@ -1979,7 +1979,12 @@ codeword's last beat with the flag, and be named by the case (``+llr_overflow``)
 and LLR_OVERFLOW_COUNT is checked once that packet has closed. The model learns
 which sector lost beats only from that last beat, so RP_SLOTS is not compared
 between the detector bank's overflow event (``evt_llr_overflow``, a port of
-that unit) and the flagged beat.
+that unit) and the flagged beat. A codeword that the line FIFO drops whole
+gives no packet. The model takes the bank's ``evt_llr_drop`` with its tag and
+marks the oldest codeword of that tag still without a line beat as dropped,
+so that it needs no packet, its slot becomes not replayable and the event
+counts for LLR_OVERFLOW_COUNT. A drop of a tag with no such codeword fails the
+run.
 
 Decoder model
 ~~~~~~~~~~~~~

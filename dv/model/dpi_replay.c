@@ -60,6 +60,7 @@ typedef struct {
   int64_t line_end;
   int64_t sos_cycle;
   int overflowed;
+  int dropped;
 } rp_sector_t;
 
 /* one extrinsic packet of the decoder model, and the replay it asks for */
@@ -216,6 +217,7 @@ static struct {
   int overflow_events;
   int64_t first_overflow_event;
   int overflow_packets;
+  int overflow_drops;
   int64_t first_overflow;
   int expect_ready;
   int ready_reads;
@@ -1396,6 +1398,8 @@ int rp_end(void) {
          "not replayable), %d length errors, %d resets\n",
          rp.sectors, rp.line_beats, rp.replay_beats, rp.replays, rp.drops, rp.drops_unknown, rp.drops_unreplayable,
          rp.length_errors, rp.resets);
+  printf("replay: %d line packets with the overflow flag, %d line codewords dropped whole\n", rp.overflow_packets,
+         rp.overflow_drops);
   printf("replay: %lld replay register fields checked\n", rp.register_checks);
   printf("replay: order checker closed %d line and %d replay packets\n", rp.order_packets[0], rp.order_packets[1]);
   printf("replay: %lld decisions changed by the priors; bit errors %lld on the line pass, %lld after replay\n",
@@ -1431,4 +1435,29 @@ void rp_llr_overflow(void) {
 void rp_replay_end(void) {
   if (!rp.enabled || rp.in_reset) return;
   rp.release_due = 1;
+}
+
+/* the detector bank's evt_llr_drop with its tag, in the cycle before this one: the oldest codeword of the tag
+ * still without a line beat was dropped whole and gives no packet */
+void rp_llr_drop(int tag) {
+  char text[160];
+  if (!rp.enabled || rp.in_reset) return;
+  rp.overflow_pending = 0;
+  for (int i = 0; i < rp.sectors; i++) {
+    rp_sector_t *s = &rp.sector[i];
+    if (s->tag != tag || s->line_done || s->abandoned || s->beats > 0) continue;
+    s->dropped = 1;
+    s->line_done = 1;
+    s->order_done = 1;
+    s->line_end = rp.cycle;
+    rp.overflow_drops++;
+    add_event(EVENT_OVERFLOW, s->tag);
+    if (rp.first_overflow < 0) rp.first_overflow = rp.cycle;
+    rp.slot_event = rp.cycle;
+    wrc_rp_line_overflow(&rp.table, i);
+    printf("replay: cycle %lld line codeword tag %d dropped whole\n", (long long)(rp.cycle - 1), tag);
+    return;
+  }
+  snprintf(text, sizeof(text), "line codeword of tag %d dropped, but no codeword of that tag is due", tag);
+  fail(text);
 }

@@ -282,6 +282,20 @@ void sp_top_pool_expect(int tag) { spacing.pool_tag = tag; }
 static int overflow_sector = -1;
 void sp_top_overflow_expect(int sector) { overflow_sector = sector; }
 
+/* with +llr_loss=1 a codeword may lose beats under the overflow flag or be dropped whole with its tag reported */
+static struct {
+  int allowed;
+  int flagged;
+  int dropped;
+  uint8_t tag[256];
+} llr_loss;
+
+void sp_top_llr_loss(int allowed) { llr_loss.allowed = allowed; }
+
+void sp_top_llr_drop(int rst_n, int valid, int tag) {
+  if (rst_n && valid) llr_loss.tag[tag & 255] = 1;
+}
+
 void sp_top_pool_event(int rst_n, int valid, int tag) {
   if (!rst_n || !valid) return;
   printf("pool: cycle %lld: POOL_EXHAUSTED for tag %d\n", (long long)top.cycle, tag);
@@ -945,6 +959,17 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
       }
       continue;
     }
+    if (llr_loss.allowed && packet && llr_loss.tag[sec->tag]) {
+      printf("SECTOR %d tag %d: packet of %d beats on m_axis_llr after the codeword was dropped\n", i, sec->tag,
+             packet->beats);
+      bad++;
+      continue;
+    }
+    if (llr_loss.allowed && (packet ? packet->user >> WRC_TUSER_OVERFLOW & 1 : llr_loss.tag[sec->tag])) {
+      llr_loss.flagged += packet != NULL;
+      llr_loss.dropped += packet == NULL;
+      continue;
+    }
     int data_bits = kind == EXPECT_HIT || last_bit >= length ? length : last_bit + 1;
     int beats = (data_bits + 3) / 4;
     if (!packet) {
@@ -980,6 +1005,10 @@ static int sector_summary(int want_llr, int first_sector, int margin) {
          "and %d llr packets seen\n",
          checked[EXPECT_HIT], checked[EXPECT_ABORT], checked[EXPECT_NONE], checked[EXPECT_UNSURE], top.fr_count,
          top.packet_count);
+  if (llr_loss.allowed) {
+    printf("sectors: %d packets with the overflow flag and %d codewords dropped whole with LLR_DROP not judged\n",
+           llr_loss.flagged, llr_loss.dropped);
+  }
   if (overflow_sector >= 0 && !overflow_checked) {
     printf("sectors: sector %d was to overflow the line FIFO, but it was not checked as a complete sector\n",
            overflow_sector);

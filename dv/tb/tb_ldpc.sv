@@ -27,6 +27,8 @@ module tb_ldpc (
     output logic        llr_hold,
     input  logic        llr_overflow,
     input  logic        replay_end,
+    input  logic        llr_drop,
+    input  logic [ 7:0] llr_drop_tag,
     input  logic        apb_done,
     input  logic        apb_write,
     input  logic [11:0] apb_addr,
@@ -76,6 +78,7 @@ module tb_ldpc (
   import "DPI-C" function int rp_llr_hold();
   import "DPI-C" function void rp_llr_overflow();
   import "DPI-C" function void rp_replay_end();
+  import "DPI-C" function void rp_llr_drop(input int tag);
   import "DPI-C" function int rp_end();
 
   int  watchdog = 20000;
@@ -115,6 +118,7 @@ module tb_ldpc (
         rp_replay_beat(int'(rllr_tdata), int'(rllr_tkeep), int'(rllr_tlast), int'(rllr_tuser));
       if (rst_n && llr_overflow) rp_llr_overflow();
       if (rst_n && replay_end) rp_replay_end();
+      if (rst_n && llr_drop) rp_llr_drop(int'(llr_drop_tag));
       rllr_hold <= rp_rllr_hold() != 0;
       llr_hold  <= rp_llr_hold() != 0;
       if (apb_done) rp_apb(int'(apb_write), int'(apb_addr), apb_write ? int'(apb_wdata) : int'(apb_rdata));

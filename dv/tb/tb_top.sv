@@ -99,6 +99,12 @@ module tb_top;
     input int valid,
     input int tag
   );
+  import "DPI-C" function void sp_top_llr_loss(input int allowed);
+  import "DPI-C" function void sp_top_llr_drop(
+    input int rst_n,
+    input int valid,
+    input int tag
+  );
   // noise statistics, asperity detection and the llr model
   import "DPI-C" function void sp_noise_configure(
     input int llr_model,
@@ -326,6 +332,8 @@ module tb_top;
       .llr_hold    (ldpc_llr_hold),
       .llr_overflow(dut.evt_llr_overflow),
       .replay_end  (dut.u_detector_bank.replay_end),
+      .llr_drop    (dut.u_detector_bank.evt_llr_drop),
+      .llr_drop_tag(dut.u_detector_bank.evt_llr_drop_tag),
       .apb_done    (s_apb_psel && s_apb_penable && s_apb_pready),
       .apb_write   (s_apb_pwrite),
       .apb_addr    (s_apb_paddr),
@@ -421,6 +429,7 @@ module tb_top;
   int           sos_spacing = -1;
   int           pool_drop = -1;
   int           llr_overflow = -1;
+  int           llr_loss = 0;
   int           min_coarse = -1;
   int           min_fine = -1;
   int           min_regear = -1;
@@ -472,6 +481,8 @@ module tb_top;
       sp_top_instants(int'(rst_n), int'(dut.tr_valid), int'(dut.tr_count), int'(dut.tr_index),
                       longint'(dut.tr_mu), int'(dut.tr_sb));
       sp_top_pool_event(int'(rst_n), int'(dut.evt_pool_exhausted), int'(dut.evt_pool_tag));
+      sp_top_llr_drop(int'(rst_n), int'(dut.u_detector_bank.evt_llr_drop),
+                      int'(dut.u_detector_bank.evt_llr_drop_tag));
       word = sp_adc_cycle(int'(afe_vga_code), int'(afe_offset_code), valid, gate, tag, zone);
       adc_valid   <= valid[0];
       adc_data    <= word[23:0];
@@ -680,6 +691,7 @@ module tb_top;
     sp_top_spacing_expect(spacing, sos_spacing);
     if ($value$plusargs("pool_drop=%d", pool_drop)) sp_top_pool_expect(pool_drop);
     if ($value$plusargs("llr_overflow=%d", llr_overflow)) sp_top_overflow_expect(llr_overflow);
+    if ($value$plusargs("llr_loss=%d", llr_loss)) sp_top_llr_loss(llr_loss);
     void'($value$plusargs("min_coarse=%d", min_coarse));
     void'($value$plusargs("min_fine=%d", min_fine));
     void'($value$plusargs("min_regear=%d", min_regear));
