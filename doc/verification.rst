@@ -2192,8 +2192,9 @@ kinds, drawn afresh for each group:
   gate-low gap of 64 bits, three in four with the gate falling at codeword
   bits 0 to 48 and one in ten before bit 0 (one group in five),
 * a read of 16,384 to 36,864 bits, a read of 2,048 to 16,384 bits after the
-  least gap and then such a run, so that the first read's replay can load
-  while the others are read (one group in five),
+  least gap and then either such a run or 4 to 12 reads of 513 to 2,048 bits,
+  so that the first read's replay can load while the others are read (one
+  group in five),
 * a read of 4,096 to 36,864 bits, half of them full length, one in eight with
   an early gate fall,
 * a read of 512 to 36,864 bits, weighted toward both ends, six in ten
@@ -2214,18 +2215,20 @@ the last read so that queued replays can finish.
 Every internal stream, line beat and replay beat is compared with the model,
 the order checkers hold every packet of both streams to its codeword, a
 missing packet fails the run, and every checker of the design and the
-testbench stays on, so an assertion stops the run. ``m_axis_llr`` is always
-ready. With backpressure the line FIFO can overflow legally behind long
-reads, and neither the replay model nor the sector check predicts an overflow
-or accepts a codeword dropped whole, so a line sink that stalls is not part of
-these tests.
+testbench stays on, so an assertion stops the run. ``top_sched_stress_5``
+stalls ``m_axis_llr`` as well, so the line FIFO overflows behind long reads.
+The model does not predict those losses. The test runs with ``+llr_loss=1``,
+under which the sector check leaves out a codeword whose packet ends with the
+overflow flag or whose tag the bank reported on ``evt_llr_drop``, and fails a
+packet of a dropped tag. The replay model still compares every beat of a
+flagged packet and its closing beat, so a loss passes only when it is flagged.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - decoder model
-     - ``m_axis_rllr`` sink
+     - ``m_axis_rllr`` sink (``m_axis_llr`` always ready unless stated)
    * - ``top_sched_stress_1``
      - codewords of 4,096 bits or more, every packet sent three times, no
        request while a packet or replay is outstanding
@@ -2244,7 +2247,8 @@ these tests.
    * - ``top_sched_stress_5``
      - codewords of 1,024 bits or more, every packet sent three times, no
        request while one is outstanding
-     - always ready
+     - stalls in 10 % of the cycles, and ``m_axis_llr`` in 2 % with bursts
+       of up to 600
 
 Status
 ------

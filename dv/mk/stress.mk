@@ -22,5 +22,6 @@ $(eval $(call stress_top_test,2,--early 1 --every 3 --queue-max 2,+stall=0 +rsta
 $(eval $(call stress_top_test,3,--queue-max 2,+stall=0 +rstall=30 +rstall_burst=2000))
 # as the first with each sent twice and a few replay stalls
 $(eval $(call stress_top_test,4,--min-bits 2048 --repeat 2 --queue-max 1,+stall=0 +rstall=5))
-# as the first with shorter codewords asked for
-$(eval $(call stress_top_test,5,--min-bits 1024 --repeat 3 --queue-max 1,+stall=0 +rstall=0))
+# shorter codewords asked for, both sinks stalled; a codeword that loses beats in the line fifo or is
+# dropped whole must carry the overflow flag or be reported with LLR_DROP
+$(eval $(call stress_top_test,5,--min-bits 1024 --repeat 3 --queue-max 1,+stall=2 +stall_burst=600 +rstall=10 +llr_loss=1))

@@ -74,15 +74,14 @@ class Reads:
     def add(self, length, drop, gap, zone):
         rng = self.rng
 
-        # every read has its own tag, because the sector summary takes a read's length from the
-        # framer sector of its tag
+        # every read has its own tag, so that the sector check matches each read to its framer
+        # sector and packet
         tag = self.tag
         self.tag += 1
 
         if length != self.length:
-            # the framer takes the length at the next SOS word; a write early in a long read
-            # lands while that read is still on the wire, a write just before the gate rise
-            # between two short ones
+            # the framer samples the length at the read's own SOS word, so the write goes just
+            # before the gate rise or, half the time, anywhere from the middle of the read before
             room = self.previous_high // 2 + self.previous_gap // 4 - 8
             at = -8 - (rng.randint(0, room) if room > 0 and rng.random() < 0.5 else 0)
             self.races.append(f"race sector={self.count} at={at} addr=0x{REG_CODEWORD_LENGTH:03x} data={length}")
@@ -114,6 +113,14 @@ def short_run(rng, reads, zone):
         reads.add(CW_MIN, draw_drop(rng, CW_MIN, True), gap, zone)
 
 
+def medium_run(rng, reads, zone):
+    # two to four windows a read, so that full windows wait to drain behind a late one
+    for _ in range(min(rng.randint(4, 12), LAST_TAG + 1 - reads.tag)):
+        length = rng.randint(CW_MIN + 1, 2048)
+        gap = LEAST_GAP if rng.random() < 0.8 else rng.randint(LEAST_GAP, 200)
+        reads.add(length, draw_drop(rng, length, False), gap, zone)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
@@ -143,11 +150,15 @@ def main():
             # a run of short reads at the least gap, most of them cut early in their first window
             short_run(rng, reads, zone)
         elif pick < 0.40:
-            # a long read whose replay loads while a shorter one and then a run of short ones are read
+            # a long read whose replay loads while a shorter one and then a run of short or
+            # medium ones are read
             reads.add(rng.randint(16384, CW_MAX), None, rng.randint(LEAST_GAP, 200), zone)
             length = rng.randint(2048, 16384)
             reads.add(length, None, LEAST_GAP, zone)
-            short_run(rng, reads, zone)
+            if rng.random() < 0.5:
+                short_run(rng, reads, zone)
+            else:
+                medium_run(rng, reads, zone)
         elif pick < 0.80:
             # a long read, mostly complete, for the replays
             length = CW_MAX if rng.random() < 0.5 else rng.randint(4096, CW_MAX)
@@ -161,8 +172,9 @@ def main():
     delay_max = rng.choice([0, 100, 300])
     gap = rng.choice([0, 10, 30])
     prior = rng.choice([0, 4])
-    decoder = (f"replay decoder early={args.early} every={args.every} min_bits={args.min_bits} repeat={args.repeat} "
-               f"queue_max={args.queue_max} share={share} prior={prior} iterations=1 gap={gap} gap_max=12 delay_min=0 delay_max={delay_max}")
+    decoder = (f"replay decoder early={args.early} every={args.every} min_bits={args.min_bits} "
+               f"repeat={args.repeat} queue_max={args.queue_max} share={share} prior={prior} iterations=1 "
+               f"gap={gap} gap_max=12 delay_min=0 delay_max={delay_max}")
 
     # the reads, then time for the replays that are still queued
     cycles = int((lead + reads.bits) / 4 * 1.002) + 120000
