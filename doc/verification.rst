@@ -2192,9 +2192,10 @@ kinds, drawn afresh for each group:
   gate-low gap of 64 bits, three in four with the gate falling at codeword
   bits 0 to 48 and one in ten before bit 0 (one group in five),
 * a read of 16,384 to 36,864 bits, a read of 2,048 to 16,384 bits after the
-  least gap and then either such a run or 4 to 12 reads of 513 to 2,048 bits,
-  so that the first read's replay can load while the others are read (one
-  group in five),
+  least gap and then such a run, so that the first read's replay can load
+  while the others are read (one group in five). In ``top_sched_stress_3``
+  and ``top_sched_stress_5`` half of these runs are 4 to 12 reads of 513 to
+  2,048 bits instead, so that full windows wait to drain behind a late one,
 * a read of 4,096 to 36,864 bits, half of them full length, one in eight with
   an early gate fall,
 * a read of 512 to 36,864 bits, weighted toward both ends, six in ten
@@ -2204,8 +2205,8 @@ kinds, drawn afresh for each group:
 Gaps outside the runs go from 64 bits to 12,000. Most early gate falls also
 cut the write, so the next read follows after its gap, and codewords of 1 to
 36,864 bits reach the bank. FR_LENGTH is written before every read whose
-length differs from the one before, 8 cycles before its sector start or at a
-random point of the read before it. A group keeps the zone or draws a new one,
+length differs from the one before, 8 cycles before its sector start or, half
+the time, at a random point from the middle of the read before it. A group keeps the zone or draws a new one,
 and one read in twelve has its primary mark, or both marks, nine bits off. The
 channel offset is drawn within plus or minus 0.1 % at 22 dB. The decoder
 model draws its share of requests, delay, extrinsic gaps and priors (line
@@ -2222,6 +2223,7 @@ under which the sector check leaves out a codeword whose packet ends with the
 overflow flag or whose tag the bank reported on ``evt_llr_drop``, and fails a
 packet of a dropped tag. The replay model still compares every beat of a
 flagged packet and its closing beat, so a loss passes only when it is flagged.
+Whether the FIFO was full when a loss was flagged is not checked.
 
 .. list-table::
    :header-rows: 1
@@ -2238,7 +2240,8 @@ flagged packet and its closing beat, so a loss passes only when it is flagged.
        outstanding
      - stalls in 10 % of the cycles and bursts of up to 400
    * - ``top_sched_stress_3``
-     - every codeword after its line packet, at most two outstanding
+     - every codeword after its line packet, at most two outstanding, medium
+       reads
      - stalls in 30 % of the cycles and bursts of up to 2,000
    * - ``top_sched_stress_4``
      - codewords of 2,048 bits or more, every packet sent twice, no request
@@ -2246,7 +2249,7 @@ flagged packet and its closing beat, so a loss passes only when it is flagged.
      - stalls in 5 % of the cycles
    * - ``top_sched_stress_5``
      - codewords of 1,024 bits or more, every packet sent three times, no
-       request while one is outstanding
+       request while one is outstanding, medium reads
      - stalls in 10 % of the cycles, and ``m_axis_llr`` in 2 % with bursts
        of up to 600
 

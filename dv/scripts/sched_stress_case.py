@@ -132,6 +132,7 @@ def main():
     parser.add_argument("--repeat", type=int, default=1, help="decoder sends each packet this many times")
     parser.add_argument("--queue-max", type=int, default=0,
                         help="decoder asks for none while this many packets or replays are outstanding")
+    parser.add_argument("--medium", type=int, default=0, help="half the runs after a long read of 513 to 2,048 bits")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -155,10 +156,10 @@ def main():
             reads.add(rng.randint(16384, CW_MAX), None, rng.randint(LEAST_GAP, 200), zone)
             length = rng.randint(2048, 16384)
             reads.add(length, None, LEAST_GAP, zone)
-            if rng.random() < 0.5:
-                short_run(rng, reads, zone)
-            else:
+            if args.medium and rng.random() < 0.5:
                 medium_run(rng, reads, zone)
+            else:
+                short_run(rng, reads, zone)
         elif pick < 0.80:
             # a long read, mostly complete, for the replays
             length = CW_MAX if rng.random() < 0.5 else rng.randint(4096, CW_MAX)
