@@ -2181,8 +2181,9 @@ Scheduling stress
 ~~~~~~~~~~~~~~~~~
 
 The stress tests hold the detector bank's scheduling (Detector bank, Window
-loading and scheduling) to the model under random traffic. Before each run,
-``dv/scripts/sched_stress_case.py`` draws reads from the test's seed, appends
+loading and scheduling) to the model under random traffic. ``make
+test-top_sched_stress_<n>`` runs seed ``n``. Before each run,
+``dv/scripts/sched_stress_case.py`` draws reads from the seed, appends
 them to the settings of ``dv/tests/cases/sched_stress.case`` (the reference
 equalizer in every zone, write-back of the front end, timing and equalizer)
 and writes the case into the build folder, where it stays. Every read has its
@@ -2232,9 +2233,9 @@ Whether the FIFO was full when a loss was flagged is not checked.
    * - test
      - decoder model
      - ``m_axis_rllr`` sink (``m_axis_llr`` always ready unless stated)
-   * - ``top_sched_stress_1``
-     - codewords of 4,096 bits or more, every packet sent three times, no
-       request while a packet or replay is outstanding
+   * - ``top_sched_stress_11``
+     - codewords of 2,048 bits or more, every packet sent twice, no request
+       while a packet or replay is outstanding
      - always ready
    * - ``top_sched_stress_2``
      - every third sector, asked for at its first line beat, at most two
@@ -2245,8 +2246,7 @@ Whether the FIFO was full when a loss was flagged is not checked.
        reads
      - stalls in 30 % of the cycles and bursts of up to 2,000
    * - ``top_sched_stress_4``
-     - codewords of 2,048 bits or more, every packet sent twice, no request
-       while one is outstanding
+     - as ``top_sched_stress_11``
      - stalls in 5 % of the cycles
    * - ``top_sched_stress_5``
      - codewords of 1,024 bits or more, every packet sent three times, no
@@ -2551,6 +2551,37 @@ sector in its SOS cycle and at its commit, none of the 165 commits of these
 top-level tests saw a change between the two, so the top-level tests do not
 tell the two commit cycles apart, and the new ``noise_model`` case and
 ``noise_unit_stats`` are what check the commit cycle.
+
+Scheduling stress runs
+----------------------
+
+The stress tests were first run on the design before the scheduler change of
+the detector chapter (Window loading and scheduling, Line window progress),
+with the present testbench and models. ``top_sched_stress_4`` stops there at
+``a_target_for_open`` of the window loader's checker at simulation time
+165,063 (about cycle 82,531): the first line window of tag 127, the sixth of a
+run of 512-bit reads (tags 122 to 129, gates falling at codeword bits 27, 27,
+43, 38, 12 and 12), finds no engine half while the replay of tag 119 (36,864
+bits) loads, after reads of 18,164 and 15,729 bits. Seeds 1, 2, 3 and 5 passed
+on that design. Seeds 6 to 11 were then run with the settings of seed 4. Seeds
+6 to 10 passed, and seed 11 stopped at the same assertion at time 148,879 (tag
+70, the seventh of a run of 512-bit reads after reads of 26,360 and 11,435
+bits), with ``m_axis_rllr`` stalled and again with both sinks always ready. No
+replay was loading or waiting there: the last replay packet had left
+``m_axis_rllr`` about 1,500 cycles before, no extrinsic packet was accepted
+after it, and no slot was locked or reserved at the SOS words of the run, so
+line traffic alone broke rule 1 on that design. Seed 11 was taken into the
+suite in place of seed 1 because it fails there, so two of the five seeds
+reach the fault and three do not.
+
+On the design merged with the scheduler change, the five tests
+(``top_sched_stress_2`` to ``_5`` and ``_11``) pass, each in 63 to 108 s with
+``JOBS=2`` beside other work. In ``top_sched_stress_5`` 29 line packets
+carried the overflow flag and 4 codewords were dropped whole with LLR_DROP.
+The replay, noise-replay and slot tests, ``top_pool_pinned_set``,
+``top_reset_full`` and ``top_random_mix`` pass on the same merge with the
+testbench and models of this branch (33 passed, ``top_replay_gate_drop``
+failing as listed).
 
 Open points
 -----------
