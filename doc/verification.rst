@@ -2014,11 +2014,11 @@ every beat of ``m_axis_llr`` and ``m_axis_rllr`` with its own, field by
 field, and replay packets are matched to replays in the order in which they
 started.
 
-The lock of a replay is released, in the model, when the next replay starts
-or when its last replay beat is transferred. The design releases it earlier,
-when the last window has read its last pair, which the ports do not show. The
-cases therefore place every new sector either well inside a loading replay
-or after its output. The model logs the slot that each sector takes and the
+The design releases the lock of a replay when its last window has read its
+last pair, which the detector bank signals on ``replay_end`` (a port of that
+unit). The model releases the lock at the edge that ends the cycle of
+``replay_end``, after a sector start of that cycle, or when the next replay
+starts. The model logs the slot that each sector takes and the
 slots held at that moment, and a case can require a number of sectors that
 take the slot of the sector just before them (``expect_reuse``).
 
@@ -2034,7 +2034,12 @@ codeword's last beat with the flag, and be named by the case (``+llr_overflow``)
 and LLR_OVERFLOW_COUNT is checked once that packet has closed. The model learns
 which sector lost beats only from that last beat, so RP_SLOTS is not compared
 between the detector bank's overflow event (``evt_llr_overflow``, a port of
-that unit) and the flagged beat.
+that unit) and the flagged beat. A codeword that the line FIFO drops whole
+gives no packet. The model takes the bank's ``evt_llr_drop`` with its tag and
+marks the oldest codeword of that tag still without a line beat as dropped,
+so that it needs no packet, its slot becomes not replayable and the event
+counts for LLR_OVERFLOW_COUNT. A drop of a tag with no such codeword fails the
+run.
 
 Decoder model
 ~~~~~~~~~~~~~
@@ -2055,7 +2060,11 @@ and in bursts (``+stall``, ``+stall_burst``, ``+rstall``,
 after the first replay packet has been sent, which keeps that replay loading.
 Except in ``top_replay_rule_broken``, it never makes ``tready`` of
 ``m_axis_rllr`` wait for ``s_axis_ext``, as the stream dependency rule
-requires.
+requires. A case can also limit the requests to codewords of at least a given
+length (``min_bits``), send every packet a given number of times in a row
+(``repeat``), so that each copy reserves the slot that the replay before it
+has locked, and ask for nothing while a given number of packets and replays
+are outstanding (``queue_max``).
 
 The extrinsic beat is driven from the middle of the cycle, from the reset and
 ``s_axis_ext_tready`` of that cycle, because both come from registers. The
@@ -2242,6 +2251,83 @@ fields and an equalizer not fitted to each channel), so ``top_replay_priors``
 shows that the priors drive the decisions, not an accuracy figure. The
 register and interrupt checks of the replay model run only on the registers
 that a case polls.
+
+Scheduling stress
+~~~~~~~~~~~~~~~~~
+
+The stress tests hold the detector bank's scheduling (Detector bank, Window
+loading and scheduling) to the model under random traffic. ``make
+test-top_sched_stress_<n>`` runs seed ``n``. Before each run,
+``dv/scripts/sched_stress_case.py`` draws reads from the seed, appends
+them to the settings of ``dv/tests/cases/sched_stress.case`` (the reference
+equalizer in every zone, write-back of the front end, timing and equalizer)
+and writes the case into the build folder, where it stays. Every read has its
+own tag, so a run holds at most 236 reads. The reads come in groups of four
+kinds, drawn afresh for each group:
+
+* a run of 8 to 24 reads of 512 bits, nine in ten of them at the least
+  gate-low gap of 64 bits, three in four with the gate falling at codeword
+  bits 0 to 48 and one in ten before bit 0 (one group in five),
+* a read of 16,384 to 36,864 bits, a read of 2,048 to 16,384 bits after the
+  least gap and then such a run, so that the first read's replay can load
+  while the others are read (one group in five). In ``top_sched_stress_3``
+  and ``top_sched_stress_5`` half of these runs are 4 to 12 reads of 513 to
+  2,048 bits instead, so that full windows wait to drain behind a late one,
+* a read of 4,096 to 36,864 bits, half of them full length, one in eight with
+  an early gate fall,
+* a read of 512 to 36,864 bits, weighted toward both ends, six in ten
+  complete and the others with the gate falling before bit 0, in the first
+  window, anywhere in the codeword or in the tail.
+
+Gaps outside the runs go from 64 bits to 12,000. Most early gate falls also
+cut the write, so the next read follows after its gap, and codewords of 1 to
+36,864 bits reach the bank. FR_LENGTH is written before every read whose
+length differs from the one before, 8 cycles before its sector start or, half
+the time, at a random point from the middle of the read before it. A group keeps the zone or draws a new one,
+and one read in twelve has its primary mark, or both marks, nine bits off. The
+channel offset is drawn within plus or minus 0.1 % at 22 dB. The decoder
+model draws its share of requests, delay, extrinsic gaps and priors (line
+LLRs or random bytes) from the seed, and the run lasts 120,000 cycles beyond
+the last read so that queued replays can finish.
+
+Every internal stream, line beat and replay beat is compared with the model,
+the order checkers hold every packet of both streams to its codeword, a
+missing packet fails the run, and every checker of the design and the
+testbench stays on, so an assertion stops the run. ``top_sched_stress_5``
+stalls ``m_axis_llr`` as well, so the line FIFO overflows behind long reads.
+The model does not predict those losses. The test runs with ``+llr_loss=1``,
+under which the sector check leaves out a codeword whose packet ends with the
+overflow flag or whose tag the bank reported on ``evt_llr_drop``, and fails a
+packet of a dropped tag. The replay model still compares every beat of a
+flagged packet and its closing beat, so a loss passes only when it is flagged.
+Whether the FIFO was full when a loss was flagged is not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - decoder model
+     - ``m_axis_rllr`` sink (``m_axis_llr`` always ready unless stated)
+   * - ``top_sched_stress_11``
+     - codewords of 2,048 bits or more, every packet sent twice, no request
+       while a packet or replay is outstanding
+     - always ready
+   * - ``top_sched_stress_2``
+     - every third sector, asked for at its first line beat, at most two
+       outstanding
+     - stalls in 10 % of the cycles and bursts of up to 400
+   * - ``top_sched_stress_3``
+     - every codeword after its line packet, at most two outstanding, medium
+       reads
+     - stalls in 30 % of the cycles and bursts of up to 2,000
+   * - ``top_sched_stress_4``
+     - as ``top_sched_stress_11``
+     - stalls in 5 % of the cycles
+   * - ``top_sched_stress_5``
+     - codewords of 1,024 bits or more, every packet sent three times, no
+       request while one is outstanding, medium reads
+     - stalls in 10 % of the cycles, and ``m_axis_llr`` in 2 % with bursts
+       of up to 600
 
 Status
 ------
@@ -2734,6 +2820,37 @@ top-level tests not named here, ``xcheck``, the double-precision targets of
 the timing chapter, the other synthesis runs and layout were not run on the
 mended design.
 
+Scheduling stress runs
+----------------------
+
+The stress tests were first run on the design before the scheduler change of
+the detector chapter (Window loading and scheduling, Line window progress),
+with the present testbench and models. ``top_sched_stress_4`` stops there at
+``a_target_for_open`` of the window loader's checker at simulation time
+165,063 (about cycle 82,531): the first line window of tag 127, the sixth of a
+run of 512-bit reads (tags 122 to 129, gates falling at codeword bits 27, 27,
+43, 38, 12 and 12), finds no engine half while the replay of tag 119 (36,864
+bits) loads, after reads of 18,164 and 15,729 bits. Seeds 1, 2, 3 and 5 passed
+on that design. Seeds 6 to 11 were then run with the settings of seed 4. Seeds
+6 to 10 passed, and seed 11 stopped at the same assertion at time 148,879 (tag
+70, the seventh of a run of 512-bit reads after reads of 26,360 and 11,435
+bits), with ``m_axis_rllr`` stalled and again with both sinks always ready. No
+replay was loading or waiting there: the last replay packet had left
+``m_axis_rllr`` about 1,500 cycles before, no extrinsic packet was accepted
+after it, and no slot was locked or reserved at the SOS words of the run, so
+line traffic alone broke rule 1 on that design. Seed 11 was taken into the
+suite in place of seed 1 because it fails there, so two of the five seeds
+reach the fault and three do not.
+
+On the design merged with the scheduler change, the five tests
+(``top_sched_stress_2`` to ``_5`` and ``_11``) pass, each in 63 to 108 s with
+``JOBS=2`` beside other work. In ``top_sched_stress_5`` 29 line packets
+carried the overflow flag and 4 codewords were dropped whole with LLR_DROP.
+The replay, noise-replay and slot tests, ``top_pool_pinned_set``,
+``top_reset_full`` and ``top_random_mix`` pass on the same merge with the
+testbench and models of this branch (33 passed, ``top_replay_gate_drop``
+failing as listed).
+
 Open points
 -----------
 
@@ -2750,8 +2867,8 @@ against the design's own decision stream and not against an independent
 prediction. A sector dropped by the detector bank's pool is produced only by
 ``top_pool_spacing_36`` and ``top_pool_spacing_37``, which break the sector
 format to do it, and the detector model is not run on their packets. The slot that
-the model gives a sector uses the replay model's lock flags, whose release
-the ports show only to within a few cycles, so a test that places a sector
+the model gives a sector uses the replay model's lock flags, which fall at the
+edge after the bank's ``replay_end``, a cycle that the ports do not show, so a sector
 start next to the end of a replay's loading can find the model and the design
 on different slots. The replay model takes a sector's noise-predictor fields
 in the cycle of its SOS word, while the detector bank takes the table set two

@@ -60,6 +60,7 @@ typedef struct {
   int64_t line_end;
   int64_t sos_cycle;
   int overflowed;
+  int dropped;
 } rp_sector_t;
 
 /* one extrinsic packet of the decoder model, and the replay it asks for */
@@ -137,6 +138,9 @@ static struct {
   int enabled;
   int share;
   int every;
+  int min_bits;
+  int repeat;
+  int queue_max;
   int delay_min;
   int delay_max;
   int gap;
@@ -198,6 +202,9 @@ static struct {
   /* sector whose SOS word has yet to take its slot */
   int take_due;
 
+  /* replay_end was seen, and the lock falls after the take of its cycle */
+  int release_due;
+
   /* line stream hold and line overflows */
   int llr_hold_sector;
   int64_t llr_hold_start;
@@ -210,6 +217,7 @@ static struct {
   int overflow_events;
   int64_t first_overflow_event;
   int overflow_packets;
+  int overflow_drops;
   int64_t first_overflow;
   int expect_ready;
   int ready_reads;
@@ -251,6 +259,9 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   }
   if (!strcmp(key, "share")) rp.share = (int)value;
   else if (!strcmp(key, "every")) rp.every = (int)value;
+  else if (!strcmp(key, "min_bits")) rp.min_bits = (int)value;
+  else if (!strcmp(key, "repeat")) rp.repeat = (int)value;
+  else if (!strcmp(key, "queue_max")) rp.queue_max = (int)value;
   else if (!strcmp(key, "delay_min")) rp.delay_min = (int)value;
   else if (!strcmp(key, "delay_max")) rp.delay_max = (int)value;
   else if (!strcmp(key, "gap")) rp.gap = (int)value;
@@ -424,6 +435,7 @@ static void rp_abandon_all(void) {
   rp.ext_valid = 0;
   rp.stall = 0;
   rp.take_due = -1;
+  rp.release_due = 0;
   rp.first_overflow = -1;
   rp.overflow_pending = 0;
   memset(rp.events, 0, sizeof(rp.events));
@@ -610,13 +622,25 @@ static void request_replay(int index, int pass, const int8_t *llr, int64_t ready
   free(prior);
 }
 
+/* packets not yet sent and replays still running */
+static int queued(void) {
+  int n = rp.exts - rp.ext_head;
+  for (int i = 0; i < rp.ext_head; i++)
+    n += rp.ext[i].outcome == WRC_EXT_REPLAY && rp.ext[i].started && !rp.ext[i].done && !rp.ext[i].abandoned;
+  return n;
+}
+
 static void decide_line(int index) {
   rp_sector_t *s = &rp.sector[index];
   if (!rp.enabled || rp.early || rp.share == 0 || !s->modelled) return;
   if (rp.every > 1 && index % rp.every) return;
+  if (s->line.received < rp.min_bits) return;
+  if (rp.queue_max > 0 && queued() >= rp.queue_max) return;
   if (draw(100) >= rp.share) return;
   int64_t ready = rp.cycle + rp.delay_min + draw(rp.delay_max - rp.delay_min + 1);
-  request_replay(index, 1, s->line.llr, ready, rp.prior_mode);
+
+  /* a packet sent again right behind the first reserves the locked slot, so the replays follow each other */
+  for (int n = 0; n < (rp.repeat > 1 ? rp.repeat : 1); n++) request_replay(index, 1, s->line.llr, ready, rp.prior_mode);
 }
 
 /* an accepted beat of m_axis_llr */
@@ -639,7 +663,8 @@ void rp_line_beat(int data, int keep, int last, int user) {
       return;
     }
     rp_sector_t *s = &rp.sector[rp.line_open];
-    if (rp.early && rp.enabled && (rp.every <= 1 || rp.line_open % rp.every == 0)) {
+    if (rp.early && rp.enabled && (rp.every <= 1 || rp.line_open % rp.every == 0) &&
+        (rp.queue_max <= 0 || queued() < rp.queue_max)) {
       /* the sector is still being written: its priors cannot come from its llrs */
       int bits = (int)(s->desc >> 16 & 0xffff);
       int8_t *prior = calloc((size_t)bits, 1);
@@ -933,6 +958,18 @@ static int settle_cycle(rp_ext_t *begin) {
   if (cycle.take) {
     take_slot(rp.take_due, cycle.take_slot, held);
     rp.take_due = -1;
+  }
+
+  /* the lock falls at the edge that ends the cycle of replay_end, after that cycle's take */
+  if (rp.release_due) {
+    rp.release_due = 0;
+    for (int i = 0; i < rp.exts; i++) {
+      rp_ext_t *e = &rp.ext[i];
+      if (e->outcome != WRC_EXT_REPLAY || !e->locked || e == begin) continue;
+      e->locked = 0;
+      rp.flag_event[e->slot] = rp.cycle;
+      wrc_rp_unlock(&rp.table, e->slot);
+    }
   }
   if (lookup) looked_up(lookup, cycle.lookup_outcome, cycle.lookup_slot);
   if (!begin) return -1;
@@ -1385,6 +1422,8 @@ int rp_end(void) {
          "not replayable), %d length errors, %d resets\n",
          rp.sectors, rp.line_beats, rp.replay_beats, rp.replays, rp.drops, rp.drops_unknown, rp.drops_unreplayable,
          rp.length_errors, rp.resets);
+  printf("replay: %d line packets with the overflow flag, %d line codewords dropped whole\n", rp.overflow_packets,
+         rp.overflow_drops);
   printf("replay: %lld replay register fields checked\n", rp.register_checks);
   printf("replay: order checker closed %d line and %d replay packets\n", rp.order_packets[0], rp.order_packets[1]);
   printf("replay: %lld decisions changed by the priors; bit errors %lld on the line pass, %lld after replay\n",
@@ -1414,4 +1453,35 @@ void rp_llr_overflow(void) {
   rp.overflow_pending = 1;
   if (rp.first_overflow_event < 0) rp.first_overflow_event = rp.cycle - 1;
   printf("replay: cycle %lld line overflow\n", (long long)(rp.cycle - 1));
+}
+
+/* the detector bank's replay_end, a port of that unit, in the cycle before this one */
+void rp_replay_end(void) {
+  if (!rp.enabled || rp.in_reset) return;
+  rp.release_due = 1;
+}
+
+/* the detector bank's evt_llr_drop with its tag, in the cycle before this one: the oldest codeword of the tag
+ * still without a line beat was dropped whole and gives no packet */
+void rp_llr_drop(int tag) {
+  char text[160];
+  if (!rp.enabled || rp.in_reset) return;
+  rp.overflow_pending = 0;
+  for (int i = 0; i < rp.sectors; i++) {
+    rp_sector_t *s = &rp.sector[i];
+    if (s->tag != tag || s->line_done || s->abandoned || s->beats > 0) continue;
+    s->dropped = 1;
+    s->line_done = 1;
+    s->order_done = 1;
+    s->line_end = rp.cycle;
+    rp.overflow_drops++;
+    add_event(EVENT_OVERFLOW, s->tag);
+    if (rp.first_overflow < 0) rp.first_overflow = rp.cycle;
+    rp.slot_event = rp.cycle;
+    wrc_rp_line_overflow(&rp.table, i);
+    printf("replay: cycle %lld line codeword tag %d dropped whole\n", (long long)(rp.cycle - 1), tag);
+    return;
+  }
+  snprintf(text, sizeof(text), "line codeword of tag %d dropped, but no codeword of that tag is due", tag);
+  fail(text);
 }
