@@ -104,7 +104,9 @@ module wrc_detector_bank_replay_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> (spare & ~(4'b1 << chosen)) != '0)
   else $error("wrc_detector_bank_replay: window dispatched onto the last line candidate");
 
-  // a dispatched window starts well before the next line window is due
+  // a dispatched window starts before the next line window is due, which is at least 38 cycles
+  // after the one before
+  localparam logic [5:0] HOLD_OUT_LIMIT = 6'd32;
   logic [5:0] masked[4];
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,7 +121,7 @@ module wrc_detector_bank_replay_checker (
   generate
     for (genvar engine = 0; engine < 4; engine++) begin : g_mask
       a_mask_short :
-      assert property (@(posedge clk) disable iff (!rst_n) masked[engine] <= 6'd40)
+      assert property (@(posedge clk) disable iff (!rst_n) masked[engine] <= HOLD_OUT_LIMIT)
       else $error("wrc_detector_bank_replay: engine %0d held a replay window unstarted for %0d cycles",
                   engine, masked[engine]);
     end

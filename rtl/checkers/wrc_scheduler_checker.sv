@@ -68,7 +68,8 @@ module wrc_scheduler_checker #(
       (start_request & queued) != '0 |-> (start_grant & queued) != '0)
   else $error("wrc_scheduler: queued line window lost the table port");
 
-  // rule 1, a line window starts within START_LIMIT cycles of the cycle its half was taken
+  // rule 1, a line window starts within START_LIMIT cycles of taking its half, the start being
+  // its table port grant
   logic [2*ENGINES-1:0] busy_seen;
   logic [2*ENGINES-1:0] line_waiting;
   logic [          9:0] age          [2*ENGINES];
