@@ -1622,10 +1622,10 @@ with four-bit windows and at a larger one (order queues of 4, two reserved
 windows) without deciding the unbounded property.
 
 Rule 1 of the detector bank chapter (Window loading and scheduling) asks that
-a line window always has an input half and starts within 320 cycles of its
-first sample. The progress wrapper (``dv/formal/wrc_progress_formal.sv``)
-holds the real scheduler and lanes, and plays everything around them at a
-small size. The window loader, the lane and the replay unit fix the window at
+a line window always has an input half and starts within 320 cycles of taking
+it, the start being its table port grant. The progress wrapper
+(``dv/formal/wrc_progress_formal.sv``) holds the real scheduler and lanes, and
+plays everything around them at a small size. The window loader, the lane and the replay unit fix the window at
 160 words and 320 pairs with local constants and have no size parameter, so
 the wrapper scales the timing instead and drives each lane's window commands
 itself. The lanes
@@ -1682,7 +1682,7 @@ pool reports it, with every set not ready in the cycle after a request. Aborts,
 cancelled windows, sector boundaries, short windows and the set derivation of
 window 0 are not modelled. Every line window is loaded for its full length, so
 the wrapper covers windows due at the spacing of one codeword and not the
-windows due every 56 cycles after short reads, which the detector chapter's
+windows due every 52 cycles after short reads, which the detector chapter's
 count leaves open (Window loading and scheduling, Line window progress).
 
 The age of a window counts from the cycle in which its half turns busy with

@@ -249,7 +249,7 @@ words behind.
 The scheduler follows four rules.
 
 1. A line-rate window always has an input half to go to, and it starts within
-   320 cycles of its first sample.
+   320 cycles of taking it.
 2. A replay window is dispatched only when its samples and priors are fully
    loaded, so an extrinsic stall never stops an engine.
 3. Every window reserves its output space in the reassembler before it is
@@ -273,11 +273,14 @@ fewest pairs left (the lowest-numbered one on a tie) and starts after that
 window's last pair. The halves of an engine run in the order in which they
 were placed.
 
-An engine starts its next window in the cycle after the previous window's last
-pair when that window is ready. The engine's ``in_tag`` carries the set index,
-the erasure flags of the pair, a mark on the pair that holds the window's last
-data bit and the context, so nothing else has to be delayed to match the
-engine. The table sets are read from one port that is busy for two cycles with
+A window starts in the cycle in which the scheduler grants it the table port,
+and its first pair enters the engine two cycles later (Table storage). A line
+window takes its half three cycles after the ``fr_*`` word of its first
+sample, two cycles after its placement. An engine starts its next window in
+the cycle of the previous window's last pair when that window is ready. The
+engine's ``in_tag`` carries the set index, the erasure flags of the pair, a
+mark on the pair that holds the window's last data bit and the context, so
+nothing else has to be delayed to match the engine. The table sets are read from one port that is busy for two cycles with
 each start (Table storage), so no engine starts a window in the cycle after a
 start and at most one engine starts in any other cycle. A queued line window
 is granted the port before every other window, and of two queued line windows
@@ -294,8 +297,10 @@ Rule 1 rests on the following figures.
 
    * - item
      - figure
-   * - spacing of any two due line windows (codeword starts, Sector format)
-     - at least 56 cycles
+   * - spacing of codeword starts (Sector format)
+     - at least 52 cycles
+   * - a sector's last window to the next sector's window 0
+     - at least 38 cycles
    * - spacing of the due windows of one codeword, at one word a cycle at most
      - 112 cycles from window 0 to window 1, 128 cycles otherwise
    * - pairs of any window, line or replay
@@ -303,19 +308,44 @@ Rule 1 rests on the following figures.
    * - a line window is ready after it opens
      - 16 words, and window 0 waits for its table set until 32 cycles after
        its CWS word
-   * - a replay window holds its engine out of placement after its dispatch
-     - at most 40 cycles
+   * - a replay window holds its engine out of placement, from its dispatch
+       to its start
+     - at most 32 cycles
+
+The framer counts the aligner's 12 flush samples and up to three padding lanes
+as received bits (Framer, Positions and bits), so bit 0 of a 1-bit codeword
+after an abort can lie 15 bit times after the read gate fell. The next bit 0
+follows the 64-bit gate-low gap, the 96-bit preamble and the two 32-bit marks,
+224 bit times after the fall. Codeword starts are therefore at least 209 bit
+times apart, which is 52 cycles at +0.3 %, and the same holds from the last
+word of a sector to the next CWS word when no aligner backlog delays that
+word. The last window of an aborted sector opens 16 words before the sector's
+last word when it holds a single data bit. At the end of a 36,864-bit codeword
+at +0.3 % the aligner backlog of up to 120 entries (Aligner, Ring and timing)
+delays the last word by up to 30 cycles but drains before the next sector's
+words, so that window opens at least 16 + 52 - 30 = 38 cycles before the next
+window 0. The last window of a complete sector opens at least 31 words before
+the last word. A cancelled window opens later, but it is released at the last
+word and never asks for the port.
+
+A replay window is ready once its stream holds its first two words, a few
+cycles after its dispatch (Sample buffer, Port arbitration). It then waits for
+the port only while other engines start, and each of the other three starts
+at most once in that time because a window reads at least 33 pairs. The bound
+of 32 cycles is kept below the 38 cycles between any two due line windows,
+which the Candidates step needs.
 
 Start. A queued window was placed while the window ahead of it was running,
 so that window's last pair comes at most 319 cycles after the placement. The
 queued window asks for the port in that cycle, or once it is ready if that
 comes later, at most 32 cycles after its opening. It waits one more cycle when
 the port was granted in the cycle before, and otherwise only for an older
-queued window. An older queued window was placed at least 56 cycles earlier,
-so the window ahead of it ended at least 56 cycles before this window's limit,
-and it is granted within two cycles of asking. Every queued line window is
-therefore granted within 320 cycles of its placement, and a window placed on
-an idle engine is granted a few cycles after it is ready.
+queued window. An older queued window was placed at least 38 cycles earlier,
+so the window ahead of it ended at least 38 cycles before this window's limit,
+and it is granted within two cycles of asking. Every queued line window
+therefore starts within 320 cycles of its placement and so within 318 cycles
+of taking its half, and a window placed on an idle engine starts a few cycles
+after it is ready.
 
 Candidates. Between two placements only a replay dispatch can take a candidate
 away. A window that reads its last pair leaves its engine idle or running its
@@ -326,7 +356,8 @@ engine, which is neither the chosen one nor the line target of that cycle,
 is a candidate for a full window. A due window therefore finds a candidate if
 a replay window was dispatched since the window due before it. Otherwise no
 engine holds a replay window that has not started, because such a window
-starts within 40 cycles.
+starts within 32 cycles of its dispatch and the window due before came at
+least 38 cycles earlier.
 
 Halves. A queued window starts within 320 cycles, so an engine that holds a
 queued window at a due time got it from a window due in the 320 cycles before.
@@ -338,7 +369,7 @@ neither excluded nor without a free half, and it is a candidate when its
 buffer has room.
 
 After another sector the count does not hold, because windows are due every
-56 cycles after short reads. Let ``N`` be the last window of another sector
+52 cycles after short reads. Let ``N`` be the last window of another sector
 due before, at ``t``. If ``N`` was placed on an idle engine, it runs by the
 next due time, which is more than 32 cycles later, and nothing else was placed
 on its engine. If ``N`` was queued behind a window that ends before the next
@@ -350,8 +381,8 @@ candidate when its buffer has room. A due window after another sector
 therefore finds no half only if the three engines other than the one ``N``
 went to held queued windows at ``t`` that still wait, and the same holds for
 window 1 with the engine of window 0 excluded. The count does not exclude that
-case, which needs three queued windows that still wait at least 112, 168 and
-224 cycles after their placement.
+case, which needs three queued windows that still wait at least 104, 156 and
+208 cycles after their placement.
 
 Room. A line buffer holds 256 beats, two full windows. A window reserves the
 beats that its data bits take according to ``L`` when it opens, at most 128.
@@ -479,8 +510,8 @@ The next sector is therefore kept when its SOS word is on ``fr_*`` at least
 37 cycles after the SOS word of the previous kept sector and a set is free.
 A sector dropped by the pool starts no derivation, so the spacing is counted
 from the last sector that was kept. The sector format keeps codeword starts
-at least 56 cycles apart (see below). The boundary is checked at the top
-level by ``make test-top_pool_spacing_37`` (both sectors kept) and
+at least 52 cycles apart (Line window progress). The boundary is checked at
+the top level by ``make test-top_pool_spacing_37`` (both sectors kept) and
 ``make test-top_pool_spacing_36`` (the second dropped).
 
 At the shortest spacing the next set is taken in cycle ``s + 39``, while the
@@ -495,16 +526,24 @@ enough for the following worst case.
 
 * Up to three sets are pinned by the slots of the sample buffer, and one of
   them belongs to the newest line sector, so the slots add at most two.
-* Codeword starts are at least 56 cycles apart. The shortest sector is a 1-bit
-  codeword after an abort, followed by the 64-bit gate-low gap, the 96-bit
-  preamble and the two 32-bit marks, which is 225 bit times.
-* The last window of a sector has its first sample at least 16 words before
-  the sector's last word, starts within 320 cycles of that sample (rule 1),
-  reads at most 320 pairs and leaves the engine 40 cycles after its last pair.
-  Its set is therefore free at most 320 - 16 + 320 + 40 = 664 cycles after the
-  sector's last word.
-* In those 664 cycles at most 12 more sectors start, so 13 line sectors hold
-  sets at once, and 15 sets are in use at most.
+* A window of ``n`` pairs receives at least ``2n - 66`` bits after its first
+  sample, so it opens at least ``floor((2n - 66) / 4)`` words before its
+  sector's last word. It takes its half three cycles after that word, starts
+  within 320 cycles of taking it (rule 1), reads its last pair ``n`` cycles
+  after its start and leaves the engine 40 cycles later, at most
+  ``363 + n - floor((2n - 66) / 4)`` cycles after the last word.
+* The last window of a complete sector opens at least 159 words before the last
+  word when it holds 320 pairs, so its set is free at most 524 cycles after the
+  last word. The last window of an aborted sector opens at least 143 words
+  before when it holds 320 pairs and 16 words before when it holds 65, and
+  window 0 of a short read holds at most 288 pairs. The latest case is a full
+  last window of an aborted sector, free at most 540 cycles after the last
+  word. A full window ahead of the last window opens at least 144 words
+  before the last word and is free by then too.
+* The next sector's SOS word follows the last word, and SOS words are at least
+  52 cycles apart as codeword starts are. A sector takes its set two cycles
+  after its SOS word, so at most 11 more sectors take a set in those 540
+  cycles, 12 line sectors hold sets at once, and 14 sets are in use at most.
 
 Sets are not shared between sectors of the same zone. Software can commit a
 new zone bank at every sector start and write-back changes it after every
@@ -588,10 +627,16 @@ space is reserved in beats (Window loading and scheduling), and replay space
 in windows, two for each engine.
 
 A line window stays in its order queue from its commit until its last beat is
-drained. The window at the head started within 320 cycles of its opening and
-reads at most 320 pairs, so it leaves the queue within about 700 cycles of its
-opening, and every window behind it opened later. Line windows open at least
-56 cycles apart, so at most 13 are in the queue at once.
+drained. The window at the head took its half three cycles after its first
+word, started within 320 cycles of that and read at most 320 pairs, and its
+last beat leaves the reassembler about 45 cycles after its last pair, so it
+leaves the queue within about 690 cycles of its first word. Every window
+behind it committed later. Window 0 commits on its CWS word, which comes at
+least nine cycles after the last word of the sector before, and codeword
+starts are at least 52 cycles apart (Line window progress), while the windows
+of one codeword commit at least 112 cycles apart. A later window at the head
+commits 16 words after its first word. At most 13 more windows therefore
+commit while the head waits, and at most 14 are in the queue at once.
 
 A beat is written when both of its pairs have come out of the engine, or when
 the window's last data bit is in its first pair. The window's flags (last
@@ -761,13 +806,13 @@ window is dispatched before its priors are loaded or out of codeword order, that
 a replay stream holds every pair its engine reads, that an engine
 never reads a word that has not been written, that every engine receives a
 pair on every cycle of an open window, that every line window finds a half and
-starts within 320 cycles of its first sample, that at most one window starts
+starts within 320 cycles of taking it, that at most one window starts
 in a cycle, that no line buffer has more than its 256 beats reserved and no
 replay buffer more than two windows, that a line window is queued only when no
 engine is free and then behind the running window that ends first, that a
 queued line window asking for the table port is granted before any other
 window, that a replay window is dispatched only while another engine stays a
-line candidate and starts within 40 cycles of its dispatch, and that the
+line candidate and starts within 32 cycles of its dispatch, and that the
 table pool never has every set in use. For the table storage they assert that
 a window is granted only on a set in use whose derivation has finished, that
 the high half is read in the cycle after the grant, from the granted set and

@@ -140,7 +140,7 @@ sector takes the slot in the same cycle, so a later sector in the slot, a
 retry of the same tag included, is never hit. The last beat of a line packet
 reaches the line FIFO at most 529 cycles after the ``fr_*`` word of the
 codeword's last bit, plus any wait for the table port (Detector bank,
-Latency), and codeword starts are at least 56 cycles apart, so about 10 more
+Latency), and codeword starts are at least 52 cycles apart, so about 11 more
 sectors can take a slot before the event, well within the 16 that the 4-bit
 count tells apart.
 
@@ -163,7 +163,7 @@ taken, and the slot keeps its index, so a replay uses exactly the tables of
 the line pass, whatever has been written to the zone banks since. The pin is
 released when the slot is taken by a new sector or becomes not replayable, and
 a set that is pinned is never freed. Three slots add at most two pinned sets
-to the 13 line sectors that can hold sets at once, within the pool's 16. A
+to the 12 line sectors that can hold sets at once, within the pool's 16. A
 sector dropped for want of a set gets a slot without a set, which ends not
 replayable.
 

@@ -148,7 +148,7 @@ Figures come from the make target named beside them. The results document
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.3% of line points (2,660 of 2,678) and 99.5% of branch points (1,198 of 1,204) over the tests of `make test`, every unit at 97.2% or above, one file under 90% of lines (`wrc_timing_dd.v`, 88.4%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 110 of 112 reached, the other 2 listed with their reasons | `make coverage` |
-| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 56 cycles after short reads, and the replay progress bound is not proved | `make formal` |
+| formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
 | unit and top-level tests | all pass | 131 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
@@ -208,7 +208,7 @@ Targets missed:
   the real scheduler and lanes and the timing scaled in the wrapper, because
   the loader, lane and replay unit have no size parameter. The wrapper has
   line windows at the spacing of one codeword only. For the windows due every
-  56 cycles after short reads, and for the buffer room of full windows that
+  52 cycles after short reads, and for the buffer room of full windows that
   wait behind a late one, the detector chapter's count leaves a case open
   (Window loading and scheduling, Line window progress), and rule 1 rests there
   on the checker assertions in simulation. The replay completion bound is not
