@@ -585,3 +585,67 @@ ran nothing on the RTL or the model.
        RTL. Both terms are nonzero only when gaps in ``fe_valid`` shorten the
        tracking delay. No directed test injects full-scale records there.
      - ``unit_timing`` once the bit-exact model follows the chapter
+
+Detector bank scheduling
+------------------------
+
+The scheduling argument for rule 1 (Detector bank, Line window progress) was
+reviewed by one reviewer with only the requirements, the plan and the
+chapters, who worked cases through the chapter's arithmetic and a cycle-level
+model of the scheduling policy built from the chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - S1
+     - Codeword starts were given as at least 56 cycles apart, but the framer
+       counts the aligner's 12 flush samples and up to three padding lanes as
+       received bits, so bit 0 of a 1-bit codeword can lie 15 bit times
+       after the gate falls and the next bit 0 comes 209 bit times (52
+       cycles) later. A 36,864-bit sector aborted at ``e`` = 35,840 opens its
+       last window 16 words before its last word, which the aligner backlog
+       delays by about 29 cycles while the next sector is not delayed, so the
+       next window 0 opens only about 40 cycles after it. The replay hold-out
+       of 40 cycles then left the Candidates step no margin, and the pool
+       count, redone with 52 cycles and its 664-cycle set lifetime, reached
+       every set.
+     - low
+     - The chapter gives 52 cycles between codeword starts and 38 cycles from
+       a sector's last window to the next window 0, each with its derivation.
+       A replay window must start within 32 cycles of its dispatch. The set
+       lifetime is derived for each kind of window, at most 524 cycles after
+       the last word of a complete sector and 540 after an aborted one, which
+       leaves 14 sets in use at most. The order queue holds at most 14
+       windows.
+     - ``a_mask_short`` (32 cycles) in every top-level test, among them
+       ``top_replay_basic``, ``top_replay_full``, ``top_replay_stall_both``,
+       ``top_replay_back_to_back`` and ``top_replay_time``
+   * - S2
+     - Rule 1 and ``a_line_start_bound`` bound the start of a window, while
+       the argument bounds its grant. A window placed at ``t`` behind a
+       320-pair window granted at ``t - 1``, with another engine granted at
+       ``t + 318``, is granted at ``t + 320`` and reads its first pair at
+       ``t + 321``.
+     - low
+     - The start of a window is its table port grant, stated once with the
+       scheduling. Rule 1 bounds it at 320 cycles from the cycle in which the
+       window takes its half, which is what the checker asserts, and the
+       argument gives 318.
+     - ``a_line_start_bound`` in every top-level test
+   * - S3
+     - The pool count said that the last window of a sector has its first
+       sample at least 16 words before the sector's last word. Window 0 of a
+       512-bit read aborted at ``e`` = 8 has it two words before, and with
+       ``e`` up to 3 in the last word itself.
+     - low
+     - The set lifetime is derived from the pairs of each window and the
+       words it receives after its first sample, so a short window 0 is
+       covered (at most 288 pairs, free at most 524 cycles after the last
+       word).
+     - no test, the count is arithmetic
