@@ -1242,7 +1242,7 @@ lists it with its reason.
      - ``wrc_llr_out_cover``
    * - table pool
      - four sets in use, three sets of line sectors, three pinned sets, and
-       the detector chapter's most, 15 sets in use
+       the detector chapter's most, 14 sets in use
      - ``wrc_table_pool_cover``
    * - interrupt causes
      - one covergroup bin per bit of IRQ_RAW, from the event that sets it,
@@ -1333,7 +1333,7 @@ arms in the timing unit's sector logic and estimator, an EOS arm of the
 framer's tracker and one arm of the APB state. None is excluded.
 
 Of 112 cover points, 110 were hit. The table pool at the detector chapter's
-15 sets (``c_most_sets_in_use``) and a one-beat noise-statistics run at the
+14 sets (``c_most_sets_in_use``) and a one-beat noise-statistics run at the
 top level (``c_n3_one_beat_noise_run``) were not reached and stay listed as
 known issues in the exclusion file. The codeword-end points were hit 5, 718
 and 13 times for groups of 3, 4 and 5 samples.

@@ -10,7 +10,7 @@ module wrc_table_pool_cover #(
 
   // the detector chapter's worst case, with the sector format at its shortest
   localparam int LEVEL_W = $clog2(SETS + 1);
-  localparam logic [LEVEL_W-1:0] MostInUse = LEVEL_W'(15);
+  localparam logic [LEVEL_W-1:0] MostInUse = LEVEL_W'(14);
   localparam logic [LEVEL_W-1:0] InFlight = LEVEL_W'(4);
   localparam logic [LEVEL_W-1:0] SlotsPinned = LEVEL_W'(3);
   localparam logic [LEVEL_W-1:0] TwoPinned = LEVEL_W'(2);

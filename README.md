@@ -218,7 +218,7 @@ Targets missed:
   proof is bounded at 14 steps. The path-metric spread proof lies outside
   `make formal` for its run time.
 - Cover points: two points are not reached and are listed with their
-  reasons in `dv/coverage/exclusions.txt` (the table pool at 15 sets, a
+  reasons in `dv/coverage/exclusions.txt` (the table pool at 14 sets, a
   one-beat noise-statistics run at the top level). The review rows T1 to T6
   of the first-read change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
