@@ -352,9 +352,8 @@ chapters and ran nothing.
        discarded. The chapter states the condition.
      - ``noise_unit_stats`` (aborted runs down to one beat)
 
-       Cover point ``c_n3_one_beat_noise_run`` (``make coverage``) is not
-       reached at the top level and is listed as a known issue, because
-       ``noise_unit_stats`` builds the unit without ``wrc_top``.
+       Cover point ``c_n3_one_beat_noise_run`` (``make coverage``) at the
+       top level.
    * - N4
      - A noise record comes back long after its sector, and SEQ has only
        eight values. A 36,864-bit sector A of zone 0 ends with the gate

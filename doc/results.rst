@@ -933,29 +933,52 @@ keeps its default of two.
      - 443.0 (WC), 864.8 (BC)
      - 21.8 (WC), 22.2 (BC)
      - 840.8 (WC setup), 35.9 (BC hold)
+   * - ``wrc_frontend``
+     - whole
+     - 10,745
+     - 11,242
+     - every net routed, no DRC violation, passed
+     - 171.8 (WC), 746.8 (BC)
+     - 22.9 (WC), 21.2 (BC)
+     - 916.1 (WC setup), 28.4 (BC hold)
+   * - ``wrc_aligner``
+     - whole
+     - 21,296
+     - 21,035
+     - every net routed, no DRC violation, passed
+     - 579.3 (WC), 992.1 (BC)
+     - 65.8 (WC), 37.0 (BC)
+     - 765.0 (WC setup), 42.1 (BC hold)
 
-``wrc_noise_stats_bits`` and ``wrc_framer`` pass the layout. Their RTL did
-not change in this revision, so the runs, made from a copy of the revision
-before it, stand for the final one. The worst setup path at WC runs from the
-``in_first`` port, which carries the SDC's 520 ps input delay, to
-``e2_reg`` (16.0 ps), and the worst hold path at both corners from
-``beat_s2_reg`` to ``n6_s2_reg``. The path from ``used_reg`` to
-``term_sum_reg`` that failed by 0.15 ps after global routing on the
-revision before the cut no longer limits the unit. Synthesis took 2.5
-minutes, floorplan and placement 9, the clock tree 3.5, global routing 37
-(1.3 GB at most) and detailed routing 121 minutes, with 12.5 GB of memory at
-most, on four threads while up to ten simulations and two synthesis runs
-shared the eight cores. The framer took 25 minutes in all, 17 of them in
-detailed routing with 3.7 GB of memory at most, and its worst hold path at
-WC runs from the ``al_sb`` port into the sync search (21.8 ps).
+Every finished run passes. The RTL of the four units laid out so far did not
+change in the revision of this table, so runs made from a copy of an earlier
+revision stand for it: ``wrc_noise_stats_bits`` and ``wrc_framer`` from the
+copy of the revision before, and ``wrc_frontend`` and ``wrc_aligner`` from a
+copy taken at the start of this revision's work, before the detector bank and
+timing unit changed.
 
-The runs of ``make pnr`` were started in the order ``wrc_noise_stats_bits``,
-``wrc_framer``, ``wrc_ext_in``, ``wrc_frontend`` and ``wrc_sample_buffer``
-from that copy, one at a time (``make pnr PNR_RUNS=...``). The run of
-``wrc_ext_in`` was stopped in its synthesis at the end of the session, and
-``wrc_frontend`` and ``wrc_sample_buffer`` did not start. The extrinsic input
-and the sample buffer changed in this revision after the copy was taken, so
-runs of them from the copy would not have stood for the final RTL.
+For ``wrc_noise_stats_bits`` the worst setup path at WC runs from the
+``in_first`` port, which carries the SDC's 520 ps input delay, to ``e2_reg``
+(16.0 ps), and the worst hold path at both corners from ``beat_s2_reg`` to
+``n6_s2_reg``. Synthesis took 2.5 minutes, floorplan and placement 9, the
+clock tree 3.5, global routing 37 (1.3 GB at most) and detailed routing 121
+minutes, with 12.5 GB of memory at most, on four threads while up to ten
+simulations and two synthesis runs shared the eight cores. The framer took 25
+minutes in all, 17 of them in detailed routing with 3.7 GB of memory at most,
+and its worst hold path at WC runs from the ``al_sb`` port into the sync
+search (21.8 ps).
+
+The front end took 35 minutes, 22 of them in detailed routing with 4.3 GB
+of memory at most. Its worst setup path at both corners runs from the
+``zone_asym`` port into the asymmetry product (171.8 ps at WC), and its
+worst hold path from the ``adc_valid`` port into the first erasure register
+(22.9 ps at WC, 21.2 ps at BC). The aligner took 71 minutes, 48 of them in
+detailed routing with 7.1 GB of memory at most. Its worst hold path at WC is
+the reset into the side-band output register (65.8 ps), and at BC from
+``in_sb_reg`` into ``sel_fields_reg`` (37.0 ps). Both ran on four threads
+beside up to eight simulations.
+
+LAYOUT_RUN_ORDER
 Not run: ``wrc_timing_dd``, ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
 ``BIT_LANES=1``), the other timing submodules (``wrc_farrow_lane``,
 ``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),

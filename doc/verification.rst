@@ -1271,7 +1271,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make coverage`` in the clean ``bash .ci/run``
-of this revision (Cost of the coverage build). The tests ended ``131 passed,
+of this revision (Cost of the coverage build). The tests ended ``143 passed,
 0 failed`` with ``timing_pullin_high`` and ``top_replay_gate_drop`` known as
 listed, and the report of the merged data passes.
 
@@ -1285,8 +1285,8 @@ listed, and the report of the merged data passes.
      - 79 of 79 (100 %)
      - 48 of 48 (100 %)
    * - detector
-     - 242 of 242 (100 %)
-     - 292 of 292 (100 %)
+     - 271 of 271 (100 %)
+     - 310 of 310 (100 %)
    * - equalizer
      - 280 of 283 (98.9 %)
      - 78 of 78 (100 %)
@@ -1312,30 +1312,32 @@ listed, and the report of the merged data passes.
      - 679 of 679 (100 %)
      - 62 of 62 (100 %)
    * - timing
-     - 417 of 429 (97.2 %)
-     - 220 of 224 (98.2 %)
+     - 432 of 436 (99.1 %)
+     - 218 of 222 (98.2 %)
    * - wrc_ext_in
      - 52 of 52 (100 %)
      - 42 of 42 (100 %)
    * - total
-     - 2,660 of 2,678 (99.3 %)
-     - 1,198 of 1,204 (99.5 %)
+     - 2,704 of 2,714 (99.6 %)
+     - 1,214 of 1,220 (99.5 %)
 
 ``wrc_top.v`` and ``wrc_framer.v`` hold only instances and continuous
 assignments and have no points. The exclusions take 100 lines and 4 branches,
 all inside functions that are evaluated at elaboration only (the macro choice
 of the RAM wrappers and the reset and defined-word vectors of the register
 block). The lines still unreached are saturation arms of the LMS target sum,
-the noise-statistics update and the timing loop filters, and six entries of
-the timing unit's reciprocal table, so ``wrc_timing_dd.v`` alone is at
-88.4 % of its lines. The branches still unreached are the same saturation
+the noise-statistics update and the timing loop filters, and one entry of
+the timing unit's reciprocal table, and no file is below 90 % of its lines.
+The branches still unreached are the same saturation
 arms in the timing unit's sector logic and estimator, an EOS arm of the
 framer's tracker and one arm of the APB state. None is excluded.
 
-Of 112 cover points, 110 were hit. The table pool at the detector chapter's
-14 sets (``c_most_sets_in_use``) and a one-beat noise-statistics run at the
-top level (``c_n3_one_beat_noise_run``) were not reached and stay listed as
-known issues in the exclusion file. The codeword-end points were hit 5, 718
+Of 112 cover points, 111 were hit. The table pool at the detector chapter's
+14 sets (``c_most_sets_in_use``) was not reached and stays listed as a known
+issue in the exclusion file. A one-beat noise-statistics run at the top level
+(``c_n3_one_beat_noise_run``) was hit 5 times, since the scheduling stress
+runs and the short-read cases joined the tests. Which of them reaches it was
+not determined. The codeword-end points were hit 5, 718
 and 13 times for groups of 3, 4 and 5 samples.
 
 Cost of the coverage build
@@ -1384,14 +1386,14 @@ model twice. The mutant rows then find no plain objects in ccache, so the
 first row on each shared model compiles it whole.
 
 A clean ``bash .ci/run`` of the merged design (a fresh clone, an empty HOME,
-all eight cores, with a four-thread layout running beside it) ended ``212
-passed, 0 failed`` in 2,052 s: lint, elab, 131 tests with two listed known
-failures, coverage (99.3 % of lines, 99.5 % of branches, 110 of 112 cover
-points), five proofs passed and two known, and 77 mutant rows (60 killed, 15
-equivalent, 2 waived). The two-hour limit on two cores was not checked with a
-full run. The test step and the mutant rows recorded 4,323 and 5,617 CPU
-seconds, so a two-core run needs at least about 83 minutes before lint, elab
-and formal.
+all eight cores, with a four-thread layout running beside it) ended ``224
+passed, 0 failed`` in 1,404 s: lint, elab, 143 tests with two listed known
+failures, coverage (99.6 % of lines, 99.5 % of branches, 111 of 112 cover
+points), seven proofs passed, and 77 mutant rows (60 killed, 15 equivalent,
+2 waived). The two-hour limit on two cores was not checked with a full run.
+The tests' own times add up to 4,562 s and the mutant rows took 4,446 CPU
+seconds, so a two-core run needs at least about 75 minutes before lint,
+elab, formal and the shared model builds.
 
 Four-state checks
 -----------------
@@ -1900,8 +1902,10 @@ runs an engine.
 Progress is not proved at full size. The loader, the lane and the replay unit
 have no size parameter, and the ``progress_target`` and ``progress_bound``
 wrappers scale the timing around the real scheduler and lanes instead (see
-above). Both end in counterexamples at that size, so rule 1 is neither proved
-nor refuted at full size. In simulation the start bound is asserted by
+above). Both pass at that size, which models neither windows due every 52
+cycles after short reads nor aborts, so rule 1 rests at full size on the
+chapter's argument, whose case of three queued windows after short reads is
+left open, and on the assertions below. In simulation the start bound is asserted by
 ``a_line_start_bound`` of ``wrc_scheduler_checker`` for line windows and by
 ``a_start_bound`` of ``wrc_detector_bank_lane_checker`` for every window, both
 with 320 cycles counted from the cycle the half turns busy, and the input half

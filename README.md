@@ -146,10 +146,10 @@ Figures come from the make target named beside them. The results document
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again and meet; the detector bank and the timing unit changed and were not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats` and the other units |
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
-| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.3% of line points (2,660 of 2,678) and 99.5% of branch points (1,198 of 1,204) over the tests of `make test`, every unit at 97.2% or above, one file under 90% of lines (`wrc_timing_dd.v`, 88.4%); 100 lines and 4 branches excluded, each with its reason | `make coverage` |
-| cover points | every point of the test plan reached | not met: 110 of 112 reached, the other 2 listed with their reasons | `make coverage` |
+| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,704 of 2,714) and 99.5% of branch points (1,214 of 1,220) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
+| cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
-| unit and top-level tests | all pass | 131 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
+| unit and top-level tests | all pass | 143 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
 ## Known issues
@@ -217,17 +217,17 @@ Targets missed:
   (`a_line_start_bound`, `a_start_bound`). The reassembler order
   proof is bounded at 14 steps. The path-metric spread proof lies outside
   `make formal` for its run time.
-- Cover points: two points are not reached and are listed with their
-  reasons in `dv/coverage/exclusions.txt` (the table pool at 14 sets, a
-  one-beat noise-statistics run at the top level). The review rows T1 to T6
-  of the first-read change have tests but no cover points.
+- Cover points: the table pool at the detector chapter's most of 14 sets
+  is not reached and is listed with its reason in
+  `dv/coverage/exclusions.txt`. The review rows T1 to T6 of the first-read
+  change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
-  code ended `212 passed, 0 failed` in 2,052 s on the 8-core machine, with a
-  layout of four threads running beside it, past the half hour that CI aims
-  at. It was not run on 2 cores. The CPU seconds that the test step and the
-  mutant rows recorded (4,323 and 5,617 s) put a 2-core run at no less than
-  about 83 minutes before lint, elab and formal, inside the two-hour limit
-  but not by much.
+  code ended `224 passed, 0 failed` in 1,404 s on the 8-core machine, with a
+  layout of four threads running beside it. It was not run on 2 cores. The
+  tests' own times (4,562 s) and the mutant rows' CPU time (4,446 s) put a
+  2-core run at no less than about 75 minutes before lint, elab, formal and
+  the shared model builds, inside the two-hour limit but past the half hour
+  that CI aims at.
 
 Failing tests and defects:
 
