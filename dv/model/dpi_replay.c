@@ -25,12 +25,8 @@
 #define REG_RP_EXT_LENGTH_COUNT 0x158
 #define REG_SETTLE 8
 enum { EVENT_DONE, EVENT_DROP, EVENT_LENGTH, EVENT_START, EVENT_OVERFLOW, EVENT_KINDS };
-#define REG_ZONE_LIVE 0x800
-#define ZONE_NP_PRED 0xa0
-#define ZONE_NP_VAR 0xc0
 
 extern wrc_channel_t *sp_channel_handle(void);
-extern uint32_t sp_top_live_word(int addr);
 extern int sp_top_fr_sos_due(int *tag);
 
 /* one sector as the sample buffer receives it from fr_* */
@@ -42,6 +38,7 @@ typedef struct {
   uint32_t *sb;
   uint64_t desc;
   wrc_np_coef_t coef;
+  int table_taken;
   int closed;
   int aborted;
   int slot;
@@ -156,7 +153,9 @@ static struct {
   int expect_drops;
   int expect_length;
   int expect_reuse;
+  int expect_late_fields;
   int reuses;
+  int late_fields;          /* sectors whose zone fields changed between the SOS word and the take */
   int64_t hold;
   int64_t hold_start;
   int64_t hold_until;
@@ -201,6 +200,8 @@ static struct {
 
   /* sector whose SOS word has yet to take its slot */
   int take_due;
+  /* oldest sector whose table set the detector bank has yet to take */
+  int table_next;
 
   /* replay_end was seen, and the lock falls after the take of its cycle */
   int release_due;
@@ -277,6 +278,7 @@ static int set_key(rp_script_t *request, const char *key, long value) {
   else if (!strcmp(key, "expect_drops")) rp.expect_drops = (int)value;
   else if (!strcmp(key, "expect_length")) rp.expect_length = (int)value;
   else if (!strcmp(key, "expect_reuse")) rp.expect_reuse = (int)value;
+  else if (!strcmp(key, "expect_late_fields")) rp.expect_late_fields = (int)value;
   else if (!strcmp(key, "hold")) rp.hold = value;
   else if (!strcmp(key, "hold_start")) rp.hold_start = value;
   else if (!strcmp(key, "expect_ext_stall")) rp.expect_ext_stall = value;
@@ -388,18 +390,6 @@ int rp_begin(const char *path, int seed) {
 
 int rp_enabled(void) { return rp.enabled; }
 
-/* noise-predictor fields of a zone from the register model's live bank */
-static void live_coef(int zone, wrc_np_coef_t *coef) {
-  int base = REG_ZONE_LIVE + 0x100 * zone;
-  for (int c = 0; c < WRC_SOVA_PATTERNS; c++) {
-    uint32_t pred = sp_top_live_word(base + ZONE_NP_PRED + 4 * c);
-    coef->p1[c] = wrc_signed(pred & 0x3ff, 10);
-    coef->p2[c] = wrc_signed((pred >> 16) & 0x3ff, 10);
-    uint32_t var = sp_top_live_word(base + ZONE_NP_VAR + 4 * (c / 4));
-    coef->var[c] = (int)((var >> (8 * (c % 4))) & 0x7f);
-  }
-}
-
 static int channel_sector_of(int tag, int nth) {
   wrc_channel_t *ch = sp_channel_handle();
   int seen = 0;
@@ -435,6 +425,7 @@ static void rp_abandon_all(void) {
   rp.ext_valid = 0;
   rp.stall = 0;
   rp.take_due = -1;
+  rp.table_next = rp.sectors;
   rp.release_due = 0;
   rp.first_overflow = -1;
   rp.overflow_pending = 0;
@@ -494,9 +485,22 @@ static void take_slot(int index, int slot, int held) {
   }
 }
 
+/* the line packet of a closed sector whose table set is known */
+static void model_line(rp_sector_t *s) {
+  char text[200];
+  wrc_det_sector_t in = {s->words, s->data, s->sb, s->desc, s->coef};
+  if (wrc_det_sector(&in, &s->line) != 0) {
+    snprintf(text, sizeof(text), "sector tag %d: the detector model refused the fr_ stream: %s", s->tag,
+             s->line.text);
+    fail(text);
+  } else {
+    s->modelled = 1;
+  }
+  compare_line(s);
+}
+
 /* fr_* word of the sector stream, as the sample buffer and the detector bank see it */
 void rp_fr(int data, int sb, long long desc) {
-  char text[160];
   if (!rp.enabled || rp.in_reset) return;
   if (sb >> WRC_SB_SOS & 1) {
     if (rp.sectors == RP_SECTORS) return;
@@ -508,7 +512,6 @@ void rp_fr(int data, int sb, long long desc) {
     s->desc = (uint64_t)desc;
     s->data = calloc(RP_WORDS, sizeof(uint32_t));
     s->sb = calloc(RP_WORDS, sizeof(uint32_t));
-    live_coef(s->zone, &s->coef);
     int earlier = 0;
     for (int i = 0; i < rp.fr_open; i++) earlier += rp.sector[i].tag == s->tag;
     s->channel_index = channel_sector_of(s->tag, earlier);
@@ -527,19 +530,45 @@ void rp_fr(int data, int sb, long long desc) {
   if (sb >> WRC_SB_EOS & 1) {
     s->closed = 1;
     s->aborted = sb >> WRC_SB_ABORT & 1;
-    wrc_det_sector_t in = {s->words, s->data, s->sb, s->desc, s->coef};
-    if (wrc_det_sector(&in, &s->line) != 0) {
-      snprintf(text, sizeof(text), "sector tag %d: the detector model refused the fr_ stream: %s", s->tag,
-               s->line.text);
-      fail(text);
-    } else {
-      s->modelled = 1;
-    }
-    wrc_rp_sector_end(&rp.table, s->slot, !s->aborted && s->modelled);
+
+    /* a sector that ends before its table set is taken is modelled at the take */
+    if (s->table_taken) model_line(s);
+    wrc_rp_sector_end(&rp.table, s->slot, !s->aborted && (s->modelled || !s->table_taken));
     rp.slot_event = rp.cycle;
-    compare_line(s);
     rp.fr_open = -1;
   }
+}
+
+/*
+ * The table set of the oldest waiting sector, with the zone fields of the
+ * cycle in which the detector bank takes it, two cycles after the SOS word.
+ */
+void rp_table_take(int tag, int zone, const wrc_ns_coef_t *at_sos, const wrc_ns_coef_t *at_take) {
+  char text[160];
+  if (!rp.enabled || rp.in_reset) return;
+  if (rp.table_next >= rp.sectors) {
+    if (rp.sectors == RP_SECTORS) return;
+    snprintf(text, sizeof(text), "table set of tag %d taken with no sector waiting for one", tag);
+    fail(text);
+    return;
+  }
+  rp_sector_t *s = &rp.sector[rp.table_next++];
+  if (s->tag != tag || s->zone != zone) {
+    snprintf(text, sizeof(text), "table set of tag %d zone %d taken for the sector of tag %d zone %d", tag, zone,
+             s->tag, s->zone);
+    fail(text);
+    return;
+  }
+  memcpy(s->coef.p1, at_take->p1, sizeof(s->coef.p1));
+  memcpy(s->coef.p2, at_take->p2, sizeof(s->coef.p2));
+  memcpy(s->coef.var, at_take->var, sizeof(s->coef.var));
+  s->table_taken = 1;
+  if (memcmp(at_sos, at_take, sizeof(*at_take)) != 0) {
+    rp.late_fields++;
+    printf("replay: cycle %lld table set of tag %d taken with zone %d fields other than at its SOS word\n",
+           (long long)rp.cycle, tag, zone);
+  }
+  if (s->closed) model_line(s);
 }
 
 static int same_beat(const wrc_llr_beat_t *a, const wrc_llr_beat_t *b) {
@@ -1352,6 +1381,11 @@ int rp_end(void) {
   if (rp.reuses < rp.expect_reuse) {
     snprintf(text, sizeof(text), "%d sectors took the slot of the sector before them, the case expects at least %d",
              rp.reuses, rp.expect_reuse);
+    fail(text);
+  }
+  if (rp.late_fields < rp.expect_late_fields) {
+    snprintf(text, sizeof(text), "%d sectors took zone fields other than at their SOS word, the case expects at "
+             "least %d", rp.late_fields, rp.expect_late_fields);
     fail(text);
   }
   for (int i = 0; i < rp.exts; i++) {

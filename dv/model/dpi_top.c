@@ -98,6 +98,7 @@ static struct {
 } top;
 
 extern wrc_channel_t *sp_channel_handle(void);
+extern void rp_table_take(int tag, int zone, const wrc_ns_coef_t *at_sos, const wrc_ns_coef_t *at_take);
 extern const wrc_channel_cycle_t *sp_channel_last(void);
 extern double sp_channel_lsb_per_unit(void);
 extern void wrc_noise_top_begin(void);
@@ -113,8 +114,21 @@ extern void sp_gate_port(int read_gate, int tag);
 extern void sp_fe_marks(int rst_n, int fe_valid, int fe_sb);
 extern int sp_gate_report(void);
 
+/* SOS words on the design's fr_ whose table set the detector bank has yet to take */
+#define TABLE_DELAY 2
+#define TABLE_QUEUE 4
+static struct {
+  int64_t due[TABLE_QUEUE];
+  int tag[TABLE_QUEUE];
+  int zone[TABLE_QUEUE];
+  wrc_ns_coef_t at_sos[TABLE_QUEUE];
+  int head;
+  int tail;
+} table;
+
 int sp_top_begin(int fir_check) {
   memset(&top, 0, sizeof(top));
+  memset(&table, 0, sizeof(table));
   top.fir_check = fir_check;
   for (int i = 0; i < 16; i++) {
     top.fir_pending[i] = -1;
@@ -612,6 +626,24 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   /* settings of this cycle from the register model */
   wrc_regs_settings(top.regs, &top.settings);
   const wrc_settings_t *set = &top.settings;
+
+  /* table sets taken this cycle, with the zone fields of this cycle */
+  if (reset) {
+    table.head = table.tail;
+  } else {
+    for (; table.head < table.tail && table.due[table.head % TABLE_QUEUE] == top.cycle; table.head++) {
+      int k = table.head % TABLE_QUEUE;
+      rp_table_take(table.tag[k], table.zone[k], &table.at_sos[k], &set->np_zone[table.zone[k]]);
+    }
+    if (fr_rtl.valid && wrc_sb_flag(fr_rtl.sb, WRC_SB_SOS) && table.tail - table.head < TABLE_QUEUE) {
+      int k = table.tail % TABLE_QUEUE;
+      table.due[k] = top.cycle + TABLE_DELAY;
+      table.tag[k] = wrc_sb_tag(fr_rtl.sb);
+      table.zone[k] = wrc_sb_zone(fr_rtl.sb);
+      table.at_sos[k] = set->np_zone[table.zone[k]];
+      table.tail++;
+    }
+  }
   wrc_word_t idle;
   memset(&idle, 0, sizeof(idle));
   wrc_te_t no_te;
@@ -1075,9 +1107,6 @@ int sp_regs_list(int index, int *addr, int *access, int *reset) {
 
 /* cycles until the framer model's next SOS word leaves on fr_, for a packet timed against it */
 int sp_top_fr_sos_due(int *tag) { return top.started && top.known ? wrc_fr_sos_due(top.fr, tag) : -1; }
-
-/* a word of the register model, for the replay model's coefficient snapshot */
-uint32_t sp_top_live_word(int addr) { return top.regs ? wrc_regs_peek(top.regs, addr) : 0; }
 
 /* generation, applied noise records and noise epoch of a zone in the register model */
 void sp_top_zone_counts(int zone, int *generation, int *records, int *epoch) {
