@@ -63,6 +63,11 @@ $(eval $(call rp_top_test,top_replay_supersede_late1,replay_supersede_late1.case
 # a retry whose first read's line packet overflows after the retry took its slot
 $(eval $(call rp_top_test,top_replay_retry_overflow,replay_retry_overflow.case,64,+test=stream +stall=0 +llr_overflow=0))
 
+# zone 0 copies swept around the SOS words of aborted sectors, complete sectors replayed
+TESTS += top_replay_np_commit
+
+$(eval $(call rp_top_test,top_replay_np_commit,replay_np_commit.case,79,+test=stream))
+
 # a long read replayed from the end of its line packet while fifteen short reads follow
 TESTS += top_replay_short_reads top_replay_short_reads_phases
 
