@@ -2008,8 +2008,13 @@ with it at every offset.
 
 The LLRs of a replay come from the detector model of the line pass, with the
 same windows and the table set derived from the zone's noise-predictor fields
-at the sector's SOS word (the coefficient snapshot), and with the priors of
-the packet. Every received byte is saturated to plus or minus 31, missing
+that the register model holds two cycles after the sector's SOS word on
+``fr_*``, when the bank takes the set (the coefficient snapshot), and with the
+priors of the packet. The zone comes from the SOS word's ZONE field and the
+target from its ``fr_desc``. A sector whose EOS word comes before the take is
+modelled at the take. The model counts the sectors whose zone fields at the
+take differ from those of the SOS word's cycle, and a case can require a
+number of them (``expect_late_fields``). Every received byte is saturated to plus or minus 31, missing
 beats give zero priors, and beats past ``ceil(L / 4)`` are ignored. The
 engine model (NP-SOVA engine chapter) enters the priors into the branch
 metrics and emits the extrinsic value. The last beat of a packet with a short
@@ -2170,6 +2175,16 @@ Replay tests
      - new noise-predictor fields for the zone between sectors; each replay
        uses the tables of its line pass
      - coefficient snapshot
+   * - ``top_replay_np_commit``
+     - six aborted sectors of zone 0, each with a new noise-predictor set
+       staged and requested during it, so that the next sector of the zone
+       copies it 2 and 1 cycles before the aborted sector's SOS word on
+       ``fr_*``, in that cycle, and 1, 2 and 3 cycles after it; at least two
+       sectors must take fields other than those of their SOS word's cycle;
+       every line packet checked, the seven complete sectors replayed after
+       later copies
+     - Detector bank, Table pool (the set taken in ``s + 2``); coefficient
+       snapshot
    * - ``top_replay_reset``, ``top_replay_reset_output``
      - a reset while a replay loads and while replay beats wait on a stalled
        consumer; an extrinsic beat and an APB read in the first cycle after
@@ -2855,6 +2870,28 @@ The replay, noise-replay and slot tests, ``top_pool_pinned_set``,
 testbench and models of this branch (33 passed, ``top_replay_gate_drop``
 failing as listed).
 
+Coefficient snapshot at the take
+--------------------------------
+
+The replay model took a sector's noise-predictor fields from the register
+model when the SOS word was seen on ``fr_*``, and now takes them two cycles
+later, from the settings that the register model holds in that cycle, as the
+line-pass model of the noise tests does. ``top_replay_np_commit`` passes with
+the changed model, with the copies of tags 117 and 119 landing in the SOS
+cycle and one cycle after it and the other four 2 and 1 cycles before and 2
+and 3 cycles after. With the model of the SOS cycle, built from the previous
+testbench and run on the same case without ``expect_late_fields`` (a key that
+model does not read), it fails with 84 errors, the first on line beat 0 of
+tag 117. In a variant whose tag 117 gate falls at codeword bit 152, so that
+only tag 119 meets a copy, that model fails with 42 errors on the line of tag
+119. With the changed model ``replay_model``, ``top_replay_basic``,
+``top_replay_full``, ``top_replay_snapshot``, ``top_replay_priors``,
+``top_replay_short_reads``, ``top_pool_pinned_set``, ``top_ns_replay``,
+``top_ns_replay_discard``, ``top_ns_replay_freeze`` and
+``top_ns_replay_reset`` pass (``JOBS=2 TEST_JOBS=2``). None of them saw a
+sector whose fields changed between the SOS word and the take. The other
+replay tests and ``make test`` were not run on the change.
+
 Open points
 -----------
 
@@ -2874,11 +2911,14 @@ format to do it, and the detector model is not run on their packets. The slot th
 the model gives a sector uses the replay model's lock flags, which fall at the
 edge after the bank's ``replay_end``, a cycle that the ports do not show, so a sector
 start next to the end of a replay's loading can find the model and the design
-on different slots. The replay model takes a sector's noise-predictor fields
-in the cycle of its SOS word, while the detector bank takes the table set two
-cycles later (Detector bank, Table pool). A replay case that changed a
-zone's fields in those two cycles would therefore fail on that sector's line
-and replay beats although the design is right.
+on different slots. A zone's live noise fields change between a sector's SOS
+word on ``fr_*`` and its take two cycles later only by a copy at the next
+sector start of the zone or by an applied noise record. A copy lands there
+only after a sector that aborts early in its codeword, because a complete
+codeword of at least 512 bits keeps the next gate rise far behind the SOS
+word. ``top_replay_np_commit`` therefore checks the take cycle on the line
+packets of aborted sectors, and no replayed sector has its fields changed in
+those two cycles. No replay case times a noise record against the take.
 
 The testbench does not probe ``evt_reused`` of the noise statistics, so a
 dropped record is compared through ``wb_valid`` and its effects on the

@@ -305,9 +305,11 @@ Weaknesses found in review and by the tests:
   result the row holds, as in any overrun.
 - The read-back budget of the noise statistics (noise-statistics chapter) is
   an argument from the port's load. No test sets up its worst case, an abort
-  with both replay streams starting in the same window. No top-level case
-  changes a zone's noise fields between the SOS word and the commit two
-  cycles later, which only `noise_model` and `noise_unit_stats` check.
+  with both replay streams starting in the same window. At the top level
+  `top_replay_np_commit` changes a zone's noise fields between the SOS word
+  and the take two cycles later by a copy after an aborted sector, so that
+  take is checked on line packets only, never on a replayed sector or against
+  a noise record.
 - A listed known failure is judged by its failure lines. Unit testbenches
   that print their detailed mismatches in lower case are judged by their
   closing FAIL line and its count only, so `timing_pullin_high` would stay
