@@ -17,10 +17,14 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
 PNR_PARAMS_wrc_sova_bm_lane := BIT_LANES 1
 
+# the sample buffer's macros are placed by hand, see the tcl file
+PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
+
 # $(1) run name
 PNR_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(or $(PNR_TOP_$(1)),$(1)) DESIGN_NICKNAME=$(1) \
-	NUM_CORES=$(PNR_CORES) $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))")
+	NUM_CORES=$(PNR_CORES) $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))") \
+	$(PNR_VARS_$(1))
 
 # run:top:parameters for the summary, the parameters as a comma list of names and values
 PNR_REPORT_ARGS = $(foreach run,$(PNR_RUNS),$(run):$(or $(PNR_TOP_$(run)),$(run)):$(subst \
