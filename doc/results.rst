@@ -731,12 +731,12 @@ lanes share.
      - 0
      - 35.9
    * - ``wrc_detector_bank`` (four engines linked)
-     - 917,832
+     - 921,505
      - 49
-     - 332.8
-     - 332.8
-     - 0
-     - 55.7
+     - -551.5
+     - -551.5
+     - 347
+     - 55.0
    * - ``wrc_top_linked`` (whole design)
      - 1,265,902
      - 72
@@ -874,10 +874,24 @@ The worst path of the noise statistics now runs inside ``u_bits`` from
 ``used_reg`` to ``term_sum_reg`` that had 69.1 ps is cut. The worst path of
 the sample buffer runs from its ``rb_slot`` input to the macro inputs
 (179.6 ps, against 228.3 ps before), and that of the extrinsic input from
-``slot_state`` to ``lock_valid`` (383.3 ps). The detector bank also changed,
-because it carries the sector's take from the window loader through the
-reassembler to the line FIFO, and it was not synthesized again. The linked
-whole design was not timed again after these runs and the timing unit's.
+``slot_state`` to ``lock_valid`` (383.3 ps).
+
+The detector bank was synthesized again after its scheduling changed for
+rule 1 (Detector bank, Window loading and scheduling), with the engine
+synthesized again from its unchanged RTL for the link (216,555 cells, 332.8
+ps, as before). The bank misses 1,739 ps by 551.5 ps, with 347 failing
+endpoints and a total negative slack of 110,682 ps, where it met with 332.8
+ps before the change. The worst path starts at a lane register, runs
+through the subtraction that gives the lane's pairs left, the scheduler's
+choice of the running engine with the fewest pairs left, the line target,
+the window loader's open and the replay unit's dispatch condition on that
+target, and ends in the replay stream registers (``stream_window_reg``,
+``history_reg``, ``last_reg``). A second group ends in the window loader's
+slot arithmetic of the beat reservation (``slot_data_end``,
+``slot_release_beats``, about -220 ps), and a third in the scheduler's
+queue order (``older_reg``, -89.5 ps). This is a known issue of this
+revision. The linked whole design was not timed again after these runs and
+the timing unit's.
 
 The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
@@ -949,13 +963,30 @@ keeps its default of two.
      - 579.3 (WC), 992.1 (BC)
      - 65.8 (WC), 37.0 (BC)
      - 765.0 (WC setup), 42.1 (BC hold)
+   * - ``wrc_ext_in``
+     - whole
+     - 2,057
+     - 2,746
+     - every net routed, no DRC violation, passed
+     - 288.6 (WC), 514.5 (BC)
+     - 12.2 (WC), 2.5 (BC)
+     - 944.1 (WC setup), 12.6 (BC hold)
+   * - ``wrc_sample_buffer``
+     - whole
+     - 10,900
+     - not reached
+     - failed in the clock tree (DPL-0036)
+     -
+     -
+     -
 
-Every finished run passes. The RTL of the four units laid out so far did not
-change in the revision of this table, so runs made from a copy of an earlier
-revision stand for it: ``wrc_noise_stats_bits`` and ``wrc_framer`` from the
-copy of the revision before, and ``wrc_frontend`` and ``wrc_aligner`` from a
-copy taken at the start of this revision's work, before the detector bank and
-timing unit changed.
+Every run that reached the sign-off passes. The RTL of the units laid out so
+far did not change in the revision of this table, so runs made from a copy
+of an earlier revision stand for it: ``wrc_noise_stats_bits`` and
+``wrc_framer`` from the copy of the revision before, and ``wrc_frontend``,
+``wrc_aligner``, ``wrc_ext_in`` and ``wrc_sample_buffer`` from a copy taken
+at the start of this revision's work, before the detector bank and timing
+unit changed.
 
 For ``wrc_noise_stats_bits`` the worst setup path at WC runs from the
 ``in_first`` port, which carries the SDC's 520 ps input delay, to ``e2_reg``
@@ -978,11 +1009,28 @@ the reset into the side-band output register (65.8 ps), and at BC from
 ``in_sb_reg`` into ``sel_fields_reg`` (37.0 ps). Both ran on four threads
 beside up to eight simulations.
 
-LAYOUT_RUN_ORDER
+The extrinsic input took 11 minutes, 8 of them in detailed routing with
+2.8 GB of memory at most. Its worst setup path runs from the ``slot_state``
+port to the ``lock_valid`` output, and its worst hold path at BC from
+``beat_reg`` into the prior ring's macro (2.5 ps).
+
+The sample buffer failed in the clock tree step. The macro placer had put
+one row of the 14 ``fakeram7_256x256`` (33.25 by 84 um each) along the
+bottom edge of the core, 2 um above it, so the rows under them lay inside
+the macros' halo. A leaf clock buffer placed at their clock pins had no legal
+site within the detailed placer's reach of 100 rows and 500 sites and
+could not be placed (DPL-0036 on ``clkbuf_leaf_3_clk``). A second run with
+the macros placed by hand in two rows of seven, with channels between them
+and along the core edge (``syn/macro_place_sample_buffer.tcl``, given to that
+run alone by ``PNR_VARS_wrc_sample_buffer`` in ``dv/mk/pnr.mk``), had not
+finished its placement when this table was written.
+
+The runs were started one at a time (``make pnr PNR_RUNS=...``) in the order
+``wrc_frontend``, ``wrc_aligner``, ``wrc_ext_in`` and ``wrc_sample_buffer``.
 Not run: ``wrc_timing_dd``, ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
 ``BIT_LANES=1``), the other timing submodules (``wrc_farrow_lane``,
 ``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),
-``wrc_aligner``, ``wrc_regs_zones``, ``wrc_noise_stats_update``,
+``wrc_regs_zones``, ``wrc_noise_stats_update``,
 ``wrc_sova_acs``, ``wrc_equalizer_lms``, ``wrc_equalizer_error`` and the
 detector-bank submodules with macros (``wrc_table_pool``,
 ``wrc_reassembler``, ``wrc_llr_out``, ``wrc_detector_bank_replay``) and
