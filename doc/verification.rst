@@ -1271,7 +1271,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make coverage`` in the clean ``bash .ci/run``
-of this revision (Cost of the coverage build). The tests ended ``143 passed,
+of this revision (Cost of the coverage build). The tests ended ``144 passed,
 0 failed`` with ``timing_pullin_high`` and ``top_replay_gate_drop`` known as
 listed, and the report of the merged data passes.
 
@@ -1386,12 +1386,15 @@ model twice. The mutant rows then find no plain objects in ccache, so the
 first row on each shared model compiles it whole.
 
 A clean ``bash .ci/run`` of the merged design (a fresh clone, an empty HOME,
-all eight cores, with a four-thread layout running beside it) ended ``224
-passed, 0 failed`` in 1,404 s: lint, elab, 143 tests with two listed known
-failures, coverage (99.6 % of lines, 99.5 % of branches, 111 of 112 cover
-points), seven proofs passed, and 77 mutant rows (60 killed, 15 equivalent,
-2 waived). The two-hour limit on two cores was not checked with a full run.
-The tests' own times add up to 4,562 s and the mutant rows took 4,446 CPU
+all eight cores) ended ``225 passed, 0 failed`` in 1,946 s: lint, elab, 144
+tests with two listed known failures, coverage (99.6 % of lines, 99.5 % of
+branches, 111 of 112 cover points), seven proofs passed, and 77 mutant rows
+(60 killed, 15 equivalent, 2 waived). A four-thread layout, a synthesis run
+and the simulations of one more branch shared the machine with it. A run of
+the revision before, without ``top_replay_np_commit`` and with only the
+layout beside it, ended ``224 passed, 0 failed`` in 1,404 s. The two-hour
+limit on two cores was not checked with a full run. In the quieter run the
+tests' own times add up to 4,562 s and the mutant rows took 4,446 CPU
 seconds, so a two-core run needs at least about 75 minutes before lint,
 elab, formal and the shared model builds.
 

@@ -149,7 +149,7 @@ Figures come from the make target named beside them. The results document
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,704 of 2,714) and 99.5% of branch points (1,214 of 1,220) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
-| unit and top-level tests | all pass | 143 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
+| unit and top-level tests | all pass | 144 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
 | planted faults | each caught or proved equivalent, at most two waived | met: 77 rows, 60 killed, 15 survived and proved equivalent, 2 waived (`doc/mutants.rst`); the proofs were not rerun on this revision | `make mutants`, `make mutant-proofs` |
 
 ## Known issues
@@ -227,12 +227,13 @@ Targets missed:
   `dv/coverage/exclusions.txt`. The review rows T1 to T6 of the first-read
   change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
-  code ended `224 passed, 0 failed` in 1,404 s on the 8-core machine, with a
-  layout of four threads running beside it. It was not run on 2 cores. The
-  tests' own times (4,562 s) and the mutant rows' CPU time (4,446 s) put a
-  2-core run at no less than about 75 minutes before lint, elab, formal and
-  the shared model builds, inside the two-hour limit but past the half hour
-  that CI aims at.
+  code ended `225 passed, 0 failed` in 1,946 s on the 8-core machine, with a
+  layout, a synthesis run and another branch's simulations beside it, and a
+  run of the revision before with only the layout beside it took 1,404 s. It
+  was not run on 2 cores. The tests' own times (4,562 s) and the mutant rows'
+  CPU time (4,446 s) of the quieter run put a 2-core run at no less than
+  about 75 minutes before lint, elab, formal and the shared model builds,
+  inside the two-hour limit but past the half hour that CI aims at.
 
 Failing tests and defects:
 
