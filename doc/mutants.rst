@@ -416,7 +416,7 @@ numbers below are those of the current RTL.
    * - M12
      - detector
      - control
-     - ``wrc_window_loader.v:293``
+     - ``wrc_window_loader.v:297``
      - ``if (slot_valid_next[slot] & sector_keep) begin``
      - ``if (slot_valid_next[slot] | sector_keep) begin``
      - ``test-det_bank_stream``
@@ -424,7 +424,7 @@ numbers below are those of the current RTL.
    * - M13
      - detector
      - data
-     - ``wrc_scheduler.v:147``
+     - ``wrc_scheduler.v:164``
      - ``target_valid  = 1'b1;``
      - ``target_valid  = 1'b0;``
      - ``test-det_bank_stream``
@@ -672,7 +672,7 @@ numbers below are those of the current RTL.
    * - M69
      - replay_windows
      - control
-     - ``wrc_detector_bank_replay.v:479``
+     - ``wrc_detector_bank_replay.v:477``
      - ``ready_first <= 1'b0;``
      - ``ready_first <= 1'b1;``
      - ``test-top_replay_basic``
@@ -680,7 +680,7 @@ numbers below are those of the current RTL.
    * - M70
      - replay_windows
      - data
-     - ``wrc_detector_bank_replay.v:225``
+     - ``wrc_detector_bank_replay.v:223``
      - ``open_set <= {SET_W{1'b0}};``
      - ``open_set <= {SET_W{1'b1}};``
      - ``test-top_replay_basic``

@@ -107,6 +107,7 @@ module wrc_detector_bank (
   wire [      ENGINE_W-1:0] target_engine;
   wire                      target_half;
   wire [       ENGINES-1:0] loading_mask;
+  wire                      place_due;
   wire                      placing;
   wire [               8:0] place_beats;
   wire [               8:0] slot_reserve_beats;
@@ -160,6 +161,7 @@ module wrc_detector_bank (
       .target_engine     (target_engine),
       .target_half       (target_half),
       .loading_mask      (loading_mask),
+      .place_due         (place_due),
       .placing           (placing),
       .place_beats       (place_beats),
       .slot_write        (slot_write),
@@ -556,8 +558,7 @@ module wrc_detector_bank (
       .running           (running),
       .next_half         (next_half),
       .loading_mask      (loading_mask),
-      .placing           (placing),
-      .target_engine     (target_engine),
+      .place_due         (place_due),
       .line_candidate    (line_candidate),
       .replay_full       (replay_full),
       .open_valid        (replay_open),

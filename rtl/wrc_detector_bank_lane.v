@@ -221,12 +221,34 @@ module wrc_detector_bank_lane #(
   assign running = run_reg;
 
   // pairs still to read, the current one included
-  wire [REL_W-1:0] rel_left = sample_end_reg[half_reg] - rel_reg;
-  assign pairs_left = run_reg ? rel_left[REL_W-1:1] : 9'd0;
+  // the count is registered from the next read pointer and window end to keep the subtraction
+  // out of the scheduler's placement path
+  reg [8:0] pairs_left_reg;
+  wire [REL_W-1:0] sample_end_running = (end_valid & (end_half == half_reg)) ? end_sample_end :
+      sample_end_reg[half_reg];
+  wire [REL_W-1:0] sample_end_starting = (end_valid & (end_half == next_half_reg)) ?
+      end_sample_end : sample_end_reg[next_half_reg];
+  wire [REL_W-1:0] left_running = sample_end_running - rel_after;
+  wire [REL_W-1:0] left_starting = sample_end_starting -
+      (first_reg[next_half_reg] ? DATA_START : {REL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pairs_left_reg <= 9'd0;
+    end else if (start) begin
+      pairs_left_reg <= left_starting[REL_W-1:1];
+    end else if (run_next) begin
+      pairs_left_reg <= left_running[REL_W-1:1];
+    end else begin
+      pairs_left_reg <= 9'd0;
+    end
+  end
+
+  assign pairs_left = pairs_left_reg;
 
   // both ends are even
   wire unused_ok;
-  assign unused_ok = &{1'b0, rel_left[0]};
+  assign unused_ok = &{1'b0, left_running[0], left_starting[0]};
 
   // input store, or the replay stream for a replay window
   wire fetch = run_reg & !rel_reg[1];

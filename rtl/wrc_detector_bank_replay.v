@@ -30,8 +30,7 @@ module wrc_detector_bank_replay #(
     input  wire [  ENGINES-1:0] running,
     input  wire [  ENGINES-1:0] next_half,
     input  wire [  ENGINES-1:0] loading_mask,
-    input  wire                 placing,
-    input  wire [ ENGINE_W-1:0] target_engine,
+    input  wire                 place_due,
     input  wire [  ENGINES-1:0] line_candidate,
     input  wire [  ENGINES-1:0] replay_full,
 
@@ -146,8 +145,7 @@ module wrc_detector_bank_replay #(
     chosen = {ENGINE_W{1'b0}};
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin
       candidate[engine] = !half_busy[2*engine] & !half_busy[2*engine+1] & !running[engine] &
-          !loading_mask[engine] & !(placing & (target_engine == engine[ENGINE_W-1:0])) &
-          !replay_full[engine] & !replay_mask[engine];
+          !loading_mask[engine] & !replay_full[engine] & !replay_mask[engine];
       if (candidate[engine]) begin
         found  = 1'b1;
         chosen = engine[ENGINE_W-1:0];
@@ -160,8 +158,7 @@ module wrc_detector_bank_replay #(
   integer other;
   always @(*) begin
     for (other = 0; other < ENGINES; other = other + 1) begin
-      spare[other] = line_candidate[other] & (chosen != other[ENGINE_W-1:0]) &
-          !(placing & (target_engine == other[ENGINE_W-1:0]));
+      spare[other] = line_candidate[other] & (chosen != other[ENGINE_W-1:0]);
     end
   end
   wire line_kept = |spare;
@@ -170,8 +167,9 @@ module wrc_detector_bank_replay #(
       (prior_full | (prior_entries >= next_need_reg));
   wire stream_free = !(&stream_active_reg);
   wire free_stream = stream_active_reg[0];
+  // no dispatch while a line window opens, which keeps the placement target out of this path
   wire dispatch = active_reg & settled_reg & (window_reg < total_reg) & priors_loaded &
-      stream_free & found & line_kept;
+      stream_free & found & line_kept & !place_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -125,23 +125,40 @@ module wrc_scheduler #(
     end
   end
 
-  // a free engine first, then the running one that ends first
-  reg [PAIRS_W-1:0] best_left;
-  reg best_found;
+  // running candidate that ends first, the lowest-numbered one on a tie
+  // every pair is compared at once to keep the choice one comparator deep
+  reg [ENGINES-1:0] queue_room;
+  reg [ENGINES-1:0] soonest;
+  integer rival_engine;
   always @(*) begin
-    target_valid = 1'b0;
-    target_engine = {ENGINE_W{1'b0}};
-    best_left = {PAIRS_W{1'b1}};
-    best_found = 1'b0;
+    queue_room = queue & room;
     for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
-      if (queue[candidate] & room[candidate] &
-          (!best_found | (pairs_left[candidate*PAIRS_W+:PAIRS_W] < best_left))) begin
-        best_found = 1'b1;
-        best_left = pairs_left[candidate*PAIRS_W+:PAIRS_W];
+      soonest[candidate] = queue_room[candidate];
+      for (rival_engine = 0; rival_engine < ENGINES; rival_engine = rival_engine + 1) begin
+        if (rival_engine < candidate) begin
+          if (queue_room[rival_engine] & (pairs_left[rival_engine*PAIRS_W+:PAIRS_W] <=
+                                          pairs_left[candidate*PAIRS_W+:PAIRS_W])) begin
+            soonest[candidate] = 1'b0;
+          end
+        end else if (rival_engine > candidate) begin
+          if (queue_room[rival_engine] & (pairs_left[rival_engine*PAIRS_W+:PAIRS_W] <
+                                          pairs_left[candidate*PAIRS_W+:PAIRS_W])) begin
+            soonest[candidate] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // a free engine first, then the running one that ends first
+  always @(*) begin
+    target_valid  = |soonest;
+    target_engine = {ENGINE_W{1'b0}};
+    for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+      if (soonest[candidate]) begin
         target_engine = candidate[ENGINE_W-1:0];
       end
     end
-    target_valid = best_found;
     for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
       if (empty[candidate] & room[candidate]) begin
         target_valid  = 1'b1;

@@ -32,6 +32,7 @@ module wrc_window_loader #(
     input  wire [ENGINE_W-1:0] target_engine,
     input  wire                target_half,
     output wire [ ENGINES-1:0] loading_mask,
+    output wire                place_due,
     output wire                placing,
     output wire [         8:0] place_beats,
 
@@ -206,6 +207,10 @@ module wrc_window_loader #(
   wire in_sector = word_sos | active_reg;
   wire open_slot = slot_valid_reg[0];
 
+  // a line window opens on this word, on the target if there is one
+  assign place_due = in_valid_reg & active_reg & keep_reg & !word_sos &
+      (word_reg == open_word_reg) & next_needed_reg & (first_window | !word_eos);
+
   integer slot;
   integer open_index;
   reg [INDEX_W-1:0] index;
@@ -270,8 +275,7 @@ module wrc_window_loader #(
       end
 
       // open the next window on its first word
-      if (sector_keep & !word_sos & (word_index == open_word_reg) & next_needed_reg &
-          (first_window | !word_eos) & target_valid) begin
+      if (place_due & target_valid) begin
         open_cmd[open_slot] = 1'b1;
         slot_valid_next[open_slot] = 1'b1;
         slot_engine_next[open_index*ENGINE_W+:ENGINE_W] = target_engine;

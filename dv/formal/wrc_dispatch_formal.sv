@@ -4,7 +4,7 @@ module wrc_dispatch_formal (
     input logic [  3:0] next_half,
     input logic [  3:0] running,
     input logic [  3:0] loading_mask,
-    input logic         placing,
+    input logic         place_due,
     input logic         reserve_valid,
     input logic [  1:0] reserve_engine,
     input logic [ 35:0] pairs_left,
@@ -48,6 +48,7 @@ module wrc_dispatch_formal (
   logic       open_valid;
   logic [1:0] open_engine;
   logic       replay_end;
+  wire        placing = place_due && target_valid;
 
   wrc_scheduler u_scheduler (
       .clk                  (clk),
@@ -105,8 +106,7 @@ module wrc_dispatch_formal (
       .running           (running),
       .next_half         (next_half),
       .loading_mask      (loading_mask),
-      .placing           (placing),
-      .target_engine     (target_engine),
+      .place_due         (place_due),
       .line_candidate    (line_candidate),
       .replay_full       (replay_full),
       .open_valid        (open_valid),
@@ -142,8 +142,8 @@ module wrc_dispatch_formal (
   // the bank places a line window only on the scheduler's target, one replay at a time,
   // and returns only reservations it holds
   always_comb begin
-    if (!rst_n) assume (!replay_start && !placing);
-    if (placing) assume (target_valid);
+    if (!rst_n) assume (!replay_start && !place_due);
+    if (place_due) assume (target_valid);
     if (reserve_valid) assume (placing && reserve_engine == target_engine);
     if (replay_start) assume (!u_replay.active_reg);
     for (int slot = 0; slot < 3; slot++) assume (slot_length[16*slot+:16] <= 16'd36864);
@@ -172,14 +172,15 @@ module wrc_dispatch_formal (
     chose_reg <= rst_n && dispatch;
     chosen_reg <= chosen;
     idle_reg <= !half_busy[2*chosen] && !half_busy[2*chosen+1] && !running[chosen] &&
-        !loading_mask[chosen] && !(placing && target_engine == chosen) && !replay_full[chosen];
+        !loading_mask[chosen] && !replay_full[chosen];
     last_reg <= u_replay.window_reg + 7'd1 == u_replay.total_reg;
     done_reg <= prior_done;
   end
 
   // a window that meets every dispatch condition waits at most one cycle
   wire due = u_replay.active_reg && u_replay.window_reg < u_replay.total_reg &&
-      u_replay.priors_loaded && u_replay.stream_free && u_replay.found && u_replay.line_kept;
+      u_replay.priors_loaded && u_replay.stream_free && u_replay.found && u_replay.line_kept &&
+      !place_due;
   logic due_reg;
   always_ff @(posedge clk) due_reg <= rst_n && due && !dispatch;
 

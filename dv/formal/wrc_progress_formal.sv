@@ -152,8 +152,8 @@ module wrc_progress_formal #(
   assign reserve_valid  = line_open;
   assign reserve_engine = line_open_engine;
 
-  // replay windows, dispatched as the replay unit may: on an idle engine that is not the
-  // line target while another engine stays a line candidate, with at most two replay
+  // replay windows, dispatched as the replay unit may: on an idle engine in a cycle in which no
+  // line window is due, while another engine stays a line candidate, with at most two replay
   // windows read at once
   logic [ENGINES-1:0] candidate;
   logic [        1:0] replay_count;
@@ -171,8 +171,7 @@ module wrc_progress_formal #(
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       candidate[engine] = !half_busy[2*engine] && !half_busy[2*engine+1] && !running[engine] &&
-          !loading_mask[engine] && !(placing && target_engine == 2'(engine)) &&
-          !replay_mask[engine];
+          !loading_mask[engine] && !replay_mask[engine];
       replay_ready_cmd[engine] = replay_waiting[engine] &&
           (replay_ready[engine] || replay_wait[engine] == 2'(REPLAY_READY));
     end
@@ -355,9 +354,8 @@ module wrc_progress_formal #(
     if (!rst_n) assume (!replay_pick);
     assume (replay_data_end >= 5'(2 * REPLAY_MIN) && replay_data_end <= 5'(4 * WORDS));
     if (replay_pick) begin
-      assume (candidate[replay_engine] && replay_count < 2'd2);
-      assume ((line_candidate & ~4'(1 << replay_engine) &
-               ~(placing ? 4'(1 << target_engine) : 4'd0)) != 4'd0);
+      assume (!line_due && candidate[replay_engine] && replay_count < 2'd2);
+      assume ((line_candidate & ~4'(1 << replay_engine)) != 4'd0);
     end
   end
 

@@ -20,6 +20,9 @@ module wrc_detector_bank_lane_checker #(
     input logic       read_half,
     input logic [9:0] read_rel,
     input logic [9:0] read_erase_from,
+    input logic       running,
+    input logic [9:0] read_sample_end,
+    input logic [8:0] pairs_left,
     input logic       in_valid,
     input logic       in_first,
     input logic       in_last
@@ -65,6 +68,15 @@ module wrc_detector_bank_lane_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fetch |->
       (9'(read_rel[9:2]) < written[read_half]) || (read_rel >= read_erase_from))
   else $error("wrc_detector_bank_lane: word %0d read before it was written", read_rel[9:2]);
+
+  // the registered count equals the pairs the read pointer still has to cover
+  logic [8:0] expected_left;
+  assign expected_left = running ? 9'((read_sample_end - read_rel) >> 1) : 9'd0;
+
+  a_pairs_left :
+  assert property (@(posedge clk) disable iff (!rst_n) pairs_left == expected_left)
+  else $error("wrc_detector_bank_lane: %0d pairs left reported, %0d expected", pairs_left,
+              expected_left);
 
   a_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n) start_grant |->
@@ -112,6 +124,9 @@ bind wrc_detector_bank_lane wrc_detector_bank_lane_checker u_wrc_detector_bank_l
     .read_half      (half_reg),
     .read_rel       (rel_reg),
     .read_erase_from(erase_from_reg[half_reg]),
+    .running        (run_reg),
+    .read_sample_end(sample_end_reg[half_reg]),
+    .pairs_left     (pairs_left),
     .in_valid       (pair_valid_reg),
     .in_first       (pair_first_reg),
     .in_last        (pair_last_reg)

@@ -21,8 +21,7 @@ module wrc_detector_bank_replay_checker (
     input logic [7:0] half_busy,
     input logic [3:0] running,
     input logic [3:0] loading_mask,
-    input logic       placing,
-    input logic [1:0] target_engine,
+    input logic       place_due,
     input logic [3:0] replay_mask,
     input logic       next_last,
     input logic       prior_done,
@@ -91,13 +90,13 @@ module wrc_detector_bank_replay_checker (
   a_replay_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |->
       half_busy[2*chosen+:2] == 2'b00 && !running[chosen] && !loading_mask[chosen] &&
-      !(placing && target_engine == chosen) && !replay_full[chosen] && !replay_mask[chosen])
+      !replay_full[chosen] && !replay_mask[chosen])
   else $error("wrc_detector_bank_replay: window dispatched to busy engine %0d", chosen);
 
+  // the scheduler checker asserts that the line target is never a replay engine
   a_line_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) placing |->
-      !replay_mask[target_engine] && !(dispatch && chosen == target_engine))
-  else $error("wrc_detector_bank_replay: line window placed on replay engine %0d", target_engine);
+  assert property (@(posedge clk) disable iff (!rst_n) place_due |-> !dispatch)
+  else $error("wrc_detector_bank_replay: window dispatched while a line window opens");
 
   // another engine stays a line candidate
   a_line_kept :
@@ -129,7 +128,7 @@ module wrc_detector_bank_replay_checker (
 
   // a window that meets every dispatch condition waits at most one cycle
   wire due = active && window < total && priors_loaded && !(&stream_active) && |candidate &&
-      line_kept;
+      line_kept && !place_due;
 
   a_dispatch_prompt :
   assert property (@(posedge clk) disable iff (!rst_n) due && !dispatch |=> !due || dispatch)
@@ -164,8 +163,7 @@ bind wrc_detector_bank_replay wrc_detector_bank_replay_checker u_wrc_detector_ba
     .half_busy     (half_busy),
     .running       (running),
     .loading_mask  (loading_mask),
-    .placing       (placing),
-    .target_engine (target_engine),
+    .place_due     (place_due),
     .replay_mask   (replay_mask),
     .next_last     (next_last_reg),
     .prior_done    (prior_done),

@@ -62,6 +62,11 @@ module wrc_scheduler_checker #(
       target_valid && !empty[target_engine] |-> (empty & room) == '0)
   else $error("wrc_scheduler: line window queued while an engine is free");
 
+  a_target_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      target_valid |-> !replay_mask[target_engine])
+  else $error("wrc_scheduler: line target engine %0d holds a replay window", target_engine);
+
   // queued line windows win the table port
   a_queued_first :
   assert property (@(posedge clk) disable iff (!rst_n)
