@@ -1589,22 +1589,24 @@ are in ``<build>/formal``.
      - ``wrc_scheduler`` and ``wrc_detector_bank_replay`` (4 engines) with
        the engine state free
      - * A replay window is opened only on an engine that, in its dispatch
-         cycle, had both halves free, ran no window, held no open line window,
-         was not the line target and had fewer than two reserved replay windows.
+         cycle, had both halves free, ran no window, held no open line window
+         and had fewer than two reserved replay windows.
        * A line window is never placed on an engine that a replay window holds
-         or takes in the same cycle.
+         or takes in the same cycle, and no replay window is dispatched in a
+         cycle in which a line window is due.
        * The last window of a replay is dispatched only after the packet's
          ``tlast``.
-       * A replay window is dispatched only while another engine, neither
-         the chosen one nor the line target, is a line candidate with room
-         for a full window.
+       * A replay window is dispatched only while an engine other than the
+         chosen one is a line candidate with room for a full window.
        * A window that meets every dispatch condition (priors loaded, a stream
-         free, an idle engine, a line candidate kept) waits at most one cycle.
+         free, an idle engine, a line candidate kept, no line window due) waits
+         at most one cycle.
      - k-induction (``smtbmc yices``, depth 3)
      - 4 to 5 s
      - ``wrc_detector_bank_replay_checker``: ``a_replay_idle``,
        ``a_line_apart``, ``a_last_priors``, ``a_line_kept``,
-       ``a_dispatch_prompt``
+       ``a_dispatch_prompt``, and ``a_target_unmasked`` of
+       ``wrc_scheduler_checker``
    * - ``reassembler``
      - ``wrc_reassembler`` with 2 engines, beat buffers of 2 beats and
        order queues of 2 windows

@@ -351,13 +351,14 @@ Candidates. Between two placements only a replay dispatch can take a candidate
 away. A window that reads its last pair leaves its engine idle or running its
 queued window with the other half free, a replay window that starts leaves its
 engine running with its other half free, a loading window only ends, and
-reservations only shrink. A replay window is dispatched only while another
-engine, which is neither the chosen one nor the line target of that cycle,
-is a candidate for a full window. A due window therefore finds a candidate if
-a replay window was dispatched since the window due before it. Otherwise no
-engine holds a replay window that has not started, because such a window
-starts within 32 cycles of its dispatch and the window due before came at
-least 38 cycles earlier.
+reservations only shrink. A replay window is never dispatched in the cycle in
+which a line window is placed, and it is dispatched only while an engine other
+than the chosen one is a candidate for a full window. The engine kept by the
+last dispatch before a placement is therefore still a candidate at that
+placement, so a due window finds a candidate if a replay window was
+dispatched since the window due before it. Otherwise no engine holds a replay
+window that has not started, because such a window starts within 32 cycles of
+its dispatch and the window due before came at least 38 cycles earlier.
 
 Halves. A queued window starts within 320 cycles, so an engine that holds a
 queued window at a due time got it from a window due in the 320 cycles before.
@@ -427,11 +428,11 @@ Windows of a replay are dispatched one at a time, in codeword order. Window
    accepted, and for the last window the ``tlast`` has been accepted,
 3. fewer than two replay windows are being read,
 4. an engine has both halves free, runs no window, holds no open line window
-   and is not the line placement target of that cycle, and holds fewer than
-   two reserved replay windows. The highest-numbered such engine is taken,
-5. another engine, which is neither the chosen one nor the line placement
-   target of that cycle, is a line candidate with room for a full window
-   (Window loading and scheduling).
+   and holds fewer than two reserved replay windows. The highest-numbered such
+   engine is taken,
+5. another engine than the chosen one is a line candidate with room for a
+   full window (Window loading and scheduling),
+6. no line window is due to be placed in that cycle.
 
 On dispatch the window reserves its output space in the engine's replay
 buffer, enters the replay order queue and opens a half of the engine. A replay
