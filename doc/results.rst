@@ -828,7 +828,10 @@ statistics changed after that run (a sector start that wins in its own cycle,
 line overflows named by the sector's take, noise records dropped when their
 SEQ is taken again and a commit two cycles after the SOS word) and were
 synthesized again on the final revision, one flow run each, while a layout
-ran beside them. Every one meets 1,739 ps before placement.
+ran beside them. The detector bank was synthesized again after its scheduling
+change (``make synth-wrc_detector_bank``, its engines linked from the
+engine's netlist of the run above). Every one meets 1,739 ps before
+placement.
 
 .. list-table:: make synth of the changed units on the final revision, slow corner, slack in ps
    :header-rows: 1
@@ -868,16 +871,33 @@ ran beside them. Every one meets 1,739 ps before placement.
      - 209.0
      - 0
      - 35.9
+   * - ``wrc_detector_bank`` (four engines linked)
+     - 922,469
+     - 49
+     - 162.7
+     - 162.7
+     - 0
+     - 55.7
 
 The worst path of the noise statistics now runs inside ``u_bits`` from
 ``pattern_reg`` to ``product1_reg`` (209.0 ps), because the path from
 ``used_reg`` to ``term_sum_reg`` that had 69.1 ps is cut. The worst path of
 the sample buffer runs from its ``rb_slot`` input to the macro inputs
 (179.6 ps, against 228.3 ps before), and that of the extrinsic input from
-``slot_state`` to ``lock_valid`` (383.3 ps). The detector bank also changed,
-because it carries the sector's take from the window loader through the
-reassembler to the line FIFO, and it was not synthesized again. The linked
-whole design was not timed again after these runs and the timing unit's.
+``slot_state`` to ``lock_valid`` (383.3 ps). The worst path of the detector
+bank runs inside the window loader, from ``next_data_end_reg`` through the
+window's beat count, the scheduler's room check and target into the loader's
+``slot_commit`` register (162.7 ps, 34 levels). The first run of the bank
+after its scheduling change failed with -551.5 ps and 347 failing endpoints
+(total -110,682 ps). Its worst path ran from the pairs-left subtraction of a
+lane through the scheduler's choice of the queued target and the loader's
+placement into the replay unit's dispatch and stream registers, and two
+smaller groups ended in the loader's slot registers (about -220 ps) and the
+scheduler's queued flags (-90 ps). Each lane now registers its pairs left,
+the scheduler compares the lanes' counts pairwise, and the replay unit holds
+its dispatch in a cycle in which a line window is due instead of waiting for
+the placement target. The linked whole design was not timed again after
+these runs and the timing unit's.
 
 The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
@@ -1082,8 +1102,11 @@ The last replay ends after the last sector has been read and takes 14,276
 cycles. The figures above are from the current scheduler, which queues a line
 window behind the running window that ends first, grants the table port to
 queued line windows first and dispatches a replay window only while another
-engine stays a line candidate. The revision before it measured 15,870 cycles
-(mean 15,531, last replay 14,165), and the one before that, in which a start
+engine stays a line candidate. The same figures, and 15,955 cycles in
+``test-top_replay_time``, were measured again after the replay dispatch was
+held in every cycle in which a line window is due. The revision before it
+measured 15,870 cycles (mean 15,531, last replay 14,165), and the one before
+that, in which a start
 that followed another start in the next cycle did not yet wait one cycle for
 the table port, 15,869 cycles (mean 15,556). ``test-top_replay_time`` repeats the measurement for one replay among
 three sectors in ``make test`` and measured 15,955 cycles on the current
@@ -1120,5 +1143,6 @@ line order queue of 16 windows, the port order of queued windows and the
 replay dispatch that keeps a line candidate). It adds about 370 flip-flops to
 ``wrc_detector_bank`` (line counts of 9 instead of 2 bits, the queued flags
 and their order, the loader's beat counts and an order queue of 16 entries
-instead of 8 for each context) and no macro, and ``wrc_detector_bank`` was not
-synthesized again on it.
+instead of 8 for each context) and no macro. ``wrc_detector_bank`` was
+synthesized again on it and meets (Synthesis and timing), and the layout
+runs were not repeated.

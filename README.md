@@ -144,7 +144,7 @@ Figures come from the make target named beside them. The results document
 | ADC-to-LLR latency | at most 700 cycles | met on the previous revision: at most 347 cycles; not rerun | `make target-ber-lms`, `make target-slip-lms` |
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,948 cycles over 8 replays; 15,955 cycles in `top_replay_time` | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
-| timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again and meet; the detector bank and the timing unit changed and were not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats` and the other units |
+| timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit and the linked whole design on the previous revision (worst 69.1 ps, noise statistics); of the units that changed in this revision, the extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps), noise statistics (209.0 ps) and detector bank with its four engines linked (162.7 ps, also between registers) were synthesized again and meet; the timing unit changed and was not, nor was the linked whole design | `make synth`, `make synth-wrc_noise_stats`, `make synth-wrc_detector_bank` and the other units |
 | layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,704 of 2,714) and 99.5% of branch points (1,214 of 1,220) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
@@ -165,10 +165,9 @@ Not built or not run:
 - The whole design was not synthesized in one flow run (`make synth-top` was
   stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
   the one before). `make synth` times the whole design from unit netlists
-  linked at the top, with no optimization across unit boundaries. The table
-  pool, the detector bank and the timing unit changed since their last run
-  and were not synthesized again, and the linked whole design was not timed
-  again.
+  linked at the top, with no optimization across unit boundaries. The timing
+  unit changed since its last run and was not synthesized again, and the
+  linked whole design was not timed again.
 - Gate level (`make gate`): the target exists and starts the linked netlists
   of `make synth` from X in Icarus, but it was not run, because no synthesis
   netlists were built on this revision. The functional gate-level test (a
