@@ -985,9 +985,10 @@ keeps its default of two.
      - whole
      - 10,900
      - not reached
-     - failed in the clock tree (DPL-0036)
-     -
-     -
+     - first run failed in the clock tree (DPL-0036), second run stopped in
+       detailed routing with negative slack after global routing
+     - -303.1 (WC, after global routing, second run)
+     - -290.3 (WC, after global routing, second run)
      -
 
 Every run that reached the sign-off passes. The RTL of the units laid out so
@@ -1032,8 +1033,20 @@ site within the detailed placer's reach of 100 rows and 500 sites and
 could not be placed (DPL-0036 on ``clkbuf_leaf_3_clk``). A second run with
 the macros placed by hand in two rows of seven, with channels between them
 and along the core edge (``syn/macro_place_sample_buffer.tcl``, given to that
-run alone by ``PNR_VARS_wrc_sample_buffer`` in ``dv/mk/pnr.mk``), had not
-finished its placement when this table was written.
+run alone by ``PNR_VARS_wrc_sample_buffer`` in ``dv/mk/pnr.mk``), passed the
+clock tree, but its port paths failed. The die is 302 um wide for the
+macros, and the clock tree reaches the slot registers about 550 ps after the
+``clk`` port (875 ps after the clock tree step, before the repairs of global
+routing), while the SDC gives the ports 520 ps and 50 ps of external delay
+with no clock latency. After global routing (43 minutes, most of it in
+timing repair) the worst setup path ran from ``u_slots/state_reg`` to the
+``unpin_mask`` output (-303.1 ps at WC) and the worst hold path from the
+``snap_ok`` input to ``u_slots/has_set_reg`` (-290.3 ps at WC). The run was
+stopped in detailed routing at the end of the session, so no sign-off was
+made. These are the two attempts at this layout, and the unit's layout is
+listed as not met. A smaller die with the macros packed around a central
+clock entry, or a clock latency on the ports that the SDC derives from the
+tree, were not tried.
 
 The runs were started one at a time (``make pnr PNR_RUNS=...``) in the order
 ``wrc_frontend``, ``wrc_aligner``, ``wrc_ext_in`` and ``wrc_sample_buffer``.

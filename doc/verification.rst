@@ -1285,8 +1285,8 @@ listed, and the report of the merged data passes.
      - 79 of 79 (100 %)
      - 48 of 48 (100 %)
    * - detector
-     - 271 of 271 (100 %)
-     - 310 of 310 (100 %)
+     - 283 of 283 (100 %)
+     - 318 of 318 (100 %)
    * - equalizer
      - 280 of 283 (98.9 %)
      - 78 of 78 (100 %)
@@ -1318,8 +1318,8 @@ listed, and the report of the merged data passes.
      - 52 of 52 (100 %)
      - 42 of 42 (100 %)
    * - total
-     - 2,704 of 2,714 (99.6 %)
-     - 1,214 of 1,220 (99.5 %)
+     - 2,716 of 2,726 (99.6 %)
+     - 1,222 of 1,228 (99.5 %)
 
 ``wrc_top.v`` and ``wrc_framer.v`` hold only instances and continuous
 assignments and have no points. The exclusions take 100 lines and 4 branches,
@@ -1386,13 +1386,13 @@ model twice. The mutant rows then find no plain objects in ccache, so the
 first row on each shared model compiles it whole.
 
 A clean ``bash .ci/run`` of the merged design (a fresh clone, an empty HOME,
-all eight cores) ended ``225 passed, 0 failed`` in 1,946 s: lint, elab, 144
-tests with two listed known failures, coverage (99.6 % of lines, 99.5 % of
-branches, 111 of 112 cover points), seven proofs passed, and 77 mutant rows
-(60 killed, 15 equivalent, 2 waived). A four-thread layout, a synthesis run
-and the simulations of one more branch shared the machine with it. A run of
-the revision before, without ``top_replay_np_commit`` and with only the
-layout beside it, ended ``224 passed, 0 failed`` in 1,404 s. The two-hour
+all eight cores, with a four-thread layout beside it) ended ``225 passed, 0
+failed`` in 1,992 s: lint, elab, 144 tests with two listed known failures,
+coverage (99.6 % of lines, 99.5 % of branches, 111 of 112 cover points),
+seven proofs passed, and 77 mutant rows (60 killed, 15 equivalent, 2
+waived). A run of an earlier revision of this work, before the detector
+bank's pipelining and ``top_replay_np_commit``, with the same layout beside
+it, ended ``224 passed, 0 failed`` in 1,404 s. The two-hour
 limit on two cores was not checked with a full run. In the quieter run the
 tests' own times add up to 4,562 s and the mutant rows took 4,446 CPU
 seconds, so a two-core run needs at least about 75 minutes before lint,

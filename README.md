@@ -145,8 +145,8 @@ Figures come from the make target named beside them. The results document
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,948 cycles over 8 replays; 15,955 cycles in `top_replay_time` | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met for every unit on this revision or, where its RTL did not change, an earlier one: the detector bank with its four engines linked (162.7 ps, also between registers, after its scheduling change was pipelined), the timing unit (175.3 ps), extrinsic input (383.3 ps), sample buffer (179.6 ps), registers (424.7 ps) and noise statistics (209.0 ps) were synthesized again; the linked whole design met on the previous revision (worst 69.1 ps) and was not timed again | `make synth-wrc_detector_bank`, `make synth-wrc_timing` and the other units |
-| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (40,892 cells, whole; 16.0 ps setup at WC, 23.1 ps hold at BC) and `wrc_framer` (8,341 cells, whole; 443.0 ps setup at WC, 21.8 ps hold at WC) pass with every net routed and no DRC violation; the others were not finished or not run | `make pnr` |
-| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,704 of 2,714) and 99.5% of branch points (1,214 of 1,220) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (16.0 ps setup at WC, 23.1 ps hold at BC), `wrc_framer` (443.0, 21.8), `wrc_frontend` (171.8, 21.2), `wrc_aligner` (579.3, 37.0) and `wrc_ext_in` (288.6, 2.5) pass with every net routed and no DRC violation; `wrc_sample_buffer` failed in two attempts (the clock tree could not place a buffer, then -303.1 ps setup and -290.3 ps hold at its ports after global routing, from a 550 ps clock insertion delay); the others were not run | `make pnr` |
+| line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,716 of 2,726) and 99.5% of branch points (1,222 of 1,228) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
 | unit and top-level tests | all pass | 144 passed, 0 failed in the coverage build of CI; `timing_pullin_high` and `top_replay_gate_drop` fail as listed in the known-issues list, each with the failure lines it is allowed to print | `make test` |
@@ -156,12 +156,13 @@ Figures come from the make target named beside them. The results document
 
 Not built or not run:
 
-- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits` and `wrc_framer`
-  pass. The other runs, among them the timing unit's submodules, the branch-metric unit
-  at `BIT_LANES` 1 and the sample buffer with its 14 macros, were not
-  finished or not run (results document, Layout). The equalizer FIR, the
-  survivor unit, the detector-bank lane and the glue of the split units and
-  of `wrc_top` have no layout run defined yet.
+- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits`, `wrc_framer`,
+  `wrc_frontend`, `wrc_aligner` and `wrc_ext_in` pass. `wrc_sample_buffer`
+  did not pass in two attempts and is listed among the missed targets. The
+  other runs, among them the timing unit's submodules and the branch-metric
+  unit at `BIT_LANES` 1, were not run (results document, Layout). The
+  equalizer FIR, the survivor unit, the detector-bank lane and the glue of
+  the split units and of `wrc_top` have no layout run defined yet.
 - The whole design was not synthesized in one flow run (`make synth-top` was
   stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
   the one before). `make synth` times the whole design from unit netlists
@@ -185,6 +186,13 @@ Not built or not run:
 
 Targets missed:
 
+- Layout of the sample buffer, after two attempts. The first run failed in
+  the clock tree, because the macro placer put a row of macros on the core
+  edge. The second, with the macros placed by hand, reached detailed routing
+  with -303.1 ps of setup slack and -290.3 ps of hold slack at WC on port
+  paths, because the clock reaches the slot registers about 550 ps after the
+  `clk` port in the 302 um die while the SDC's port delays assume no clock
+  latency (results document, Layout).
 - Cycle slips on a zone's first read at -0.3%, the second attempt. The
   mechanism is stated in the timing chapter (Pull-in on a first read): the
   least-squares fit leaves a residual frequency error of about 0.083% rms,
@@ -222,10 +230,9 @@ Targets missed:
   `dv/coverage/exclusions.txt`. The review rows T1 to T6 of the first-read
   change have tests but no cover points.
 - CI time: a clean `bash .ci/run` (fresh clone, empty HOME) of the final
-  code ended `225 passed, 0 failed` in 1,946 s on the 8-core machine, with a
-  layout, a synthesis run and another branch's simulations beside it, and a
-  run of the revision before with only the layout beside it took 1,404 s. It
-  was not run on 2 cores. The tests' own times (4,562 s) and the mutant rows'
+  code ended `225 passed, 0 failed` in 1,992 s on the 8-core machine, with a
+  layout of four threads beside it, and a run of an earlier revision of this
+  work took 1,404 s beside the same layout. It was not run on 2 cores. The tests' own times (4,562 s) and the mutant rows'
   CPU time (4,446 s) of the quieter run put a 2-core run at no less than
   about 75 minutes before lint, elab, formal and the shared model builds,
   inside the two-hour limit but past the half hour that CI aims at.
