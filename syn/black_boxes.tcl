@@ -8,12 +8,16 @@
 set shared_modules [expr { [info exists ::env(SYN_SHARED_MODULES)] ? $::env(SYN_SHARED_MODULES) : {} }]
 set rtl_dir [file normalize [file join [file dirname [info script]] .. rtl]]
 
-proc instance_list { module_name } {
-  set listed [string trim [tee -q -s result.string select -list t:$module_name]]
+proc instance_list_from { selection } {
+  set listed [string trim [tee -q -s result.string select -list {*}$selection]]
   if { $listed eq "" } {
     return {}
   }
-  return [split $listed "\n"]
+  return [lsearch -all -inline -not -glob [split $listed "\n"] {Warning:*}]
+}
+
+proc instance_list { module_name } {
+  return [instance_list_from t:$module_name]
 }
 
 proc instance_parameter { path name } {
@@ -77,3 +81,39 @@ foreach black_box $::env(SYNTH_BLACKBOXES) {
 }
 
 hierarchy -check -top $::env(DESIGN_NAME)
+
+# a layout run of a parent's own logic (make pnr) cuts out the units of PNR_CUT, which are laid out
+# in runs of their own. each instance is removed and its pins become ports of the top, so they carry
+# the sdc's port delays like the ports of every other run. a unit's clock and reset pins are driven
+# straight from the top's clk and rst_n ports and are not made ports.
+set top $::env(DESIGN_NAME)
+set cut_modules [expr { [info exists ::env(PNR_CUT)] ? $::env(PNR_CUT) : {} }]
+set cut_selection {}
+foreach cut $cut_modules {
+  set instances [instance_list $cut]
+  if { [llength $instances] == 0 } {
+    error "no instance of $cut to cut out of $top"
+  }
+  foreach path $instances {
+    if { [string range $path 0 [expr { [string first "/" $path] - 1 }]] ne $top } {
+      error "instance $path of $cut is not in $top"
+    }
+  }
+  foreach pin {clk rst_n} {
+    if { [llength [instance_list_from "=$cut/x:$pin"]] == 0 } {
+      continue
+    }
+    set driven [instance_list_from "$top/w:$pin %co:+\[$pin\] $top/t:$cut %i"]
+    if { [llength $driven] != [llength $instances] } {
+      error "the $pin pin of some instance of $cut is not driven by the $pin port of $top"
+    }
+  }
+  lappend cut_selection $top/t:$cut
+  puts "cutting out [llength $instances] instances of $cut"
+}
+if { [llength $cut_selection] > 0 } {
+  expose -evert -sep __ {*}$cut_selection
+  delete -port $top/w:*__clk $top/w:*__rst_n
+  yosys rename -unescape $top/x:*
+  hierarchy -check -top $top
+}

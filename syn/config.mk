@@ -36,10 +36,13 @@ export ADDER_MAP_FILE   =
 # black boxes are timed from the netlists of their own runs, linked by syn/timing.tcl. the bank
 # leaves its engines out, and the linked top leaves out every unit (SYN_TOP_BLACKBOXES).
 # the one-run top reads the engine once for its four lanes (SYN_SHARED_MODULES).
-ifeq ($(DESIGN_NAME),wrc_detector_bank)
+# a layout run of a parent's own logic cuts out the units of PNR_CUT, which have runs of their own
+export PNR_CUT ?=
+ifneq ($(PNR_CUT),)
+export SYNTH_BLACKBOXES = $(PNR_CUT)
+else ifeq ($(DESIGN_NAME),wrc_detector_bank)
 export SYNTH_BLACKBOXES = wrc_sova_engine
-endif
-ifeq ($(DESIGN_NAME),wrc_top)
+else ifeq ($(DESIGN_NAME),wrc_top)
 ifneq ($(SYN_TOP_BLACKBOXES),)
 export SYNTH_BLACKBOXES = $(SYN_TOP_BLACKBOXES)
 else

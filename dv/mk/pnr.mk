@@ -11,11 +11,35 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 	wrc_farrow_lane wrc_timing_loop wrc_nco wrc_farrow_coef wrc_timing_zps \
 	wrc_frontend wrc_framer wrc_aligner wrc_ext_in wrc_regs_zones wrc_noise_stats_update \
 	wrc_sova_acs wrc_equalizer_lms wrc_equalizer_error wrc_table_pool wrc_reassembler \
-	wrc_llr_out wrc_detector_bank_replay wrc_window_loader wrc_scheduler
+	wrc_llr_out wrc_detector_bank_replay wrc_detector_bank_control wrc_detector_bank_lane_glue \
+	wrc_sova_engine_glue wrc_equalizer_glue wrc_timing_glue wrc_noise_stats_glue wrc_regs_glue \
+	wrc_top_glue
 
 # one of the two bits of a pair, every stage and width of the unit
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
 PNR_PARAMS_wrc_sova_bm_lane := BIT_LANES 1
+
+# the parents' own logic, with the units that have runs of their own cut out (PNR_CUT in
+# syn/config.mk). the bank's run keeps its window loader, scheduler and replay output unit.
+PNR_TOP_wrc_top_glue                 := wrc_top
+PNR_CUT_wrc_top_glue                 := wrc_frontend wrc_timing wrc_equalizer wrc_aligner wrc_framer \
+	wrc_sample_buffer wrc_ext_in wrc_regs wrc_noise_stats wrc_detector_bank
+PNR_TOP_wrc_detector_bank_control    := wrc_detector_bank
+PNR_CUT_wrc_detector_bank_control    := wrc_detector_bank_lane wrc_table_pool wrc_reassembler \
+	wrc_llr_out wrc_detector_bank_replay
+PNR_TOP_wrc_detector_bank_lane_glue  := wrc_detector_bank_lane
+PNR_CUT_wrc_detector_bank_lane_glue  := wrc_sova_engine
+PNR_TOP_wrc_sova_engine_glue         := wrc_sova_engine
+PNR_CUT_wrc_sova_engine_glue         := wrc_sova_bm wrc_sova_acs wrc_sova_survivor
+PNR_TOP_wrc_equalizer_glue           := wrc_equalizer
+PNR_CUT_wrc_equalizer_glue           := wrc_equalizer_fir wrc_equalizer_lms wrc_equalizer_error
+PNR_TOP_wrc_timing_glue              := wrc_timing
+PNR_CUT_wrc_timing_glue              := wrc_farrow_lane wrc_farrow_coef wrc_nco wrc_timing_dd \
+	wrc_timing_loop wrc_timing_zps
+PNR_TOP_wrc_noise_stats_glue         := wrc_noise_stats
+PNR_CUT_wrc_noise_stats_glue         := wrc_noise_stats_bits wrc_noise_stats_update
+PNR_TOP_wrc_regs_glue                := wrc_regs
+PNR_CUT_wrc_regs_glue                := wrc_regs_zones
 
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
@@ -24,7 +48,7 @@ PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_samp
 PNR_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(or $(PNR_TOP_$(1)),$(1)) DESIGN_NICKNAME=$(1) \
 	NUM_CORES=$(PNR_CORES) $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))") \
-	$(PNR_VARS_$(1))
+	$(if $(PNR_CUT_$(1)),PNR_CUT="$(PNR_CUT_$(1))") $(PNR_VARS_$(1))
 
 # run:top:parameters for the summary, the parameters as a comma list of names and values
 PNR_REPORT_ARGS = $(foreach run,$(PNR_RUNS),$(run):$(or $(PNR_TOP_$(run)),$(run)):$(subst \
