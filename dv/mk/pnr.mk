@@ -41,6 +41,9 @@ PNR_CUT_wrc_noise_stats_glue         := wrc_noise_stats_bits wrc_noise_stats_upd
 PNR_TOP_wrc_regs_glue                := wrc_regs
 PNR_CUT_wrc_regs_glue                := wrc_regs_zones
 
+# the bank's reassembler keeps an order queue of 16, twice its default
+PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
+
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
 
