@@ -120,7 +120,8 @@ synth: $(addprefix synth-,$(SYN_UNITS) wrc_top_linked)
 	$(MAKE) --no-print-directory synth-summary
 
 synth-summary:
-	python3 syn/report.py $(SYN_WORK) $(call SYN_REPORT_ARGS,$(SYN_UNITS) wrc_top_linked) >$(SYN_WORK)/summary.txt
+	python3 syn/report.py $(SYN_WORK) $(call SYN_REPORT_ARGS,$(SYN_UNITS) wrc_top_linked) >$(SYN_WORK)/summary.txt \
+		|| { cat $(SYN_WORK)/summary.txt; exit 1; }
 	@cat $(SYN_WORK)/summary.txt
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
@@ -131,7 +132,8 @@ synth-wrc_top_linked:
 	$(call syn_run,wrc_top_linked,wrc_top,SYN_TOP_BLACKBOXES="$(SYN_TOP_UNITS)")
 
 synth-top: synth-wrc_top
-	python3 syn/report.py $(SYN_WORK) wrc_top >$(SYN_WORK)/summary_top.txt
+	python3 syn/report.py $(SYN_WORK) wrc_top >$(SYN_WORK)/summary_top.txt \
+		|| { cat $(SYN_WORK)/summary_top.txt; exit 1; }
 	@cat $(SYN_WORK)/summary_top.txt
 
 synth-wrc_top:

@@ -162,6 +162,70 @@ def drc_count(path):
     return count
 
 
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
+DELAY = re.compile(r"^set_(input|output)_delay\s+(-?[\d.]+)\s+(.*)$")
+CLOCK = re.compile(r"^create_clock\s+-name\s+(\S+)\s+-period\s+([\d.]+)\s+\[get_ports \{(\S+)\}\]")
+
+
+def top_ports(path, top):
+    # port bits of the top module of a netlist written by openroad
+    ports = {}
+    inside = False
+    for line in read(path).splitlines():
+        if line.startswith("module "):
+            inside = line.split()[1].split("(")[0].lstrip("\\") == top
+        elif line.startswith("endmodule"):
+            inside = False
+        elif inside:
+            match = PORT.match(line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                name = name.lstrip("\\")
+                if msb is None:
+                    ports[name] = direction
+                else:
+                    for index in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1):
+                        ports[f"{name}[{index}]"] = direction
+    if not ports:
+        fail(f"no port of {top} parsed from {path}")
+    return ports
+
+
+def port_constraints(sdc_path, netlist_path, top):
+    # the stated clock on clk, and a minimum and a maximum delay on every other port
+    period = re.search(r"^set clk_period (\S+)$", read(os.path.join(os.path.dirname(__file__), "wrc_top.sdc")),
+                       re.M)
+    if not period:
+        fail("no clock period in the sdc of make synth")
+    notes = []
+    text = read(sdc_path)
+    clocks = [CLOCK.match(line).groups() for line in text.splitlines() if line.startswith("create_clock")
+              and CLOCK.match(line)]
+    if len([line for line in text.splitlines() if line.startswith("create_clock")]) != len(clocks):
+        fail(f"create_clock not parsed in {sdc_path}")
+    if [(port, float(value)) for _, value, port in clocks] != [("clk", float(period.group(1)))]:
+        notes.append(f"clocks {clocks} are not clk at {period.group(1)} ps")
+    found = collections.defaultdict(set)
+    for line in text.splitlines():
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            match = DELAY.match(line)
+            ports = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
+            kinds = [kind for kind in ("-min", "-max") if re.search(rf"\s{kind}(\s|$)", line)]
+            if not match or not ports or "-clock [get_clocks {clk}]" not in line:
+                fail(f"port delay not parsed in {sdc_path}: {line!r}")
+            for port in ports.group(1).split():
+                found[(match.group(1), port)].update(kinds or ["-min", "-max"])
+    missing = []
+    for port, direction in top_ports(netlist_path, top).items():
+        if port == "clk":
+            continue
+        if direction == "inout" or found.get((direction, port)) != {"-min", "-max"}:
+            missing.append(port)
+    if missing:
+        notes.append(f"{len(missing)} ports lack a minimum or maximum delay, first {missing[0]}")
+    return notes
+
+
 def layout_run(work, argument):
     run, _, rest = argument.partition(":")
     top, _, parameters = rest.partition(":")
@@ -207,6 +271,8 @@ def layout_run(work, argument):
     unchecked = read(os.path.join(reports, "signoff_check_setup.txt")).strip()
     if unchecked:
         row["notes"].append("check_setup: " + " / ".join(unchecked.splitlines()[:3]))
+    row["notes"].extend(port_constraints(os.path.join(results, "6_final.sdc"),
+                                         os.path.join(results, "6_final.v"), top))
     exceptions = EXCEPTION.findall(read(os.path.join(results, "6_final.sdc")))
     if exceptions:
         row["notes"].append("final sdc holds " + ", ".join(sorted(set(exceptions))))
@@ -338,6 +404,8 @@ def main():
         print(f"{slack:>8.1f} {levels:>6}  {unit:<20} {start} -> {end}")
     if not worst:
         print("no failing path")
+    else:
+        sys.exit("report: a synthesized unit has a failing path")
 
 
 if __name__ == "__main__":
