@@ -1,9 +1,10 @@
-# layout in the stock flow from the config and sdc of make synth, one run at a time, outside ci.
+# layout in the stock flow from the config and sdc of make synth, PNR_JOBS runs at a time, outside ci.
 # a unit of up to about 40,000 cells is laid out whole, a larger one as its submodules or at a
 # size reduced by a parameter of its rtl (PNR_PARAMS_<run>, the flow's VERILOG_TOP_PARAMS).
 # pnr-signoff times the routed database at both corners from the final parasitics.
 PNR_WORK         := $(abspath $(BUILD))/pnr
 PNR_CORES        ?= 4
+PNR_JOBS         ?= 1
 PNR_MEMORY_LIMIT ?= 18000000
 PNR_TIME_LIMIT   ?= 300m
 
@@ -59,11 +60,13 @@ PNR_REPORT_ARGS = $(foreach run,$(PNR_RUNS),$(run):$(or $(PNR_TOP_$(run)),$(run)
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-signoff-,$(PNR_RUNS))
 
-# every run is tried, and pnr fails when one of them fails or does not pass
+# every run is tried, PNR_JOBS at a time, and pnr fails when one of them fails or does not pass
 pnr:
-	@failed=; for run in $(PNR_RUNS); do \
-		$(MAKE) --no-print-directory pnr-$$run || failed="$$failed $$run"; done; \
-	$(MAKE) --no-print-directory pnr-summary && test -z "$$failed"
+	@mkdir -p $(PNR_WORK); rm -f $(PNR_WORK)/failed.txt
+	@printf '%s\n' $(PNR_RUNS) | xargs -P $(PNR_JOBS) -I RUN sh -c \
+		'$(MAKE) --no-print-directory pnr-RUN || echo RUN >>$(PNR_WORK)/failed.txt'
+	$(MAKE) --no-print-directory pnr-summary
+	@if [ -s $(PNR_WORK)/failed.txt ]; then echo "failed runs:" $$(cat $(PNR_WORK)/failed.txt); exit 1; fi
 
 pnr-summary:
 	@mkdir -p $(PNR_WORK)
