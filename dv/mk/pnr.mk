@@ -42,6 +42,17 @@ PNR_CUT_wrc_noise_stats_glue         := wrc_noise_stats_bits wrc_noise_stats_upd
 PNR_TOP_wrc_regs_glue                := wrc_regs
 PNR_CUT_wrc_regs_glue                := wrc_regs_zones
 
+# the cut units' pins make these runs pin-bound: their pins go on two layer pairs one track apart,
+# and the runs with the most pins per cell area get a core large enough for them
+PNR_CUT_VARS := IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
+	PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+PNR_VARS_wrc_top_glue              = $(PNR_CUT_VARS) CORE_UTILIZATION=3
+PNR_VARS_wrc_detector_bank_control = $(PNR_CUT_VARS) CORE_UTILIZATION=12
+PNR_VARS_wrc_regs_glue             = $(PNR_CUT_VARS) CORE_UTILIZATION=24
+PNR_VARS_wrc_sova_engine_glue      = $(PNR_CUT_VARS) CORE_UTILIZATION=35
+$(foreach run,wrc_detector_bank_lane_glue wrc_equalizer_glue wrc_timing_glue wrc_noise_stats_glue,\
+	$(eval PNR_VARS_$(run) = $(PNR_CUT_VARS)))
+
 # the bank's reassembler keeps an order queue of 16, twice its default
 PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
 
