@@ -1,19 +1,21 @@
 module wrc_equalizer_fir #(
-    parameter SIDE_W = 8
+    parameter SIDE_W = 8,
+    // output lanes; the layout sets 2, which drops lanes 2 to 4, copies of lanes 0 and 1
+    parameter LANES  = 5
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire              s_valid,
-    input wire [     159:0] s_line,
-    input wire [       4:0] s_erase,
-    input wire [SIDE_W-1:0] s_side,
-    input wire [     191:0] taps,
+    input wire                    s_valid,
+    input wire [8*(LANES+15)-1:0] s_line,
+    input wire [       LANES-1:0] s_erase,
+    input wire [      SIDE_W-1:0] s_side,
+    input wire [           191:0] taps,
 
-    output wire              m_valid,
-    output wire [      39:0] m_data,
-    output wire [       4:0] m_saturated,
-    output wire [SIDE_W-1:0] m_side
+    output wire               m_valid,
+    output wire [8*LANES-1:0] m_data,
+    output wire [  LANES-1:0] m_saturated,
+    output wire [ SIDE_W-1:0] m_side
 );
 
   `include "wrc_defs.vh"
@@ -27,7 +29,6 @@ module wrc_equalizer_fir #(
   localparam GROUP_W = PRODUCT_W + 2;
   localparam SUM_W = PRODUCT_W + 4;
   localparam QUOTIENT_W = SUM_W - TAP_FRAC;
-  localparam LANES = WRC_TR_LANES;
 
   // output lane i takes its newest sample from line position NEWEST + i
   localparam NEWEST = 15;
