@@ -1,4 +1,7 @@
-module wrc_sova_survivor (
+module wrc_sova_survivor #(
+    // exchange entries; the layout sets 12, which drops entries 12 to 47, copies of entries 6 to 11
+    parameter SPAN = 48
+) (
     input  wire         clk,
     input  wire [ 31:0] select,
     input  wire [447:0] delta,
@@ -12,7 +15,6 @@ module wrc_sova_survivor (
   localparam STATE_W = 4;
   localparam CANDIDATES = 4;
   localparam REL_W = 7;
-  localparam SPAN = 48;
   localparam FIXED = 4;
   localparam SLOTS = SPAN - FIXED;
   localparam PRIOR_W = 6;
