@@ -11,11 +11,20 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 	wrc_farrow_lane wrc_timing_loop wrc_nco wrc_farrow_coef wrc_timing_zps \
 	wrc_frontend wrc_framer wrc_aligner wrc_ext_in wrc_regs_zones wrc_noise_stats_update \
 	wrc_sova_acs wrc_equalizer_lms wrc_equalizer_error wrc_table_pool wrc_reassembler \
-	wrc_llr_out wrc_detector_bank_replay wrc_window_loader wrc_scheduler
+	wrc_llr_out wrc_detector_bank_replay wrc_window_loader wrc_scheduler wrc_equalizer_fir_part \
+	wrc_sova_survivor_part
 
 # one of the two bits of a pair, every stage and width of the unit
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
 PNR_PARAMS_wrc_sova_bm_lane := BIT_LANES 1
+
+# two of the five output lanes, every stage and width of the filter
+PNR_TOP_wrc_equalizer_fir_part    := wrc_equalizer_fir
+PNR_PARAMS_wrc_equalizer_fir_part := LANES 2
+
+# twelve of the 48 exchange entries, all sixteen states and every path of an entry
+PNR_TOP_wrc_sova_survivor_part    := wrc_sova_survivor
+PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
