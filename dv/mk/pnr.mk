@@ -12,9 +12,9 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 	wrc_farrow_lane wrc_timing_loop wrc_nco wrc_farrow_coef wrc_timing_zps \
 	wrc_frontend wrc_framer wrc_aligner wrc_ext_in wrc_regs_zones wrc_noise_stats_update \
 	wrc_sova_acs wrc_equalizer_lms wrc_equalizer_error wrc_table_pool wrc_reassembler \
-	wrc_llr_out wrc_detector_bank_replay wrc_detector_bank_control wrc_detector_bank_lane_glue \
-	wrc_sova_engine_glue wrc_equalizer_glue wrc_timing_glue wrc_noise_stats_glue wrc_regs_glue \
-	wrc_top_glue
+	wrc_llr_out wrc_detector_bank_replay wrc_equalizer_fir_part wrc_sova_survivor_part \
+	wrc_detector_bank_control wrc_detector_bank_lane_glue wrc_sova_engine_glue wrc_equalizer_glue \
+	wrc_timing_glue wrc_noise_stats_glue wrc_regs_glue wrc_top_glue
 
 # one of the two bits of a pair, every stage and width of the unit
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
@@ -55,6 +55,15 @@ $(foreach run,wrc_detector_bank_lane_glue wrc_equalizer_glue wrc_timing_glue wrc
 
 # the bank's reassembler keeps an order queue of 16, twice its default
 PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
+
+# two of the five output lanes, every stage and width of the filter, with the side band of the
+# equalizer's instance
+PNR_TOP_wrc_equalizer_fir_part    := wrc_equalizer_fir
+PNR_PARAMS_wrc_equalizer_fir_part := LANES 2 SIDE_W 62
+
+# twelve of the 48 exchange entries, all sixteen states and every path of an entry
+PNR_TOP_wrc_sova_survivor_part    := wrc_sova_survivor
+PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
