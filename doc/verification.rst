@@ -1929,15 +1929,33 @@ Layout and gate-level checks
 
 ``make pnr`` and ``make gate`` run outside CI. ``make pnr`` lays out each run
 of ``PNR_RUNS`` (``dv/mk/pnr.mk``) in the stock OpenROAD flow on ASAP7, from
-the config and SDC of ``make synth`` to the final report, one run at a time
-with four threads, 18 GB of virtual memory and 300 minutes
-(``PNR_MEMORY_LIMIT``, ``PNR_TIME_LIMIT``). A unit of up to about 40,000
-cells is laid out whole. A larger unit is laid out as its submodules, or at a
-size set by a parameter of its RTL (``PNR_PARAMS_<run>``, passed to the
-flow's ``VERILOG_TOP_PARAMS``), which keeps the widths and pipeline depths.
-The submodule runs carry the top-level SDC on their own ports, so a path that
-enters a submodule from a register of its parent is budgeted with the 520 ps
-input delay.
+the config and SDC of ``make synth`` to the final report, ``PNR_JOBS`` runs
+at a time (one by default) with ``PNR_CORES`` threads each (four by default),
+18 GB of virtual memory and 300 minutes a run (``PNR_MEMORY_LIMIT``,
+``PNR_TIME_LIMIT``). Every run is tried, and ``make pnr`` fails when one of
+them fails in the flow or does not pass.
+
+The runs cover every module of ``wrc_top``. A unit of up to about 40,000
+cells is laid out whole. A larger unit is laid out unit by unit: each of its
+submodules has a run of its own, and one more run lays out the parent's own
+logic with those submodules cut out. For such a run the flow's synthesis
+reads the submodules as black boxes, and ``syn/black_boxes.tcl`` removes their
+instances with Yosys's ``expose -evert`` (``PNR_CUT`` in ``syn/config.mk``),
+so that their pins become ports of the run. The clock and reset pins of a cut
+unit are not made ports, and the script fails when one of them is driven by
+anything but the parent's ``clk`` or ``rst_n`` port. A submodule past 40,000
+cells with no submodules of its own is laid out at a size set by a parameter
+of its RTL (``PNR_PARAMS_<run>``, passed to the flow's
+``VERILOG_TOP_PARAMS``), which keeps every stage and width of the shipped
+unit and drops only repeated copies. A run of a submodule takes the
+parameters of its instance in the shipped design.
+
+Every run carries the top-level SDC on its own ports, including the ports
+of the cut units, so a path that crosses from one run into another is
+budgeted with the 520 ps input or output delay at each end. The detector
+bank's window loader and scheduler form a register-to-register path through
+both units that does not fit two such budgets, so they are laid out together
+in the bank's own run, which times that path whole.
 
 Before placement the reset is one net from ``rst_n`` to every flop, with
 only the buffers that synthesis put in. The floorplan's timing repair is the
@@ -1960,8 +1978,10 @@ pass. A run passes when:
 
 * every net is routed (``design_is_routed``),
 * the detailed router reports no DRC violation,
-* the worst setup and hold slack at WC and at BC is zero or more at the
-  1,739 ps clock, with the SDC's minimum and maximum delays on every port,
+* the worst setup and hold slack at WC and at BC is zero or more,
+* the final SDC defines exactly one clock, on ``clk``, at the period of
+  ``syn/wrc_top.sdc`` (1,739 ps), and gives every other port bit of the
+  routed netlist both a minimum and a maximum input or output delay on it,
 * ``check_setup`` reports nothing, and
 * the final SDC holds no path exception.
 
