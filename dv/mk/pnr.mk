@@ -65,6 +65,10 @@ PNR_PARAMS_wrc_equalizer_fir_part := LANES 2 SIDE_W 62
 PNR_TOP_wrc_sova_survivor_part    := wrc_sova_survivor
 PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 
+# the hold repair aims above zero where the routed parasitics take a few picoseconds from the
+# estimate of global routing at the macros' inputs
+PNR_VARS_wrc_table_pool := HOLD_SLACK_MARGIN=25
+
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
 
