@@ -50,8 +50,9 @@ PNR_VARS_wrc_top_glue              = $(PNR_CUT_VARS) CORE_UTILIZATION=3
 PNR_VARS_wrc_detector_bank_control = $(PNR_CUT_VARS) CORE_UTILIZATION=12
 PNR_VARS_wrc_regs_glue             = $(PNR_CUT_VARS) CORE_UTILIZATION=24
 PNR_VARS_wrc_sova_engine_glue      = $(PNR_CUT_VARS) CORE_UTILIZATION=35
-$(foreach run,wrc_detector_bank_lane_glue wrc_equalizer_glue wrc_timing_glue wrc_noise_stats_glue,\
+$(foreach run,wrc_detector_bank_lane_glue wrc_equalizer_glue wrc_timing_glue,\
 	$(eval PNR_VARS_$(run) = $(PNR_CUT_VARS)))
+PNR_VARS_wrc_noise_stats_glue      = $(PNR_CUT_VARS) HOLD_SLACK_MARGIN=25
 
 # the bank's reassembler keeps an order queue of 16, twice its default
 PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
@@ -68,6 +69,7 @@ PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 # the hold repair aims above zero where the routed parasitics take a few picoseconds from the
 # estimate of global routing at the macros' inputs
 PNR_VARS_wrc_table_pool := HOLD_SLACK_MARGIN=25
+PNR_VARS_wrc_llr_out    := HOLD_SLACK_MARGIN=25
 
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
