@@ -114,6 +114,19 @@ foreach cut $cut_modules {
 if { [llength $cut_selection] > 0 } {
   expose -evert -sep __ {*}$cut_selection
   delete -port $top/w:*__clk $top/w:*__rst_n
+
+  # a connection that only passes the top on its way from one cut unit to another holds no logic of
+  # the top, so its ports are removed rather than laid out as pins
+  splitnets -ports $top
   yosys rename -unescape $top/x:*
+  opt_clean -purge
+  set dump [file join $::env(RESULTS_DIR) cut_ports.rtlil]
+  write_rtlil $dump
+  set passed [exec python3 [file join [file dirname [info script]] cut_feedthroughs.py] $dump $top]
+  foreach name $passed {
+    delete -port $top/w:$name
+  }
+  opt_clean -purge
+  puts "removed [llength $passed] ports that only pass from one cut unit to another"
   hierarchy -check -top $top
 }

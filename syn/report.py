@@ -319,7 +319,20 @@ def layout(work, arguments):
 
 
 
+def no_logic(path, top):
+    # a parent whose run would lay out nothing: no cell and no macro once its units are cut out
+    cells, macros = totals(parse_netlist(path), top, {})
+    print(f"{top}: {cells} standard cells, {sum(macros.values())} macros of its own")
+    return cells == 0 and not macros
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--no-logic":
+        if len(sys.argv) != 4:
+            fail("--no-logic takes a netlist and a top module")
+        if not no_logic(sys.argv[2], sys.argv[3]):
+            sys.exit(f"report: {sys.argv[3]} holds logic of its own and needs a layout run")
+        return
     if len(sys.argv) > 1 and sys.argv[1] == "--layout":
         if len(sys.argv) < 4:
             fail("no layout run named")

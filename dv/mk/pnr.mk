@@ -14,7 +14,7 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 	wrc_sova_acs wrc_equalizer_lms wrc_equalizer_error wrc_table_pool wrc_reassembler \
 	wrc_llr_out wrc_detector_bank_replay wrc_equalizer_fir_part wrc_sova_survivor_part \
 	wrc_detector_bank_control wrc_detector_bank_lane_glue wrc_sova_engine_glue wrc_equalizer_glue \
-	wrc_timing_glue wrc_noise_stats_glue wrc_regs_glue wrc_top_glue
+	wrc_timing_glue wrc_noise_stats_glue wrc_regs_glue
 
 # one of the two bits of a pair, every stage and width of the unit
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
@@ -22,6 +22,9 @@ PNR_PARAMS_wrc_sova_bm_lane := BIT_LANES 1
 
 # the parents' own logic, with the units that have runs of their own cut out (PNR_CUT in
 # syn/config.mk). the bank's run keeps its window loader, scheduler and replay output unit.
+# wrc_top has no run of its own logic, because it has none: pnr-no-logic synthesizes it with
+# every unit cut out and fails if a cell is left.
+PNR_NO_LOGIC                         := wrc_top_glue
 PNR_TOP_wrc_top_glue                 := wrc_top
 PNR_CUT_wrc_top_glue                 := wrc_frontend wrc_timing wrc_equalizer wrc_aligner wrc_framer \
 	wrc_sample_buffer wrc_ext_in wrc_regs wrc_noise_stats wrc_detector_bank
@@ -42,17 +45,12 @@ PNR_CUT_wrc_noise_stats_glue         := wrc_noise_stats_bits wrc_noise_stats_upd
 PNR_TOP_wrc_regs_glue                := wrc_regs
 PNR_CUT_wrc_regs_glue                := wrc_regs_zones
 
-# the cut units' pins make these runs pin-bound: their pins go on two layer pairs one track apart,
-# and the runs with the most pins per cell area get a core large enough for them
-PNR_CUT_VARS := IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
-	PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
-PNR_VARS_wrc_top_glue              = $(PNR_CUT_VARS) CORE_UTILIZATION=3
-PNR_VARS_wrc_detector_bank_control = $(PNR_CUT_VARS) CORE_UTILIZATION=12
-PNR_VARS_wrc_regs_glue             = $(PNR_CUT_VARS) CORE_UTILIZATION=24
-PNR_VARS_wrc_sova_engine_glue      = $(PNR_CUT_VARS) CORE_UTILIZATION=35
-$(foreach run,wrc_detector_bank_lane_glue wrc_equalizer_glue wrc_timing_glue,\
-	$(eval PNR_VARS_$(run) = $(PNR_CUT_VARS)))
-PNR_VARS_wrc_noise_stats_glue      = $(PNR_CUT_VARS) HOLD_SLACK_MARGIN=25
+# the engine's and the equalizer's own logic have more pins than the core's edge holds at the
+# default layers, so their pins also go on M6 and M7 and their cores are larger
+PNR_CUT_PIN_LAYERS := IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
+PNR_VARS_wrc_sova_engine_glue  = $(PNR_CUT_PIN_LAYERS) CORE_UTILIZATION=35
+PNR_VARS_wrc_equalizer_glue    = $(PNR_CUT_PIN_LAYERS) CORE_UTILIZATION=30
+PNR_VARS_wrc_noise_stats_glue  = HOLD_SLACK_MARGIN=25
 
 # the bank's reassembler keeps an order queue of 16, twice its default
 PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
@@ -69,7 +67,7 @@ PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 # the hold repair aims above zero where the routed parasitics take a few picoseconds from the
 # estimate of global routing at the macros' inputs
 PNR_VARS_wrc_table_pool := HOLD_SLACK_MARGIN=25
-PNR_VARS_wrc_llr_out    := HOLD_SLACK_MARGIN=25
+PNR_VARS_wrc_llr_out    := HOLD_SLACK_MARGIN=25 CORE_UTILIZATION=35
 
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
@@ -84,13 +82,26 @@ PNR_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/
 PNR_REPORT_ARGS = $(foreach run,$(PNR_RUNS),$(run):$(or $(PNR_TOP_$(run)),$(run)):$(subst \
 	$(syn_space),$(syn_comma),$(strip $(PNR_PARAMS_$(run)))))
 
-.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-signoff-,$(PNR_RUNS))
+# $(1) run name
+define pnr_no_logic
+	@mkdir -p $(PNR_WORK)/$(1)
+	$(call PNR_FLOW,$(1)) clean_synth synth >$(PNR_WORK)/$(1)/synth.log 2>&1 \
+		|| { tail -n 30 $(PNR_WORK)/$(1)/synth.log; exit 1; }
+	python3 syn/report.py --no-logic $(PNR_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v $(PNR_TOP_$(1))
+
+endef
+
+pnr-no-logic:
+	$(foreach run,$(PNR_NO_LOGIC),$(call pnr_no_logic,$(run)))
+
+.PHONY: pnr pnr-summary pnr-no-logic $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-signoff-,$(PNR_RUNS))
 
 # every run is tried, PNR_JOBS at a time, and pnr fails when one of them fails or does not pass
 pnr:
 	@mkdir -p $(PNR_WORK); rm -f $(PNR_WORK)/failed.txt
 	@printf '%s\n' $(PNR_RUNS) | xargs -P $(PNR_JOBS) -I RUN sh -c \
 		'$(MAKE) --no-print-directory pnr-RUN || echo RUN >>$(PNR_WORK)/failed.txt'
+	$(MAKE) --no-print-directory pnr-no-logic || echo no-logic >>$(PNR_WORK)/failed.txt
 	$(MAKE) --no-print-directory pnr-summary
 	@if [ -s $(PNR_WORK)/failed.txt ]; then echo "failed runs:" $$(cat $(PNR_WORK)/failed.txt); exit 1; fi
 
