@@ -1,1 +1,3 @@
-unset_path_exceptions -from [get_ports rst_n]
+if { [llength [get_ports -quiet rst_n]] > 0 } {
+  unset_path_exceptions -from [get_ports rst_n]
+}

@@ -17,6 +17,14 @@ foreach corner $::env(CORNERS) {
   report_checks -scenes $corner -path_delay min -group_path_count 20 -endpoint_path_count 1 \
     -format end -digits 1 > $reports/signoff_${corner}_hold_endpoints.txt
   # the reset's own paths, to show that they are timed after placement
+  if { [llength [get_ports -quiet rst_n]] == 0 } {
+    foreach check {setup hold} {
+      set report [open $reports/signoff_${corner}_reset_${check}.txt w]
+      puts $report "no rst_n port"
+      close $report
+    }
+    continue
+  }
   report_checks -scenes $corner -from [get_ports rst_n] -path_delay max -group_path_count 1 \
     -digits 1 > $reports/signoff_${corner}_reset_setup.txt
   report_checks -scenes $corner -from [get_ports rst_n] -path_delay min -group_path_count 1 \
@@ -40,7 +48,10 @@ foreach inst [$block getInsts] {
 }
 
 # one buffer or a few after placement, every reset flop before it
-set reset_loads [[[$block findBTerm rst_n] getNet] getITermCount]
+set reset_loads 0
+if { [$block findBTerm rst_n] ne "NULL" } {
+  set reset_loads [[[$block findBTerm rst_n] getNet] getITermCount]
+}
 
 set summary [open $reports/signoff_summary.txt w]
 puts $summary "design [$block getName]"

@@ -120,7 +120,7 @@ EXCEPTION = re.compile(r"^\s*(set_false_path|set_multicycle_path|set_max_delay|s
 def checked_path(path, corner):
     # worst path of a report_checks run for one corner, or None when the corner has no path
     text = read(path)
-    if text.strip() == "No paths found.":
+    if text.strip() in ("No paths found.", "no rst_n port"):
         return None
     corners = re.findall(r"^Corner: (\S+)$", text, re.M)
     if not corners or set(corners) != {corner}:
