@@ -68,6 +68,13 @@ PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 # the sample buffer's macros are placed by hand, see the tcl file
 PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_sample_buffer.tcl
 
+# the reassembler's macros are placed by hand in a core sized for their channels, see the tcl
+# files, and its clock pin is placed below the clock tree's root
+PNR_VARS_wrc_reassembler := CORE_UTILIZATION= DIE_AREA="0 0 136.944 109.62" \
+	CORE_AREA="1.026 1.08 135.918 108.54" \
+	MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_reassembler.tcl \
+	IO_CONSTRAINTS=$(CURDIR)/syn/io_reassembler.tcl
+
 # $(1) run name
 PNR_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK)/$(1) DESIGN_NAME=$(or $(PNR_TOP_$(1)),$(1)) DESIGN_NICKNAME=$(1) \
