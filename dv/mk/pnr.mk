@@ -48,9 +48,10 @@ PNR_CUT_wrc_regs_glue                := wrc_regs_zones
 # the engine's and the equalizer's own logic have more pins than the core's edge holds at the
 # default layers, so their pins also go on M6 and M7 and their cores are larger
 PNR_CUT_PIN_LAYERS := IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7"
-PNR_VARS_wrc_sova_engine_glue  = $(PNR_CUT_PIN_LAYERS) CORE_UTILIZATION=35
+PNR_VARS_wrc_sova_engine_glue  = $(PNR_CUT_PIN_LAYERS) CORE_UTILIZATION=35 \
+	IO_CONSTRAINTS=$(CURDIR)/syn/io_clock_pin.tcl
 PNR_VARS_wrc_equalizer_glue    = $(PNR_CUT_PIN_LAYERS) CORE_UTILIZATION=30
-PNR_VARS_wrc_noise_stats_glue  = HOLD_SLACK_MARGIN=25
+PNR_VARS_wrc_noise_stats_glue  = IO_CONSTRAINTS=$(CURDIR)/syn/io_clock_pin.tcl
 
 # the bank's reassembler keeps an order queue of 16, twice its default
 PNR_PARAMS_wrc_reassembler := ORDER_DEPTH 16
@@ -64,9 +65,11 @@ PNR_PARAMS_wrc_equalizer_fir_part := LANES 2 SIDE_W 62
 PNR_TOP_wrc_sova_survivor_part    := wrc_sova_survivor
 PNR_PARAMS_wrc_sova_survivor_part := SPAN 12
 
-# the hold repair aims above zero where the routed parasitics take a few picoseconds from the
-# estimate of global routing at the macros' inputs
-PNR_VARS_wrc_table_pool := HOLD_SLACK_MARGIN=25
+# the table pool's inputs feed registers and macros directly, so its clock pin is placed to keep
+# the clock latency short. the line fifo's hold repair aims above zero, because the routed
+# parasitics take a few picoseconds from the estimate of global routing at the macros' inputs,
+# and its core is large enough for the macro placer to tile its eight macros.
+PNR_VARS_wrc_table_pool := IO_CONSTRAINTS=$(CURDIR)/syn/io_clock_pin.tcl
 PNR_VARS_wrc_llr_out    := HOLD_SLACK_MARGIN=25 CORE_UTILIZATION=35
 
 # the sample buffer's macros are placed by hand, see the tcl file
@@ -77,7 +80,7 @@ PNR_VARS_wrc_sample_buffer := MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_samp
 PNR_VARS_wrc_reassembler := CORE_UTILIZATION= DIE_AREA="0 0 136.944 109.62" \
 	CORE_AREA="1.026 1.08 135.918 108.54" \
 	MACRO_PLACEMENT_TCL=$(CURDIR)/syn/macro_place_reassembler.tcl \
-	IO_CONSTRAINTS=$(CURDIR)/syn/io_reassembler.tcl
+	IO_CONSTRAINTS=$(CURDIR)/syn/io_clock_pin.tcl
 
 # $(1) run name
 PNR_FLOW = env -u MAKEFLAGS make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
