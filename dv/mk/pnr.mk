@@ -19,6 +19,12 @@ PNR_RUNS := wrc_noise_stats_bits wrc_timing_dd wrc_sova_bm_lane wrc_sample_buffe
 # one of the two bits of a pair, every stage and width of the unit
 PNR_TOP_wrc_sova_bm_lane    := wrc_sova_bm
 PNR_PARAMS_wrc_sova_bm_lane := BIT_LANES 1
+# the 1,152 table inputs reach flops directly, so every picosecond of clock insertion delay is paid
+# in hold buffers on each of them. the clock pin sits mid-edge, and the tree is built of BUFx16f
+# over clusters of up to 30 flops within 15 um, which takes out more than 50 ps of the delay.
+# hold is repaired with 10 ps to spare for the change from estimated to extracted parasitics.
+PNR_VARS_wrc_sova_bm_lane := PRE_IO_PLACEMENT_TCL=$(CURDIR)/syn/pins_wrc_sova_bm_lane.tcl \
+	CTS_BUF_LIST=BUFx16f_ASAP7_75t_R CTS_CLUSTER_SIZE=30 CTS_CLUSTER_DIAMETER=15 HOLD_SLACK_MARGIN=10
 
 # the parents' own logic, with the units that have runs of their own cut out (PNR_CUT in
 # syn/config.mk). the bank's run keeps its window loader, scheduler and replay output unit.
