@@ -115,9 +115,35 @@ flow for `make synth`. The test command is `make test`.
 | `make mutants` | runs the planted-fault table `dv/mutants/mutants.tsv` against its tests (deliberate test bugs, each applied to a copy of the RTL), rows in parallel (`MUTANT_JOBS`), with the seconds of each row in `<build>/mutants/times.tsv` |
 | `make mutant-proofs` | repeats the equivalence proofs of the mutants that no test can catch |
 | `make targets` | measures the accuracy, acquisition, slip and latency targets (long); the other `target-*` rows below are separate |
-| `make synth` | synthesizes every unit of `wrc_top` in the OpenROAD flow on ASAP7, times each at the slow corner and times the whole design from the linked unit netlists, with cells, macros and the worst paths (long, outside CI); `make synth-top` is the whole design in one flow run |
-| `make pnr` | lays out the units of `wrc_top` one at a time in the OpenROAD flow on ASAP7 from the synthesis config and SDC, whole or as submodules or at a reduced size, times each routed database at both corners and writes the summary (`make pnr-summary`, long, outside CI) |
+| `make synth` | synthesizes every unit of `wrc_top` in the OpenROAD flow on ASAP7, times each at the slow corner and times the whole design from the linked unit netlists, with cells, macros and the worst paths, and fails on a failing path (long, outside CI); `make synth-top` is the whole design in one flow run |
+| `make pnr` | lays out every module of `wrc_top` in the OpenROAD flow on ASAP7 from the synthesis config and SDC, as described under Layout runs below, `PNR_JOBS` runs at a time with `PNR_CORES` threads each, times each routed database at both corners, checks that `wrc_top` holds no logic of its own (`make pnr-no-logic`) and writes the summary (`make pnr-summary`); it fails when a run fails or misses (long, outside CI) |
 | `make gate` | starts the netlists of `make synth`, linked at the top, from X in Icarus with the ASAP7 cell models and checks every output port (outside CI) |
+
+### Layout runs
+
+`make pnr` covers every module of `wrc_top` in 30 runs (`PNR_RUNS` in
+`dv/mk/pnr.mk`), each with the top-level SDC on its own ports:
+
+- whole: the front end, aligner, framer, sample buffer, extrinsic input, the
+  timing unit's submodules other than its sector logic (`wrc_timing_dd`,
+  `wrc_farrow_lane`, which stands for its five instances, `wrc_timing_loop`,
+  `wrc_nco`, `wrc_farrow_coef`, `wrc_timing_zps`), the equalizer's LMS and error units,
+  the register block's zone banks, the noise statistics' bit and update
+  units, the engine's add-compare-select unit, and the detector bank's table
+  pool, reassembler, line FIFO and replay unit;
+- at a reduced size set by a parameter whose default is the shipped size:
+  the engine's branch-metric unit at `BIT_LANES` 1 of 2, the equalizer's
+  filter at `LANES` 2 of 5 output lanes and the survivor unit at `SPAN` 12 of
+  48 exchange entries, each with every stage and width of the shipped unit;
+- a parent's own logic with its laid-out units cut out (`PNR_CUT_<run>`),
+  their pins made ports and the ports that only pass between two cut units
+  removed: `wrc_timing` (with its sector logic), `wrc_equalizer` (with its
+  tentative slicer), `wrc_regs` (with its APB and status logic),
+  `wrc_noise_stats` (with its estimator and descriptor macros),
+  `wrc_sova_engine`, the detector-bank lane (with its input store) and
+  `wrc_detector_bank` (with its window loader, scheduler and replay output,
+  which share a register-to-register path);
+- `wrc_top` holds no logic of its own, which `make pnr-no-logic` checks.
 
 CI runs `bash .ci/run`, which installs what is missing, runs lint and elab
 beside `make coverage` (so the tests of `make test` run once, in the coverage
