@@ -1943,7 +1943,12 @@ reads the submodules as black boxes, and ``syn/black_boxes.tcl`` removes their
 instances with Yosys's ``expose -evert`` (``PNR_CUT`` in ``syn/config.mk``),
 so that their pins become ports of the run. The clock and reset pins of a cut
 unit are not made ports, and the script fails when one of them is driven by
-anything but the parent's ``clk`` or ``rst_n`` port. A submodule past 40,000
+anything but the parent's ``clk`` or ``rst_n`` port. Ports that only pass a
+signal from one cut unit to another, an output bit connected straight to an
+input bit and an input bit with no other load, hold no logic of the parent
+and are removed (``syn/cut_feedthroughs.py``). ``wrc_top`` is pure wiring of
+its units, so instead of a layout run ``make pnr-no-logic`` synthesizes it
+with every unit cut out and fails if any cell or macro is left. A submodule past 40,000
 cells with no submodules of its own is laid out at a size set by a parameter
 of its RTL (``PNR_PARAMS_<run>``, passed to the flow's
 ``VERILOG_TOP_PARAMS``), which keeps every stage and width of the shipped
