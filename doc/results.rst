@@ -900,12 +900,116 @@ smaller groups ended in the loader's slot registers (about -220 ps) and the
 scheduler's queued flags (-90 ps). Each lane now registers its pairs left,
 the scheduler compares the lanes' counts pairwise, and the replay unit holds
 its dispatch in a cycle in which a line window is due instead of waiting for
-the placement target. The linked whole design was not timed again after
-these runs and the timing unit's.
+the placement target.
 
 The figures come from the targets that ``make synth`` runs, started one by
 one (``make synth-<unit>``, then ``make synth-wrc_detector_bank``, ``make
 synth-wrc_top_linked`` and ``make synth-summary``), five units at a time.
+
+A plain ``make synth`` was then run on the final revision from a clean
+clone, every unit and the linked whole design in one command, while layouts
+shared the machine. It passed in 51 minutes, with no failing path, and its
+summary now fails on one. The linked whole design met with 162.7 ps of
+worst slack, on the detector bank's path through its window loader and
+scheduler.
+
+.. list-table:: plain make synth on the final revision, slow corner, slack in ps
+   :header-rows: 1
+
+   * - run
+     - standard cells
+     - macros
+     - worst slack
+     - worst slack between registers
+     - failing endpoints
+     - worst hold slack
+   * - ``wrc_frontend``
+     - 10,745
+     - 0
+     - 141.2
+     - 498.0
+     - 0
+     - 35.9
+   * - ``wrc_timing``
+     - 74,523
+     - 0
+     - 175.3
+     - 251.2
+     - 0
+     - 71.9
+   * - ``wrc_equalizer``
+     - 98,790
+     - 0
+     - 364.5
+     - 364.5
+     - 0
+     - 65.5
+   * - ``wrc_aligner``
+     - 21,296
+     - 0
+     - 626.8
+     - 1042.1
+     - 0
+     - 35.9
+   * - ``wrc_framer``
+     - 8,341
+     - 0
+     - 612.4
+     - 713.7
+     - 0
+     - 71.9
+   * - ``wrc_sample_buffer``
+     - 10,900
+     - 14
+     - 179.6
+     - 690.4
+     - 0
+     - 62.2
+   * - ``wrc_ext_in``
+     - 2,057
+     - 3
+     - 383.3
+     - 955.6
+     - 0
+     - 40.1
+   * - ``wrc_regs``
+     - 48,183
+     - 0
+     - 424.7
+     - 915.5
+     - 0
+     - 63.4
+   * - ``wrc_noise_stats``
+     - 78,520
+     - 6
+     - 209.0
+     - 209.0
+     - 0
+     - 35.9
+   * - ``wrc_sova_engine``
+     - 216,555
+     - 0
+     - 332.8
+     - 332.8
+     - 0
+     - 35.9
+   * - ``wrc_detector_bank``
+     - 922,469
+     - 49
+     - 162.7
+     - 162.7
+     - 0
+     - 55.7
+   * - ``wrc_top_linked``
+     - 1,275,824
+     - 72
+     - 162.7
+     - 162.7
+     - 0
+     - 47.8
+The size parameters that the layout added to the equalizer's filter and the
+survivor unit default to the shipped sizes and leave the synthesized netlist
+unchanged.
 
 Layout
 ------
