@@ -1007,9 +1007,10 @@ scheduler.
      - 162.7
      - 0
      - 47.8
+
 The size parameters that the layout added to the equalizer's filter and the
-survivor unit default to the shipped sizes and leave the synthesized netlist
-unchanged.
+survivor unit default to the shipped sizes, and Yosys elaborates both
+modules at their defaults to the same netlist as before the change.
 
 Layout
 ------
