@@ -194,9 +194,9 @@ Not built or not run:
   the one before). `make synth` times the whole design from unit netlists
   linked at the top, with no optimization across unit boundaries.
 - Gate level (`make gate`): the target exists and starts the linked netlists
-  of `make synth` from X in Icarus, but it was not run, because only the
-  engine, the detector bank and the timing unit were synthesized on this
-  revision and the target needs every unit's netlist. The functional gate-level test (a
+  of `make synth` from X in Icarus, but it was not run. The plain `make
+  synth` run of the final revision made every netlist it needs, while the
+  layouts held the machine's memory. The functional gate-level test (a
   short sector and one replay against the model) is not written. The
   checkers' `$isunknown` assertions are run instead in the four-state Icarus
   run of the RTL, `make test-xcheck_checkers`.
