@@ -1015,25 +1015,54 @@ modules at their defaults to the same netlist as before the change.
 Layout
 ------
 
-``make pnr`` lays out the units of ``wrc_top`` one at a time in the stock
-OpenROAD flow on ASAP7, from the ``syn/config.mk`` and ``syn/wrc_top.sdc``
-that ``make synth`` uses, through floorplan (45 % utilization), macro
-placement (2 um halo), placement (density 0.60), clock tree, global and
-detailed routing and the final report with extracted parasitics, on four
-threads. ``syn/pnr_signoff.tcl`` then times the routed database at the WC
-and BC corners, and ``syn/report.py --layout`` writes
-``<build>/pnr/summary.txt``. The pass criteria and the handling of the reset
-are given in the verification document (Layout and gate-level checks). The
-reset is timed at both corners in every run from placement on, and the
-sign-off reports its worst paths.
+``make pnr`` lays out every module of ``wrc_top`` in the stock OpenROAD flow
+on ASAP7, from the ``syn/config.mk`` and ``syn/wrc_top.sdc`` that ``make
+synth`` uses, through floorplan (45 % utilization unless a run sets its
+own), macro placement (2 um halo), placement (density 0.60), clock tree,
+global and detailed routing and the final report with extracted parasitics.
+``syn/pnr_signoff.tcl`` then times each routed database at the WC and BC
+corners, and ``syn/report.py --layout`` writes ``<build>/pnr/summary.txt``.
+The pass criteria, the handling of the reset and the way the runs cover the
+design are given in the verification document (Layout and gate-level
+checks).
 
-A unit of up to about 40,000 cells is laid out whole. The larger units are
-laid out as their submodules, each run carrying the top-level SDC on its own
-ports. The branch-metric unit of the engine (71,780 cells) has no submodule,
-so it is laid out with ``BIT_LANES=1``, which gives one of the two bits of a
-pair its branch metrics with every stage and width of the shipped unit. That
-parameter was added to ``rtl/wrc_sova_bm.v`` for the layout, and the engine
-keeps its default of two.
+A unit of up to about 40,000 cells is laid out whole. The larger units
+(``wrc_timing``, ``wrc_equalizer``, ``wrc_regs``, ``wrc_noise_stats``,
+``wrc_sova_engine``, ``wrc_detector_bank`` and its lanes, and ``wrc_top``)
+are laid out unit by unit: each submodule in a run of its own, and the
+parent's own logic in a run that cuts those submodules out. The
+branch-metric unit (``BIT_LANES`` 1), the equalizer's filter (``LANES`` 2 of
+5 output lanes) and the survivor unit (``SPAN`` 12 of 48 exchange entries)
+have no submodules and are laid out at a reduced size set by a parameter of
+their RTL whose default is the shipped size. The reduced sizes keep every
+stage and width and drop repeated copies, which also lowers the fanout of the
+nets that the copies share (the filter's taps drive two lanes instead of
+five, the survivor's selects eight entries instead of 44), so their timing
+is an estimate of the full unit's, not a bound. The detector bank's window
+loader, scheduler and replay output unit are laid out with the bank's own
+logic, because the loader's placement runs through the scheduler and back
+into the loader within one cycle, and two port budgets of 520 ps on that
+path do not fit the period (the scheduler laid out alone failed with
+-51.2 ps at WC from ``place_beats`` to ``target_half``). In the bank's run
+the path is timed from register to register and has 51.3 ps of slack at WC.
+
+``wrc_top`` has no logic of its own: with its ten units cut out and the
+ports that only pass a signal from one unit to another removed, its
+synthesis holds no cell (``make pnr-no-logic``, part of ``make pnr``). The
+cut runs remove such pass-through ports for the same reason. Before that
+change the bank's run had 10,756 pins, of which 9,934 only passed between
+its lanes, table pool, reassembler, line FIFO and replay unit, and its
+detailed routing still had four violations in the pin rows after 28 iterations, when the run was ended by the machine running out of memory.
+
+The table gives every run of ``make pnr`` on the final revision. The runs
+were started with ``make pnr-<run>`` from copies of the final layout scripts,
+several at a time with one to four threads each, beside CI and a plain ``make
+synth``, and the summary was read with ``make pnr-summary`` over their work
+folder. The reassembler's run was made stage by stage with its committed
+settings, and its sign-off with ``make pnr-signoff-wrc_reassembler``. Runs
+whose state reads "not run" were not run on this revision, for lack of
+machine time, and the state of an unfinished run is the last stage it
+completed.
 
 .. list-table:: make pnr on the final revision, slack in ps from the sign-off
    :header-rows: 1
@@ -1042,136 +1071,413 @@ keeps its default of two.
      - size
      - cells after synthesis
      - cells after layout
-     - state
-     - worst setup slack
-     - worst hold slack
-     - reset paths
+     - macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - result
    * - ``wrc_noise_stats_bits``
-     - whole (submodule of ``wrc_noise_stats``)
+     - whole
      - 40,892
      - 46,685
-     - every net routed, no DRC violation, passed
-     - 16.0 (WC), 671.2 (BC)
-     - 52.0 (WC), 23.1 (BC)
-     - 840.1 (WC setup), 56.1 (BC hold)
-   * - ``wrc_framer``
+     - 0
+     - 16.0
+     - 52.0
+     - 671.2
+     - 23.1
+     - passed, every net routed, no DRC violation
+   * - ``wrc_timing_dd``
      - whole
-     - 8,341
-     - 8,296
-     - every net routed, no DRC violation, passed
-     - 443.0 (WC), 864.8 (BC)
-     - 21.8 (WC), 22.2 (BC)
-     - 840.8 (WC setup), 35.9 (BC hold)
+     - 5,853
+     - 5,664
+     - 0
+     - 158.4
+     - 8.7
+     - 740.9
+     - 21.6
+     - passed, every net routed, no DRC violation
+   * - ``wrc_sova_bm_lane``
+     - BIT_LANES=1
+     - 37,989
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped, global routing done
+   * - ``wrc_sample_buffer``
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_farrow_lane``
+     - whole
+     - 6,248
+     - 6,685
+     - 0
+     - 100.8
+     - 22.8
+     - 700.5
+     - 33.4
+     - passed, every net routed, no DRC violation
+   * - ``wrc_timing_loop``
+     - whole
+     - 5,092
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
+   * - ``wrc_nco``
+     - whole
+     - 2,857
+     - 2,794
+     - 0
+     - 320.2
+     - 13.5
+     - 595.1
+     - 29.3
+     - passed, every net routed, no DRC violation
+   * - ``wrc_farrow_coef``
+     - whole
+     - 8,350
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
+   * - ``wrc_timing_zps``
+     - whole
+     - 11,065
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
    * - ``wrc_frontend``
      - whole
-     - 10,745
-     - 11,242
-     - every net routed, no DRC violation, passed
-     - 171.8 (WC), 746.8 (BC)
-     - 22.9 (WC), 21.2 (BC)
-     - 916.1 (WC setup), 28.4 (BC hold)
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_framer``
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
    * - ``wrc_aligner``
      - whole
-     - 21,296
-     - 21,035
-     - every net routed, no DRC violation, passed
-     - 579.3 (WC), 992.1 (BC)
-     - 65.8 (WC), 37.0 (BC)
-     - 765.0 (WC setup), 42.1 (BC hold)
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
    * - ``wrc_ext_in``
      - whole
      - 2,057
-     - 2,746
-     - every net routed, no DRC violation, passed
-     - 288.6 (WC), 514.5 (BC)
-     - 12.2 (WC), 2.5 (BC)
-     - 944.1 (WC setup), 12.6 (BC hold)
-   * - ``wrc_sample_buffer``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, routing done
+   * - ``wrc_regs_zones``
      - whole
-     - 10,900
-     - not reached
-     - first run failed in the clock tree (DPL-0036), second run stopped in
-       detailed routing with negative slack after global routing
-     - -303.1 (WC, after global routing, second run)
-     - -290.3 (WC, after global routing, second run)
-     -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_noise_stats_update``
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_sova_acs``
+     - whole
+     - 24,998
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
+   * - ``wrc_equalizer_lms``
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_equalizer_error``
+     - whole
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``wrc_table_pool``
+     - whole
+     - 16,356
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
+   * - ``wrc_reassembler``
+     - ORDER_DEPTH=16
+     - 9,452
+     - 12,040
+     - 16
+     - 272.1
+     - 48.1
+     - 754.2
+     - 5.2
+     - passed, every net routed, no DRC violation
+   * - ``wrc_llr_out``
+     - whole
+     - 1,447
+     - 2,694
+     - 8
+     - 478.7
+     - 76.3
+     - 595.2
+     - 30.4
+     - passed, every net routed, no DRC violation
+   * - ``wrc_detector_bank_replay``
+     - whole
+     - 13,398
+     - 15,957
+     - 0
+     - 320.0
+     - 21.3
+     - 814.0
+     - 16.8
+     - passed, every net routed, no DRC violation
+   * - ``wrc_equalizer_fir_part``
+     - LANES=2 SIDE_W=62
+     - 26,346
+     - 26,651
+     - 0
+     - 149.4
+     - 27.8
+     - 742.5
+     - 22.6
+     - passed, every net routed, no DRC violation
+   * - ``wrc_sova_survivor_part``
+     - SPAN=12
+     - 29,149
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped, global routing done
+   * - ``wrc_detector_bank_control``
+     - whole
+     - 8,467
+     - 9,112
+     - 0
+     - 51.3
+     - 15.1
+     - 484.4
+     - 22.0
+     - passed, every net routed, no DRC violation
+   * - ``wrc_detector_bank_lane_glue``
+     - whole
+     - 1,768
+     - 2,705
+     - 3
+     - 368.8
+     - 11.1
+     - 547.2
+     - 4.1
+     - passed, every net routed, no DRC violation
+   * - ``wrc_sova_engine_glue``
+     - whole
+     - 5,073
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped, placement done
+   * - ``wrc_equalizer_glue``
+     - whole
+     - 4,860
+     - 6,357
+     - 0
+     - 141.6
+     - 9.5
+     - 429.1
+     - 19.7
+     - passed, every net routed, no DRC violation
+   * - ``wrc_timing_glue``
+     - whole
+     - 10,390
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped, global routing done
+   * - ``wrc_noise_stats_glue``
+     - whole
+     - 18,247
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - running, global routing done
+   * - ``wrc_regs_glue``
+     - whole
+     - 6,889
+     - 7,730
+     - 0
+     - 258.7
+     - 8.6
+     - 489.5
+     - 18.1
+     - passed, every net routed, no DRC violation
 
-Every run that reached the sign-off passes. The RTL of the units laid out so
-far did not change in the revision of this table, so runs made from a copy
-of an earlier revision stand for it: ``wrc_noise_stats_bits`` and
-``wrc_framer`` from the copy of the revision before, and ``wrc_frontend``,
-``wrc_aligner``, ``wrc_ext_in`` and ``wrc_sample_buffer`` from a copy taken
-at the start of this revision's work, before the detector bank and timing
-unit changed.
+The worst setup path of the bank's own run is the loader's placement path
+(``u_loader/next_data_end_reg`` to ``u_loader/slot_release_beats``, 51.3 ps
+at WC), which the separate loader and scheduler runs had cut in two. The
+worst hold slack of a passing run is 4.1 ps (the lane's own logic at BC), and
+the reassembler's is 5.2 ps at BC. ``wrc_noise_stats_bits``, whose RTL and
+settings did not change, gave the same figures as in its run on the previous
+revision.
 
-For ``wrc_noise_stats_bits`` the worst setup path at WC runs from the
-``in_first`` port, which carries the SDC's 520 ps input delay, to ``e2_reg``
-(16.0 ps), and the worst hold path at both corners from ``beat_s2_reg`` to
-``n6_s2_reg``. Synthesis took 2.5 minutes, floorplan and placement 9, the
-clock tree 3.5, global routing 37 (1.3 GB at most) and detailed routing 121
-minutes, with 12.5 GB of memory at most, on four threads while up to ten
-simulations and two synthesis runs shared the eight cores. The framer took 25
-minutes in all, 17 of them in detailed routing with 3.7 GB of memory at most,
-and its worst hold path at WC runs from the ``al_sb`` port into the sync
-search (21.8 ps).
+The clock tree is the limit of most runs. The SDC gives the inputs a
+minimum delay of 50 ps with no clock latency, while the flow's clock tree
+reaches the registers of a unit of 10,000 to 40,000 cells 200 to 330 ps
+after the ``clk`` port at WC (five levels of ``BUFx24`` at about 45 ps each,
+and a first stage of about 100 ps when the pin placer puts ``clk`` in a
+corner). Every input bit that enters a register or a macro directly must
+therefore carry about 150 to 280 ps of hold buffers. The flow's hold repair
+inserts them in the clock-tree step, and stops with ``RSZ-0060`` when it has
+added buffers for 20 % of the design's instances, a limit of the resizer that
+was left as it is. The runs whose inputs feed registers directly have their
+``clk`` pin placed at the middle of an edge (``syn/io_clock_pin.tcl`` or, for
+the branch-metric unit, ``syn/pins_wrc_sova_bm_lane.tcl``), which cuts about
+50 ps from the latency.
 
-The front end took 35 minutes, 22 of them in detailed routing with 4.3 GB
-of memory at most. Its worst setup path at both corners runs from the
-``zone_asym`` port into the asymmetry product (171.8 ps at WC), and its
-worst hold path from the ``adc_valid`` port into the first erasure register
-(22.9 ps at WC, 21.2 ps at BC). The aligner took 71 minutes, 48 of them in
-detailed routing with 7.1 GB of memory at most. Its worst hold path at WC is
-the reset into the side-band output register (65.8 ps), and at BC from
-``in_sb_reg`` into ``sel_fields_reg`` (37.0 ps). Both ran on four threads
-beside up to eight simulations.
+Runs that did not pass
+~~~~~~~~~~~~~~~~~~~~~~
 
-The extrinsic input took 11 minutes, 8 of them in detailed routing with
-2.8 GB of memory at most. Its worst setup path runs from the ``slot_state``
-port to the ``lock_valid`` output, and its worst hold path at BC from
-``beat_reg`` into the prior ring's macro (2.5 ps).
+``wrc_sample_buffer`` (14 ``fakeram7_256x256``, 10,900 cells) did not pass
+in four attempts. The first failed in the clock tree step, because the macro
+placer had put a row of macros on the core edge (DPL-0036). The second
+placed the macros by hand in two rows of seven (the committed
+``syn/macro_place_sample_buffer.tcl``) and passed the clock tree step, but
+the clock reached the slot registers 550 to 870 ps after the port in the
+302 um die, and after global routing the worst setup slack was -303.1 ps at
+WC (``u_slots/state_reg`` to ``unpin_mask``) and the worst hold slack
+-290.3 ps (``snap_ok`` to ``u_slots/has_set_reg``). The latency came from
+a trunk of about 130 um from the pin to the tree's root (about 240 ps), from
+registers spread over every channel between the macros, and from the delay
+buffers that the clock tree step puts ahead of the registers' tree to match
+the far macro clock pins. The third and fourth attempts, on a branch that
+was not merged, placed the macros in three rows of five above a 45 um band
+of standard cells at the bottom edge, kept the registers in the band with a
+soft blockage, put ``clk`` at the middle of the bottom edge and removed the
+delay buffers. The registers' latency fell to 238 to 241 ps at WC, and after
+the clock tree step, with placement parasitics, WC setup was +0.7 ps and WC
+hold +3.5 ps, but BC hold was -38.7 ps at a macro's ``ce_in``, whose clock
+arrives about 230 ps after the registers'. Global routing of that layout
+did not converge (16 of 30 overflow iterations in 76 minutes, with about
+4,000 long-wire buffers added for the macros' outputs), and a clean run of
+the same settings failed detailed placement in the crowded band (DPL-0036).
+The run's committed settings are those of the second attempt.
 
-The sample buffer failed in the clock tree step. The macro placer had put
-one row of the 14 ``fakeram7_256x256`` (33.25 by 84 um each) along the
-bottom edge of the core, 2 um above it, so the rows under them lay inside
-the macros' halo. A leaf clock buffer placed at their clock pins had no legal
-site within the detailed placer's reach of 100 rows and 500 sites and
-could not be placed (DPL-0036 on ``clkbuf_leaf_3_clk``). A second run with
-the macros placed by hand in two rows of seven, with channels between them
-and along the core edge (``syn/macro_place_sample_buffer.tcl``, given to that
-run alone by ``PNR_VARS_wrc_sample_buffer`` in ``dv/mk/pnr.mk``), passed the
-clock tree, but its port paths failed. The die is 302 um wide for the
-macros, and the clock tree reaches the slot registers about 550 ps after the
-``clk`` port (875 ps after the clock tree step, before the repairs of global
-routing), while the SDC gives the ports 520 ps and 50 ps of external delay
-with no clock latency. After global routing (43 minutes, most of it in
-timing repair) the worst setup path ran from ``u_slots/state_reg`` to the
-``unpin_mask`` output (-303.1 ps at WC) and the worst hold path from the
-``snap_ok`` input to ``u_slots/has_set_reg`` (-290.3 ps at WC). The run was
-stopped in detailed routing at the end of the session, so no sign-off was
-made. These are the two attempts at this layout, and the unit's layout is
-listed as not met. A smaller die with the macros packed around a central
-clock entry, or a clock latency on the ports that the SDC derives from the
-tree, were not tried.
+``wrc_sova_bm_lane`` (37,989 cells at ``BIT_LANES`` 1) failed in the clock
+tree step of its first run: 1,322 input bits of the table and priors enter
+registers directly, the worst hold slack was -243.5 ps, and the repair
+stopped at the buffer limit after 8,081 hold buffers with -88.1 ps left.
+The second run put ``clk`` at the middle of the left edge, built the tree of
+``BUFx16f`` with clusters of 30 sinks within 15 um and repaired hold to a
+10 ps margin (``PNR_VARS_wrc_sova_bm_lane``). The latency fell from 263 to
+313 ps to 194 to 245 ps at WC, 5,838 hold buffers met hold, and after global
+routing the run had +62.5 ps of setup and +24.8 ps of hold slack with no
+violation. Its detailed routing needs about 11 GB and was ended twice by the
+machine running out of memory while other runs and CI shared it (after its
+second pass, with 1,105 violations left, and again after 17 minutes), so the
+run has no sign-off.
 
-The runs were started one at a time (``make pnr PNR_RUNS=...``) in the order
-``wrc_frontend``, ``wrc_aligner``, ``wrc_ext_in`` and ``wrc_sample_buffer``.
-Not run: ``wrc_timing_dd``, ``wrc_sova_bm_lane`` (``wrc_sova_bm`` with
-``BIT_LANES=1``), the other timing submodules (``wrc_farrow_lane``,
-``wrc_timing_loop``, ``wrc_nco``, ``wrc_farrow_coef``, ``wrc_timing_zps``),
-``wrc_regs_zones``, ``wrc_noise_stats_update``,
-``wrc_sova_acs``, ``wrc_equalizer_lms``, ``wrc_equalizer_error`` and the
-detector-bank submodules with macros (``wrc_table_pool``,
-``wrc_reassembler``, ``wrc_llr_out``, ``wrc_detector_bank_replay``) and
-without (``wrc_window_loader``, ``wrc_scheduler``).
+``wrc_sova_engine_glue``, the engine's own logic (5,073 cells: the data
+pipe and the table registers that feed the branch-metric unit), has 1,280
+input bits that enter registers directly and too few cells for their hold
+buffers under the resizer's limit of 20 %. Both attempts stopped in the
+clock tree step with ``RSZ-0060``, the first at -89.7 ps and the second,
+with ``clk`` at the middle of an edge, at -76.6 ps of hold slack.
 
-No run is defined yet for the FIR of the equalizer (63,627 cells) and the
-engine's survivor unit (114,840 cells), which need a size parameter that
-their RTL does not have, for the detector-bank lane, which holds an engine,
-for the tentative slicer, which takes its side-band width from the
-equalizer, and for the logic that the parents of the split units keep
-outside their submodules (``wrc_timing``, ``wrc_equalizer``,
-``wrc_noise_stats`` with its six descriptor macros, ``wrc_regs``,
-``wrc_detector_bank``, ``wrc_sova_engine`` and ``wrc_top``).
+``wrc_regs_zones`` (40,390 cells) passed the clock tree step and global
+routing, and its detailed routing was ended by the machine running out of
+memory at 12.4 GB, 70 % through its first pass. It was not run again.
+
+``wrc_table_pool`` (16,356 cells, 13 ``fakeregfile_32x46``) was run three
+times. The first passed every check but one: after detailed routing the BC
+hold slack was -2.7 ps at a macro's data input, after 3,754 hold buffers in
+the clock-tree step. A hold margin of 25 ps in the second run needed more
+buffers than the resizer's limit (``RSZ-0060`` at -32.8 ps). The third, with
+``clk`` at the middle of an edge, needed 1,947 hold buffers and passed the
+clock tree step and global routing with no setup or hold violation, and its
+detailed routing had not started when this revision was closed, because the
+machine's memory was held by other runs. ``wrc_noise_stats_glue``, the noise
+statistics' own logic with its estimator and six descriptor macros, stopped
+at the resizer's limit in the clock-tree step of its first run (-152.6 ps of
+hold slack at the bit unit's inputs), and with ``clk`` at the middle of an
+edge its second run needed 3,387 hold buffers and passed the clock tree step
+and global routing with no violation, and likewise did not reach detailed
+routing in time.
 
 Gate level
 ----------

@@ -1398,6 +1398,15 @@ tests' own times add up to 4,562 s and the mutant rows took 4,446 CPU
 seconds, so a two-core run needs at least about 75 minutes before lint,
 elab, formal and the shared model builds.
 
+The revision that added the layout runs of the parents' own logic and the
+size parameters of the equalizer's filter and the survivor unit was run the
+same way on a fresh clone with an empty HOME, on eight cores shared with up
+to ten layout runs (load average 14 to 28). It ended ``225 passed, 0
+failed`` in about 46 minutes, with 144 tests passed and the two listed known
+failures, coverage at 99.6 % of lines and 99.5 % of branches, 111 of 112
+cover points, seven proofs and the 77 mutant rows with the same verdicts as
+before. Only the layout settings and the documents changed after that run.
+
 Four-state checks
 -----------------
 
