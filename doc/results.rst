@@ -1106,7 +1106,7 @@ completed.
      - -
      - -
      - -
-     - stopped, global routing done
+     - clock tree and global routing passed with no violation; detailed routing ended twice for lack of memory
    * - ``wrc_sample_buffer``
      - whole
      - -
@@ -1116,7 +1116,7 @@ completed.
      - -
      - -
      - -
-     - not run
+     - missed after four attempts, see below; not run with the committed settings on this revision
    * - ``wrc_farrow_lane``
      - whole
      - 6,248
@@ -1130,13 +1130,13 @@ completed.
    * - ``wrc_timing_loop``
      - whole
      - 5,092
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - running, global routing done
+     - 5,271
+     - 0
+     - 58.1
+     - 12.6
+     - 684.7
+     - 24.4
+     - passed, every net routed, no DRC violation
    * - ``wrc_nco``
      - whole
      - 2,857
@@ -1150,23 +1150,23 @@ completed.
    * - ``wrc_farrow_coef``
      - whole
      - 8,350
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - running, global routing done
+     - 8,133
+     - 0
+     - 294.6
+     - 24.4
+     - 815.2
+     - 25.4
+     - passed, every net routed, no DRC violation
    * - ``wrc_timing_zps``
      - whole
      - 11,065
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - running, global routing done
+     - 10,561
+     - 0
+     - 152.0
+     - 27.6
+     - 487.4
+     - 26.1
+     - passed, every net routed, no DRC violation
    * - ``wrc_frontend``
      - whole
      - -
@@ -1200,13 +1200,13 @@ completed.
    * - ``wrc_ext_in``
      - whole
      - 2,057
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - running, routing done
+     - 2,746
+     - 3
+     - 288.6
+     - 12.2
+     - 514.5
+     - 2.5
+     - passed, every net routed, no DRC violation
    * - ``wrc_regs_zones``
      - whole
      - -
@@ -1216,7 +1216,7 @@ completed.
      - -
      - -
      - -
-     - not run
+     - clock tree and global routing passed; detailed routing ended for lack of memory
    * - ``wrc_noise_stats_update``
      - whole
      - -
@@ -1230,13 +1230,13 @@ completed.
    * - ``wrc_sova_acs``
      - whole
      - 24,998
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - running, global routing done
+     - 28,545
+     - 0
+     - 378.6
+     - 63.7
+     - 938.8
+     - 30.6
+     - passed, every net routed, no DRC violation
    * - ``wrc_equalizer_lms``
      - whole
      - -
@@ -1266,7 +1266,7 @@ completed.
      - -
      - -
      - -
-     - running, global routing done
+     - third attempt: clock tree and global routing passed with no violation; detailed routing not finished
    * - ``wrc_reassembler``
      - ORDER_DEPTH=16
      - 9,452
@@ -1316,7 +1316,7 @@ completed.
      - -
      - -
      - -
-     - stopped, global routing done
+     - clock tree and global routing passed with no violation; detailed routing not finished
    * - ``wrc_detector_bank_control``
      - whole
      - 8,467
@@ -1346,7 +1346,7 @@ completed.
      - -
      - -
      - -
-     - stopped, placement done
+     - missed after two attempts: hold repair stopped at the resizer's buffer limit in the clock tree step
    * - ``wrc_equalizer_glue``
      - whole
      - 4,860
@@ -1366,7 +1366,7 @@ completed.
      - -
      - -
      - -
-     - stopped, global routing done
+     - clock tree and global routing passed with no violation; detailed routing not finished
    * - ``wrc_noise_stats_glue``
      - whole
      - 18,247
@@ -1376,7 +1376,7 @@ completed.
      - -
      - -
      - -
-     - running, global routing done
+     - second attempt: clock tree and global routing passed with no violation; detailed routing not finished
    * - ``wrc_regs_glue``
      - whole
      - 6,889
@@ -1395,6 +1395,18 @@ worst hold slack of a passing run is 4.1 ps (the lane's own logic at BC), and
 the reassembler's is 5.2 ps at BC. ``wrc_noise_stats_bits``, whose RTL and
 settings did not change, gave the same figures as in its run on the previous
 revision.
+
+The front end (171.8 ps of WC setup and 21.2 ps of BC hold slack), the
+framer (443.0 and 21.8 ps) and the aligner (579.3 and 37.0 ps) passed on an
+earlier revision with the same RTL and settings and were not run on this
+one, nor were the noise statistics' update unit and the equalizer's LMS and
+error units, which have never been laid out. The runs that read "global
+routing done" passed the clock tree step and global routing with no setup or
+hold violation and did not finish detailed routing in the session: the
+machine's 24 GB held about three detailed routers of this size at once, and
+``wrc_sova_bm_lane`` (about 11 GB, twice), ``wrc_regs_zones`` (12.4 GB) and
+the bank's first run were ended for lack of memory, while the others were
+held back or ended to let the rest finish.
 
 The clock tree is the limit of most runs. The SDC gives the inputs a
 minimum delay of 50 ps with no clock latency, while the flow's clock tree
@@ -1447,10 +1459,10 @@ The second run put ``clk`` at the middle of the left edge, built the tree of
 10 ps margin (``PNR_VARS_wrc_sova_bm_lane``). The latency fell from 263 to
 313 ps to 194 to 245 ps at WC, 5,838 hold buffers met hold, and after global
 routing the run had +62.5 ps of setup and +24.8 ps of hold slack with no
-violation. Its detailed routing needs about 11 GB and was ended twice by the
-machine running out of memory while other runs and CI shared it (after its
-second pass, with 1,105 violations left, and again after 17 minutes), so the
-run has no sign-off.
+violation. Its detailed routing needs about 11 GB and was ended twice for lack of
+memory while other runs and CI shared the machine (after its second pass,
+with 1,105 violations left, and again after 17 minutes), so the run has no
+sign-off.
 
 ``wrc_sova_engine_glue``, the engine's own logic (5,073 cells: the data
 pipe and the table registers that feed the branch-metric unit), has 1,280
@@ -1470,13 +1482,13 @@ the clock-tree step. A hold margin of 25 ps in the second run needed more
 buffers than the resizer's limit (``RSZ-0060`` at -32.8 ps). The third, with
 ``clk`` at the middle of an edge, needed 1,947 hold buffers and passed the
 clock tree step and global routing with no setup or hold violation, and its
-detailed routing had not started when this revision was closed, because the
+detailed routing had not finished when this revision was closed, because the
 machine's memory was held by other runs. ``wrc_noise_stats_glue``, the noise
 statistics' own logic with its estimator and six descriptor macros, stopped
 at the resizer's limit in the clock-tree step of its first run (-152.6 ps of
 hold slack at the bit unit's inputs), and with ``clk`` at the middle of an
 edge its second run needed 3,387 hold buffers and passed the clock tree step
-and global routing with no violation, and likewise did not reach detailed
+and global routing with no violation, and likewise did not finish detailed
 routing in time.
 
 Gate level
@@ -1606,5 +1618,5 @@ replay dispatch that keeps a line candidate). It adds about 370 flip-flops to
 ``wrc_detector_bank`` (line counts of 9 instead of 2 bits, the queued flags
 and their order, the loader's beat counts and an order queue of 16 entries
 instead of 8 for each context) and no macro. ``wrc_detector_bank`` was
-synthesized again on it and meets (Synthesis and timing), and the layout
-runs were not repeated.
+synthesized again on it and meets (Synthesis and timing), and its layout
+runs of the final revision are given under Layout.

@@ -171,7 +171,7 @@ Figures come from the make target named beside them. The results document
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,948 cycles over 8 replays; 15,955 cycles in `top_replay_time` | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met on the final revision in one plain `make synth` run (51 minutes): every unit and the linked whole design (1,275,824 cells, 72 macros) with no failing path, worst slack 162.7 ps in the detector bank's window loader and scheduler, the tightest other unit the front end (141.2 ps) | `make synth` |
-| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met as a whole: of the 24 runs of `make pnr`, `wrc_noise_stats_bits` (16.0 ps setup at WC, 23.1 ps hold at BC), `wrc_framer` (443.0, 21.8), `wrc_frontend` (171.8, 21.2), `wrc_aligner` (579.3, 37.0) and `wrc_ext_in` (288.6, 2.5) pass with every net routed and no DRC violation; `wrc_sample_buffer` failed in two attempts (the clock tree could not place a buffer, then -303.1 ps setup and -290.3 ps hold at its ports after global routing, from a 550 ps clock insertion delay); the others were not run | `make pnr` |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met: `make pnr` fails. Of its 30 runs on the final revision, 17 pass with every net routed, no DRC violation and no negative slack at either corner, among them the detector bank's own logic with its window loader and scheduler (51.3 ps setup at WC, where the scheduler laid out alone had failed with -51.2 ps); `wrc_sample_buffer` (four attempts; best +0.7 ps WC setup and -38.7 ps BC hold after the clock tree step, its global routing not converged) and `wrc_sova_engine_glue` (two attempts; -76.6 ps hold when the resizer reached its buffer limit) miss; 6 runs passed the clock tree step and global routing with no violation and did not finish detailed routing in the session; 6 were not run on this revision; `wrc_top` holds no logic of its own (`make pnr-no-logic`) | `make pnr`, `make pnr-summary` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,716 of 2,726) and 99.5% of branch points (1,222 of 1,228) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
@@ -182,13 +182,15 @@ Figures come from the make target named beside them. The results document
 
 Not built or not run:
 
-- Layout (`make pnr`): of 24 runs, `wrc_noise_stats_bits`, `wrc_framer`,
-  `wrc_frontend`, `wrc_aligner` and `wrc_ext_in` pass. `wrc_sample_buffer`
-  did not pass in two attempts and is listed among the missed targets. The
-  other runs, among them the timing unit's submodules and the branch-metric
-  unit at `BIT_LANES` 1, were not run (results document, Layout). The
-  equalizer FIR, the survivor unit, the detector-bank lane and the glue of
-  the split units and of `wrc_top` have no layout run defined yet.
+- Layout (`make pnr`): not run on the final revision, for lack of machine
+  time: `wrc_frontend`, `wrc_framer`, `wrc_aligner`, `wrc_noise_stats_update`, `wrc_equalizer_lms`, `wrc_equalizer_error`. The front end,
+  framer and aligner passed on an earlier revision with the same RTL and
+  settings. Not finished: these passed the clock tree step and global
+  routing with no violation, and their detailed routing did not end in the
+  session: `wrc_sova_bm_lane`, `wrc_sova_survivor_part`, `wrc_table_pool`, `wrc_timing_glue`, `wrc_noise_stats_glue`, `wrc_regs_zones`. `wrc_sova_bm_lane` needs about 11 GB in
+  detailed routing and was ended twice for lack of memory,
+  `wrc_regs_zones` once, and the others were held back or ended to give the
+  memory to other runs (results document, Layout).
 - The whole design was not synthesized in one flow run (`make synth-top` was
   stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
   the one before). `make synth` times the whole design from unit netlists
@@ -210,13 +212,22 @@ Not built or not run:
 
 Targets missed:
 
-- Layout of the sample buffer, after two attempts. The first run failed in
-  the clock tree, because the macro placer put a row of macros on the core
-  edge. The second, with the macros placed by hand, reached detailed routing
-  with -303.1 ps of setup slack and -290.3 ps of hold slack at WC on port
-  paths, because the clock reaches the slot registers about 550 ps after the
-  `clk` port in the 302 um die while the SDC's port delays assume no clock
-  latency (results document, Layout).
+- Layout of the sample buffer, after four attempts. The clock reaches its
+  registers 240 to 870 ps after the `clk` port, while the SDC's port
+  delays assume no clock latency. The best attempt (macros in three rows of
+  five above a band of standard cells, `clk` at the middle of the bottom
+  edge, the clock tree's delay buffers removed) had +0.7 ps of WC setup and
+  -38.7 ps of BC hold slack after the clock tree step, at a macro input
+  whose clock arrives about 230 ps after the registers', and its global
+  routing did not converge. Its settings were not merged, and the committed
+  ones are those of the second attempt, -303.1 ps setup and -290.3 ps hold
+  at WC after global routing (results document, Layout).
+- Layout of the engine's own logic (`wrc_sova_engine_glue`), after two
+  attempts. 1,280 input bits enter its registers directly, each needing
+  about 150 to 250 ps of hold buffers against the clock latency, and the
+  flow's resizer stops at its limit of buffers for 20 % of the run's cells:
+  -89.7 ps, then -76.6 ps of hold slack with `clk` at the middle of an
+  edge. The limit was left as it is.
 - Cycle slips on a zone's first read at -0.3%, the second attempt. The
   mechanism is stated in the timing chapter (Pull-in on a first read): the
   least-squares fit leaves a residual frequency error of about 0.083% rms,
