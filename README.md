@@ -191,6 +191,13 @@ Not built or not run:
   detailed routing and was ended twice for lack of memory,
   `wrc_regs_zones` once, and the others were held back or ended to give the
   memory to other runs (results document, Layout).
+- Layout weaknesses: the reduced-size runs of the branch-metric unit, the
+  equalizer's filter and the survivor unit also lower the fanout of the nets
+  that the dropped copies share, so their timing estimates the full unit's
+  and does not bound it. The clock reaches the registers of most runs 200 to
+  330 ps after the `clk` port, so every input that enters a register
+  directly carries a chain of hold buffers (up to about 5,800 in one run),
+  and the worst hold slack of the passing runs is 4.1 ps.
 - The whole design was not synthesized in one flow run (`make synth-top` was
   stopped after 100 minutes in ABC in an earlier attempt and 88 minutes in
   the one before). `make synth` times the whole design from unit netlists
