@@ -55,6 +55,10 @@ Ports
      - out
      - 1, 32, 4, 22
      - output stream, lane ``i`` in ``fe_data[8i+7:8i]``
+   * - ``fe_vga_step``
+     - out
+     - 1
+     - the word was quantized with a new VGA code, see `Gain step marker`_
    * - ``dd_valid``, ``dd_seq``, ``dd_dc_error``, ``dd_agc_error``
      - in
      - 1, 3, 13, 13
@@ -331,6 +335,29 @@ There is no digital gain. The errors are positive when the gain is too low.
 
 The update is ``G = sat(G + ((e * 2^10) >>> s))`` with ``agc_pre_shift`` or
 ``agc_dd_shift``.
+
+Gain step marker
+----------------
+
+The 6-bit ADC rounds the samples of a word differently at each VGA code, so
+the angle of the preamble's 2T component moves by up to a few hundredths of
+a bit when the code changes, even without noise. ``fe_vga_step`` tells the
+timing unit where that happens. It goes with each emitted word on the
+``fe_*`` outputs, and it is high for word ``c`` when
+
+``afe_vga_code(c - 8) != afe_vga_code(c - 9)``
+
+that is, when the word was quantized with a different code from the word
+before it (the same AFE latency as the offset compensation). Codes before
+the first cycle after reset count as 64, so no word is marked until the code
+first changes. Erased words are marked by the same rule.
+
+Within a sector's preamble the code changes only at the commit, whose code
+reaches word ``s + 12`` of a sector whose SOS word is ``s``. The preamble
+errors of word ``s`` and later move the code from word ``s + 25`` on,
+after the 96-bit preamble, and the code holds from the previous sector's
+write-back to the commit, so the last errors of the sector before reach at
+most word ``e + 11`` of its EOS word ``e``.
 
 Loop timing and order of updates
 --------------------------------

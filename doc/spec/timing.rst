@@ -45,6 +45,11 @@ Ports
      - in
      - 1, 32, 4, 22
      - front-end stream, lane ``i`` in ``fe_data[8i+7:8i]``
+   * - ``fe_vga_step``
+     - in
+     - 1
+     - the word was quantized with a new VGA code, see `Window and block
+       values`_
    * - ``te_valid``, ``te_error``, ``te_seq``
      - in
      - 1, 24, 3
@@ -333,7 +338,23 @@ pattern period. The sums over the window are
 
 ``SI = sum of I(i)``, ``SQ = sum of Q(i)``
 
-(15-bit two's complement). The window must lie inside the preamble, so
+(15-bit two's complement).
+
+A change of the VGA code moves the angle of the blocks quantized with the new
+code (the Gain step marker section of the front-end chapter), and a fit
+would read that step as a frequency. The window is therefore split at the
+last block ``m``, from 1 to 21, whose word had ``fe_vga_step`` set, and
+``m = 0`` when there is none (a marked block 0 changes nothing, because the
+step lies before the window). The blocks before ``m`` form the first segment
+and the blocks from ``m`` on the second one, whose sums are
+
+``SIb = sum of I(i)``, ``SQb = sum of Q(i)`` for ``i`` = ``m`` to 21
+
+so that ``SIb = SI`` and ``SQb = SQ`` when ``m = 0``. In a sector whose gate
+stayed low for at least 12 cycles before the SOS the only step in the window
+is that of the commit, at block ``12 - a``, and it is there only when the
+zone's VGA code differs from the code held since the sector before. The
+window must lie inside the preamble, so
 ``cfg_zps_skip`` must be 0 or 1 with the 96-bit preamble. No load takes
 place when the EOS word of the sector arrives before the last window word.
 Only the words of the sector decide this and the erasure rule of the fit, so
@@ -360,12 +381,14 @@ The angle of a value ``(I, Q)`` with the scale ``c`` is computed by a
    1297, 651, 326, 163, 81, 41, 20.
 #. The angle is ``Z`` modulo ``2^16``.
 
-``Z(i)`` is the angle of block ``i`` with ``c = 32``, and ``Zc`` the angle of
-the sums ``(SI, SQ)`` with ``c = 2``. No intermediate leaves 18 bits.
+``Z(i)`` is the angle of block ``i`` with ``c = 32``, ``Zc`` the angle of
+the sums ``(SI, SQ)`` with ``c = 2`` and ``Zb`` the angle of ``(SIb, SQb)``
+with ``c = 2``. No intermediate leaves 18 bits.
 Averaging the complex values before the one arctangent keeps the phase
 estimate free of the arctangent's wrap and of its bias at low SNR. With a
 constant frequency the phases of the blocks rise linearly, so ``Zc`` is the
-phase at the window centre, block 10.5.
+phase at the window centre, block 10.5, and ``Zb`` the phase at the centre of
+the second segment, block ``(m + 21) / 2``.
 
 Frequency fit
 ~~~~~~~~~~~~~
@@ -378,22 +401,62 @@ complement, each difference
 
 equals the angle of ``X(i)`` times the conjugate of ``X(i-1)``, up to the
 rounding of the arctangent, so a block
-that crosses the wrap of the arctangent does not disturb the slope. The
-least-squares slope of the unwrapped angles is a fixed weighting of the
-differences, ``6 * S / (22 * (22^2 - 1))`` turns per word with
+that crosses the wrap of the arctangent does not disturb the slope. The fit
+is the least-squares slope of the unwrapped angles with one slope for the
+whole window and an offset of its own for each segment, so a gain step
+enters neither the slope nor its weights. It is a fixed weighting of the
+differences, ``6 * S / D(m)`` turns per word with
 
-``S = sum of i * (22 - i) * Delta(i)``
+| ``S = sum of w(i) * Delta(i)`` for ``i`` = 1 to 21
+| ``w(i) = i * (m - i)`` for ``i < m``, ``w(m) = 0`` and
+  ``w(i) = (i - m) * (22 - i)`` for ``i > m``
+| ``D(m) = m * (m^2 - 1) + (22 - m) * ((22 - m)^2 - 1)``
 
-(28-bit two's complement, exact). A phase that turns by ``e`` per word
+(``S`` 28-bit two's complement, exact). The difference that spans the step
+has no weight, and each segment weights its own differences as a window of
+its length would. With ``m = 0`` the weights are ``i * (22 - i)`` and
+``D(0) = 10,626``. A phase that turns by ``e`` per word
 belongs to a ratio of samples per bit of ``1 / (1 + e)``, so to first order
 the integrator is ``-e`` in ``2^-28``. The fit and its clamp are
 
-| ``Ifit0 = (-S * 9473) >>> 12``
+| ``Ifit0 = (-S * K(m)) >>> 12``
 | ``Ilo = 256 * (prog - clamp)``, ``Ihi = 256 * (prog + clamp)``
 | ``Ifit = sat24(sat(Ifit0, Ilo, Ihi))``
 
-where 9473 stands for ``6 * 2^24 / 10626`` and ``prog`` and ``clamp`` are the
-sector's latched ``freq_prog`` and ``freq_clamp``. ``evt_fit_clamp`` pulses
+where ``K(m) = floor(6 * 2^24 / D(m) + 1/2)`` and ``prog`` and ``clamp`` are
+the sector's latched ``freq_prog`` and ``freq_clamp``. ``K`` is symmetric,
+``K(m) = K(22 - m)``, and ``Ifit0`` fits 29 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``m``
+     - 0
+     - 1, 21
+     - 2, 20
+     - 3, 19
+     - 4, 18
+     - 5, 17
+     - 6, 16
+     - 7, 15
+     - 8, 14
+     - 9, 13
+     - 10, 12
+     - 11
+   * - ``K(m)``
+     - 9,473
+     - 10,894
+     - 12,605
+     - 14,665
+     - 17,137
+     - 20,068
+     - 23,465
+     - 27,236
+     - 31,127
+     - 34,664
+     - 37,200
+     - 38,130
+ ``evt_fit_clamp`` pulses
 when ``Ifit0`` was outside ``[Ilo, Ihi]``.
 
 An erased lane enters its block as zero, and an all-zero block has the fixed
@@ -408,13 +471,16 @@ lane moves it by about 1/44 rad.
 Phase load
 ~~~~~~~~~~
 
-The load cycle is ``r = s + a + 14``. The frequency of the load is
-``Fl = Ifit`` on a first read that uses its fit and ``Fl = 256 * freq_init``
-(the committed word) otherwise. The phase at the window centre is advanced by the 3.5 words
-from block 10.5 to the load cycle:
+The load cycle is ``r = s + a + 14``. A first read that uses its fit loads
+``Fl = Ifit`` and the phase ``Zl = Zb`` of the second segment, with
+``h = 7 - m``. Every other sector loads ``Fl = 256 * freq_init`` (the
+committed word) and ``Zl = Zc``, with ``h = 7``. ``h`` is twice the number of
+words from the centre of the phase's blocks to the load cycle, and the
+phase is advanced by them:
 
-| ``adv = (7 * -Fl) >>> 13`` (3.5 words of ``-Fl``, from ``2^-28`` to ``2^-16``)
-| ``Zr = (Zc + adv) mod 2^16``
+| ``adv = (h * -Fl) >>> 13`` (``h / 2`` words of ``-Fl``, from ``2^-28`` to
+  ``2^-16``)
+| ``Zr = (Zl + adv) mod 2^16``
 | ``U = (-Zr) mod 2^16`` (the pattern peak after lane 0 of word ``r``, in
   ``2^-14`` bit)
 | ``V = U - 8192`` (the first positive bit, in ``[-8192, 57344)``)
@@ -434,6 +500,14 @@ replaced by
 before ``r``. In the cycle after the load of a first read that uses its fit
 ``st_fit_valid`` is high with ``st_fit_freq = Ifit >>> 8``, and
 ``evt_fit_clamp`` goes with it.
+
+A first read that uses its fit takes the phase of the second segment. The
+fit gives each segment an offset of its own, and of the two the second one
+is read with the code of the rest of the preamble and lies closer to the
+load, so the slope's error grows the least on the way there. A sector that loads a learned frequency keeps ``Zc``.
+Its frequency is not taken from the window, so a step moves its phase only
+to a value between the phases of the two codes, and half a window would
+double the variance of its phase.
 
 Noise bound
 ~~~~~~~~~~~
