@@ -55,10 +55,10 @@ Ports
      - out
      - 1, 32, 4, 22
      - output stream, lane ``i`` in ``fe_data[8i+7:8i]``
-   * - ``fe_vga_step``
+   * - ``fe_afe_step``
      - out
      - 1
-     - the word was quantized with a new VGA code, see `Gain step marker`_
+     - the word was quantized with new AFE codes, see `Code step marker`_
    * - ``dd_valid``, ``dd_seq``, ``dd_dc_error``, ``dd_agc_error``
      - in
      - 1, 3, 13, 13
@@ -336,28 +336,35 @@ There is no digital gain. The errors are positive when the gain is too low.
 The update is ``G = sat(G + ((e * 2^10) >>> s))`` with ``agc_pre_shift`` or
 ``agc_dd_shift``.
 
-Gain step marker
+Code step marker
 ----------------
 
-The 6-bit ADC rounds the samples of a word differently at each VGA code, so
-the angle of the preamble's 2T component moves by up to a few hundredths of
-a bit when the code changes, even without noise. ``fe_vga_step`` tells the
-timing unit where that happens. It goes with each emitted word on the
-``fe_*`` outputs, and it is high for word ``c`` when
+The 6-bit ADC rounds the samples of a word differently at each VGA code and
+at each offset code (the offset code moves the input by a quarter LSB a code,
+and the digital correction removes only its DC), so the angle of the
+preamble's 2T component moves by up to a few hundredths of a bit when either
+code changes, even without noise. ``fe_afe_step`` tells the timing unit where
+that happens. It goes with each emitted word on the ``fe_*`` outputs, and it
+is high for word ``c`` when
 
-``afe_vga_code(c - 8) != afe_vga_code(c - 9)``
+``afe_vga_code(c - 8) != afe_vga_code(c - 9)`` or
+``afe_offset_code(c - 8) != afe_offset_code(c - 9)``
 
-that is, when the word was quantized with a different code from the word
-before it (the same AFE latency as the offset compensation). Codes before
-the first cycle after reset count as 64, so no word is marked until the code
-first changes. Erased words are marked by the same rule.
+that is, when the word was quantized with different codes from the word
+before it (the AFE latency of the offset compensation). Codes before the
+first cycle after reset count as 64 and 0, so no word is marked until a code
+first changes, and a reset shorter than nine cycles leaves the change from
+the codes before it unmarked. Erased words are marked by the same rule.
 
-Within a sector's preamble the code changes only at the commit, whose code
-reaches word ``s + 12`` of a sector whose SOS word is ``s``. The preamble
-errors of word ``s`` and later move the code from word ``s + 25`` on,
-after the 96-bit preamble, and the code holds from the previous sector's
-write-back to the commit, so the last errors of the sector before reach at
-most word ``e + 11`` of its EOS word ``e``.
+A sector's commit changes the codes for word ``s + 12`` and later, where
+``s`` is its SOS word. The preamble errors of word ``s`` and later move the
+codes from word ``s + 25`` on, after the 96-bit preamble, and the codes hold
+from the previous sector's write-back to the commit, so the last errors of
+the sector before reach at most word ``e + 11`` of its EOS word ``e``. The one
+exception is the first sector after reset. The words emitted before its SOS
+carry its SEQ and count from 0 in the word index, so when the SOS comes
+within ``cfg_pre_words`` emitted words of the release, their preamble
+errors can move the codes inside its preamble.
 
 Loop timing and order of updates
 --------------------------------

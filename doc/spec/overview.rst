@@ -20,7 +20,7 @@ Internal streams
    * - ``fe_*``
      - wrc_frontend to wrc_timing
      - 4 x 8 (ADC code times 4, two fraction bits)
-     - ``fe_valid``, ``fe_data``, ``fe_erase``, ``fe_sb``, ``fe_vga_step``
+     - ``fe_valid``, ``fe_data``, ``fe_erase``, ``fe_sb``, ``fe_afe_step``
    * - ``tr_*``
      - wrc_timing to wrc_equalizer
      - 5 x 8, ``tr_count`` of 3, 4 or 5 valid lanes

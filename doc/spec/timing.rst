@@ -45,10 +45,10 @@ Ports
      - in
      - 1, 32, 4, 22
      - front-end stream, lane ``i`` in ``fe_data[8i+7:8i]``
-   * - ``fe_vga_step``
+   * - ``fe_afe_step``
      - in
      - 1
-     - the word was quantized with a new VGA code, see `Window and block
+     - the word was quantized with new AFE codes, see `Window and block
        values`_
    * - ``te_valid``, ``te_error``, ``te_seq``
      - in
@@ -340,20 +340,38 @@ pattern period. The sums over the window are
 
 (15-bit two's complement).
 
-A change of the VGA code moves the angle of the blocks quantized with the new
-code (the Gain step marker section of the front-end chapter), and a fit
-would read that step as a frequency. The window is therefore split at the
-last block ``m``, from 1 to 21, whose word had ``fe_vga_step`` set, and
-``m = 0`` when there is none (a marked block 0 changes nothing, because the
-step lies before the window). The blocks before ``m`` form the first segment
-and the blocks from ``m`` on the second one, whose sums are
+A change of the AFE codes moves the angle of the blocks quantized with the
+new codes (the Code step marker section of the front-end chapter), and a fit
+would read that step as a frequency. The window can therefore be split at
+the last block ``m_s``, from 1 to 21, whose word had ``fe_afe_step`` set (a
+marked block 0 changes nothing, because the step lies before the window).
+Apart from the first sector after reset, a sector whose gate stayed low for
+at least 12 cycles before the SOS has one step in its window at most, that
+of the commit at block ``12 - a``, and only when the zone's codes differ from
+the codes held since the sector before.
+
+With noise the step hardly matters. Noise of more than a few tenths of an LSB
+dithers the ADC's rounding, so the angles of the blocks on either side of the
+step agree on average, while a split would double the rms error of the fit
+(see `Noise bound`_). The split is therefore taken only in a quiet window,
+one whose block angles lie close to a straight line:
+
+``N = sum of |Delta(i) - Delta(i-1)|``
+
+over the ``i`` from 2 to 21 for which neither block ``i`` nor block ``i - 1``
+was marked, with ``Delta`` the angle differences of `Frequency fit`_ and
+each difference of two of them formed in 17 bits (``N`` fits 21 bits). The
+window is split at ``m = m_s`` when a block from 1 to 21 was marked and
+``N < 16384`` (a quarter turn), and otherwise taken whole, ``m = 0``.
+Without noise the ADC's rounding keeps ``N`` below about 0.13 turn on the
+reference channel at any code and offset, while at 24 dB fewer than one
+window in ten and at 18.2 dB about one in 400 come below a quarter turn. The
+blocks before ``m`` form the first segment and the blocks from ``m`` on the
+second one, whose sums are
 
 ``SIb = sum of I(i)``, ``SQb = sum of Q(i)`` for ``i`` = ``m`` to 21
 
-so that ``SIb = SI`` and ``SQb = SQ`` when ``m = 0``. In a sector whose gate
-stayed low for at least 12 cycles before the SOS the only step in the window
-is that of the commit, at block ``12 - a``, and it is there only when the
-zone's VGA code differs from the code held since the sector before. The
+so that ``SIb = SI`` and ``SQb = SQ`` when ``m = 0``. The
 window must lie inside the preamble, so
 ``cfg_zps_skip`` must be 0 or 1 with the 96-bit preamble. No load takes
 place when the EOS word of the sector arrives before the last window word.
@@ -465,8 +483,8 @@ move the fit by more than 0.5 %. A first read therefore uses its fit only when
 no word of the window had any ``fe_erase`` bit set. Otherwise the sector is
 still a first read for the loop (see `Sector sequence`_), but it loads like a
 sector with a learned frequency, from ``256 * freq_init``, and reports no fit.
-The phase from ``SI`` and ``SQ`` is used in both cases, because one erased
-lane moves it by about 1/44 rad.
+The phase of the sums is used in both cases, because one erased lane moves it
+by about 1/44 rad.
 
 Phase load
 ~~~~~~~~~~
@@ -750,7 +768,8 @@ timing-fit-tail``) the unclamped residual has an rms of 0.082 % at -0.3 % and
 for a normal distribution, beyond 3.5 times 3 and 2 against 1.8, and the
 largest are at -4.4 and +3.6 times, so the tail is close to normal, with one
 fit at -0.3 % well beyond it. The load
-places the phase right at the window centre, block 10.5, and from there the
+places the phase right at the window centre, block 10.5 (or at the centre of
+the second segment of a split window), and from there the
 phase error grows by ``4 * delta`` T a word. The acquisition loop is
 proportional only and too weak to hold that drift, so the error grows almost
 freely to the end of the preamble. With tracking starting after the preamble,
