@@ -363,9 +363,11 @@ was marked, with ``Delta`` the angle differences of `Frequency fit`_ and
 each difference of two of them formed in 17 bits (``N`` fits 21 bits). The
 window is split at ``m = m_s`` when a block from 1 to 21 was marked and
 ``N < 16384`` (a quarter turn), and otherwise taken whole, ``m = 0``.
-Without noise the ADC's rounding keeps ``N`` below about 0.13 turn on the
-reference channel at any code and offset, while at 24 dB fewer than one
-window in ten and at 18.2 dB about one in 400 come below a quarter turn. The
+Without noise the ADC's rounding keeps ``N`` below 0.13 turn on the reference
+channel from every phase at -0.3 %, 0 and +0.3 % and at codes 32 below the
+settled one, while 4 % of the windows at 24 dB and none of 800 at 18.2 dB come
+below a quarter turn (the double-precision model's block log, 400 sectors of
+512 bits at 0 and at +0.3 % with seed 5). The
 blocks before ``m`` form the first segment and the blocks from ``m`` on the
 second one, whose sums are
 
