@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -73,6 +74,15 @@ typedef struct {
   int64_t seen_rise;
 } gate_t;
 
+/* a sector that commits a VGA_INIT below the held code, whether it is measured, and its phase */
+typedef struct {
+  int vga_given;
+  int vga_below;
+  int measured;
+  int phase_given;
+  double phase;
+} first_read_t;
+
 typedef struct {
   wrc_channel_cfg_t channel_cfg;
   wrc_afe_cfg_t afe_cfg;
@@ -99,6 +109,7 @@ typedef struct {
   int64_t gate_cycle;
   int fe_ends;              /* EOS words seen on fe_ */
   int fe_between;           /* fe_ words since the last EOS word, -1 once the next SOS word came */
+  first_read_t first_read[GATE_MAX];
   char override[CASE_LINE]; /* channel fields from the command line */
   char error[256];
 } dpi_state_t;
@@ -309,6 +320,7 @@ typedef struct {
   int want_high;
   int want_low;
   int want_between;
+  first_read_t first_read;
 } sector_line_t;
 
 static int apply_sector(void *target, const char *key, double value) {
@@ -324,6 +336,20 @@ static int apply_sector(void *target, const char *key, double value) {
   if (!strcmp(key, "between_words")) {
     line->want_between = (int)value;
     return 0;
+  }
+  if (!strcmp(key, "vga_below")) {
+    line->first_read.vga_given = 1;
+    line->first_read.vga_below = (int)value;
+    return value >= 0 ? 0 : -1;
+  }
+  if (!strcmp(key, "measure")) {
+    line->first_read.measured = value != 0;
+    return 0;
+  }
+  if (!strcmp(key, "phase")) {
+    line->first_read.phase_given = 1;
+    line->first_read.phase = value;
+    return value >= 0 && value < 1 ? 0 : -1;
   }
   return set_sector_field(&line->cfg, key, value);
 }
@@ -520,6 +546,12 @@ int sp_sector_add(const char *pairs) {
     return -1;
   }
   int index = wrc_channel_add_sector(state.channel, &line.cfg);
+  if (index >= 0 && (line.first_read.vga_given || line.first_read.measured || line.first_read.phase_given)) {
+    if (index >= GATE_MAX) {
+      return -1;
+    }
+    state.first_read[index] = line.first_read;
+  }
   if (index < 0 || (line.want_high < 0 && line.want_low < 0 && line.want_between < 0)) {
     return index;
   }
@@ -727,7 +759,29 @@ int sp_sector_field(int index, const char *field) {
   if (!strcmp(field, "drop_bit")) return sec->drop_bit;
   if (!strcmp(field, "rise_cycle")) return (int)sec->gate_rise_cycle;
   if (!strcmp(field, "fall_cycle")) return (int)sec->gate_fall_cycle;
+  if (!strcmp(field, "vga_below")) {
+    return index < GATE_MAX && state.first_read[index].vga_given ? state.first_read[index].vga_below : -1;
+  }
+  if (!strcmp(field, "measure")) return index < GATE_MAX && state.first_read[index].measured;
   return -1;
+}
+
+double sp_channel_offset(void) { return state.channel_cfg.offset; }
+
+/* time of the first sample at or after preamble bit 0, less the time of that bit */
+double sp_sector_phase(int index) {
+  const wrc_sector_t *sec = state.channel ? wrc_channel_sector(state.channel, index) : NULL;
+  if (!sec) {
+    return -1.0;
+  }
+  double step = 1.0 + state.channel_cfg.offset;
+  double n = ceil(((double)sec->start_bit - state.channel_cfg.phase) / step);
+  return state.channel_cfg.phase + n * step - (double)sec->start_bit;
+}
+
+/* the phase that a sector line asks for, or -1 */
+double sp_sector_phase_wanted(int index) {
+  return index >= 0 && index < GATE_MAX && state.first_read[index].phase_given ? state.first_read[index].phase : -1.0;
 }
 
 

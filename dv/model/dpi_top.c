@@ -100,6 +100,11 @@ static struct {
 extern wrc_channel_t *sp_channel_handle(void);
 extern void rp_table_take(int tag, int zone, const wrc_ns_coef_t *at_sos, const wrc_ns_coef_t *at_take);
 extern const wrc_channel_cycle_t *sp_channel_last(void);
+extern int sp_sector_count(void);
+extern int sp_sector_field(int index, const char *field);
+extern double sp_sector_phase(int index);
+extern double sp_sector_phase_wanted(int index);
+extern double sp_channel_offset(void);
 extern double sp_channel_lsb_per_unit(void);
 extern void wrc_noise_top_begin(void);
 extern void wrc_noise_top_cycle(int reset, const wrc_sp_t *sp, const wrc_sp_cycle_t *loop,
@@ -497,6 +502,142 @@ static void fir_cycle(const wrc_word_t *tr, const wrc_word_t *eq, const wrc_sett
 }
 
 /*
+ * First reads whose VGA_INIT the testbench sets below the held code. The n-th
+ * sector start of the closed-loop model is case sector n, its fit and the
+ * AFE mismatches up to the next start belong to it, and so does a read of
+ * TR_LAST_FIT before the next start.
+ */
+#define FIRST_READ_MAX 256
+#define FIRST_READ_COMMIT 6
+
+typedef struct {
+  int taken;
+  int held;
+  int vga_init;
+  int before_commit;
+  int after_commit;
+  int fits;
+  int fit;
+  int reads;
+  uint32_t read;
+  long long afe_mismatches;
+  double square;
+  int instants;
+} first_read_sector_t;
+
+static struct {
+  double limit;
+  int vga_code;             /* closed-loop model's vga code in the last cycle */
+  int starts;
+  int64_t commit_cycle;
+  first_read_sector_t sector[FIRST_READ_MAX];
+} first_read = {.limit = -1.0, .commit_cycle = -1};
+
+void sp_top_first_read_limit(double limit) { first_read.limit = limit; }
+
+/* the code that the model holds now becomes the sector's held code; returns its VGA_INIT */
+int sp_top_first_read_take(int sector, int below) {
+  if (sector < 0 || sector >= FIRST_READ_MAX) return -1;
+  first_read_sector_t *r = &first_read.sector[sector];
+  r->taken = 1;
+  r->held = first_read.vga_code;
+  r->vga_init = first_read.vga_code - below;
+  return r->vga_init;
+}
+
+static first_read_sector_t *first_read_current(void) {
+  int n = first_read.starts - 1;
+  return n >= 0 && n < FIRST_READ_MAX ? &first_read.sector[n] : NULL;
+}
+
+static void first_read_cycle(int reset, const wrc_sp_cycle_t *loop, long long afe_mismatches, const wrc_apb_t *access,
+                             int pready, int pslverr, int prdata) {
+  if (reset) return;
+  first_read.vga_code = loop->fe.vga_code;
+  if (loop->fe.sos_pulse) {
+    first_read.starts++;
+    first_read.commit_cycle = top.cycle + FIRST_READ_COMMIT;
+    if (first_read_current()) first_read_current()->before_commit = loop->fe.vga_code;
+  }
+  first_read_sector_t *r = first_read_current();
+  if (!r) return;
+  if (top.cycle == first_read.commit_cycle) r->after_commit = loop->fe.vga_code;
+  if (loop->tr.fit_valid) {
+    r->fits++;
+    r->fit = loop->tr.fit_freq;
+  }
+  r->afe_mismatches += afe_mismatches;
+  if (access->valid && !access->write && pready && !pslverr && access->addr == 0x1c0) {
+    r->reads++;
+    r->read = (uint32_t)prdata;
+  }
+}
+
+static void first_read_instant(int sector, double error) {
+  if (sector < 0 || sector >= FIRST_READ_MAX) return;
+  first_read.sector[sector].square += error * error;
+  first_read.sector[sector].instants++;
+}
+
+static int first_read_report(void) {
+  int bad = 0;
+  int measured = 0;
+  int failed = 0;
+  double worst = 0.0;
+  int worst_sector = -1;
+  for (int i = 0; i < sp_sector_count() && i < FIRST_READ_MAX; i++) {
+    const first_read_sector_t *r = &first_read.sector[i];
+    if (!sp_sector_field(i, "measure")) continue;
+    measured++;
+    double phase = sp_sector_phase(i);
+    double wanted = sp_sector_phase_wanted(i);
+    double rms = r->instants ? sqrt(r->square / r->instants) : 0.0;
+    uint32_t expected = ((uint32_t)r->fit & 0xffffu) | 1u << 31;
+    char why[512] = "";
+    size_t used = 0;
+#define WHY(...) used += (size_t)snprintf(why + used, used < sizeof(why) ? sizeof(why) - used : 0, __VA_ARGS__)
+    if (!r->taken) WHY(", no held code taken before the sector");
+    else if (r->before_commit != r->held) WHY(", the code moved from %d to %d before the commit", r->held, r->before_commit);
+    if (r->taken && r->after_commit != r->vga_init)
+      WHY(", code %d after the commit, not VGA_INIT %d", r->after_commit, r->vga_init);
+    if (wanted >= 0.0 && fabs(remainder(phase - wanted, 1.0)) > 0.002)
+      WHY(", the sector starts at phase %.4f, the case wants %.4f", phase, wanted);
+    if (r->fits != 1) WHY(", %d fits from the model, one expected", r->fits);
+    if (r->reads == 0) WHY(", TR_LAST_FIT not read");
+    else if (r->fits == 1 && r->read != expected)
+      WHY(", TR_LAST_FIT read 0x%08x, the model's fit gives 0x%08x", r->read, expected);
+    if (r->afe_mismatches) WHY(", %lld AFE code mismatches", r->afe_mismatches);
+    if (r->instants == 0) WHY(", no instant near preamble bits 80 to 95");
+    else if (!(rms < first_read.limit)) WHY(", rms not below %.4f T", first_read.limit);
+#undef WHY
+    /* shown next to the nearest sixteenth, so that a phase just below 1 reads as just below 0 */
+    double shown = phase - floor(phase + 1.0 / 32.0);
+    int k = (int)lround(shown * 16.0);
+    printf("%s: offset %+.2f %% phase %d/16 (%.4f) VGA_INIT %d held %d TR_LAST_FIT %d rms %.4f T (sector %d, %d "
+           "instants)%s\n",
+           why[0] ? "ACQUISITION" : "acquisition", 100.0 * sp_channel_offset(), k, shown, r->vga_init, r->held,
+           (int16_t)(r->read & 0xffffu), rms, i, r->instants, why);
+    if (why[0]) {
+      failed++;
+      bad++;
+    }
+    if (rms >= worst) {
+      worst = rms;
+      worst_sector = i;
+    }
+  }
+  if (measured) {
+    printf("acquisition: %d first reads, %d failing, worst rms %.4f T in sector %d\n", measured, failed, worst,
+           worst_sector);
+  }
+  if (measured && !(first_read.limit > 0.0)) {
+    printf("ACQUISITION: no rms limit given (+acq_limit)\n");
+    bad++;
+  }
+  return bad;
+}
+
+/*
  * Called at each clock edge with the inputs and outputs of the cycle that
  * ends there. Each unit model runs on the rtl's own input stream of that
  * unit, so a mismatch points at one unit.
@@ -544,8 +685,12 @@ void sp_top_instants(int rst_n, int tr_valid, int count, int index, long long mu
   if (k >= slip.words) return;
   int tag = (sb >> 14) & 0xff;
   const wrc_sector_t *sec = NULL;
+  int sector = -1;
   for (int s = 0; s < wrc_channel_sector_count(ch) && !sec; s++)
-    if (wrc_channel_sector(ch, s)->tag == tag) sec = wrc_channel_sector(ch, s);
+    if (wrc_channel_sector(ch, s)->tag == tag) {
+      sec = wrc_channel_sector(ch, s);
+      sector = s;
+    }
   if (!sec) return;
   double period = slip.time[k * 4 + 1] - slip.time[k * 4];
   for (int j = 0; j < (count & 7) && j < WRC_TR_LANES; j++) {
@@ -556,6 +701,7 @@ void sp_top_instants(int rst_n, int tr_valid, int count, int index, long long mu
     if (nearest >= sec->start_bit + 80 && nearest <= sec->start_bit + 95) {
       slip.square += (t - nearest) * (t - nearest);
       slip.acquired++;
+      first_read_instant(sector, t - nearest);
     }
     if (nearest <= sec->start_bit + 96 || nearest >= sec->gate_fall_time) continue;
     slip.instants++;
@@ -714,6 +860,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
       spacing.status_reads++;
     }
   }
+  long long afe_before = top.stat[MODE_UNIT][S_AFE].mismatches + top.stat[MODE_LOOP][S_AFE].mismatches;
   if (top.known && !reset) {
     top.mode = MODE_LOOP;
     if (access.valid) {
@@ -756,6 +903,9 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     compare_word(S_AL, &loop.al.word, &al_rtl, F_DEC | F_DESC);
     compare_word(S_FR, &loop.fr.word, &fr_rtl, F_DESC);
   }
+  first_read_cycle(reset, &loop,
+                   top.stat[MODE_UNIT][S_AFE].mismatches + top.stat[MODE_LOOP][S_AFE].mismatches - afe_before,
+                   &access, pready, pslverr, prdata);
   if (top.known && !reset) {
     track_eq(&eq_rtl);
     track_fr(&fr_rtl);
@@ -1072,6 +1222,7 @@ int sp_top_end(int want_llr, int first_sector, int want_end_count, int margin) {
   bad += sp_gate_report();
   bad += slip_report();
   bad += spacing_report();
+  bad += first_read_report();
   if (top.fir_check) {
     printf("static filter: %lld samples of %lld sectors compared, %lld mismatches\n", (long long)top.fir_compared,
            (long long)top.fir_sectors, (long long)top.fir_mismatches);

@@ -89,6 +89,11 @@ module tb_top;
     input int     tr_sb
   );
   import "DPI-C" function void sp_top_slip_limit(input int limit);
+  import "DPI-C" function void sp_top_first_read_limit(input real limit);
+  import "DPI-C" function int sp_top_first_read_take(
+    input int sector,
+    input int below
+  );
   import "DPI-C" function void sp_top_spacing_expect(
     input int cycles,
     input int sos_cycles
@@ -376,6 +381,8 @@ module tb_top;
   } apb_request_t;
 
   localparam int BOOT_CYCLES = 16;
+  // cycles from a gate fall until the front end has written back and holds its codes
+  localparam int HOLD_CYCLES = 16;
 
   string        test_name;
   string        run_name;
@@ -438,6 +445,8 @@ module tb_top;
   int           min_fresh = -1;
   real          channel_phase;
   int           channel_seed;
+  real          acq_limit = -1.0;
+  int           first_reads = 0;
 
   initial forever #1 clk = ~clk;
 
@@ -579,6 +588,39 @@ module tb_top;
     while (apb_queue.size() > 0 || apb_phase != 0) @(posedge clk);
   endtask
 
+  // first reads with a VGA_INIT below the held code. in the gap after a sector, TR_LAST_FIT is read
+  // when the sector is measured, and the next sector's zone settings are written from the code that
+  // the model holds there
+  task automatic run_first_reads();
+    int sectors = sp_sector_count();
+    for (int i = 0; i < sectors; i++) begin
+      int fall;
+      do begin
+        @(posedge clk);
+        fall = sp_sector_field(i, "fall_cycle");
+      end while (fall < 0 || cycle < fall + HOLD_CYCLES);
+      if (sp_sector_field(i, "measure") > 0) apb_push(-1, 0, 'h1c0, 0, 0);
+      if (i + 1 < sectors && sp_sector_field(i + 1, "vga_below") >= 0) begin
+        int base = 'h400 + 'h100 * sp_sector_field(i + 1, "zone");
+        int vga_init = sp_top_first_read_take(i + 1, sp_sector_field(i + 1, "vga_below"));
+        if (vga_init < 0) begin
+          $display("ACQUISITION: sector %0d: VGA_INIT %0d below code 0", i + 1, vga_init);
+          failures++;
+        end
+        apb_push(-1, 1, base, vga_init, 15);
+        apb_push(-1, 1, base + 'h20, 0, 15);
+        apb_push(-1, 1, base + 'h30, 0, 15);
+        apb_push(-1, 1, 'h00c, 1 << sp_sector_field(i + 1, "zone"), 15);
+        apb_wait_idle();
+        if (sp_sector_field(i + 1, "rise_cycle") >= 0) begin
+          $display("ACQUISITION: sector %0d: zone settings written by cycle %0d, after the gate rose in cycle %0d",
+                   i + 1, cycle, sp_sector_field(i + 1, "rise_cycle"));
+          failures++;
+        end
+      end
+    end
+  endtask
+
   // reset values and access types: every listed register, undefined and unaligned addresses
   task automatic run_register_sweep();
     int addr, access, reset;
@@ -690,6 +732,7 @@ module tb_top;
     void'($value$plusargs("min_withheld=%d", min_withheld));
     void'($value$plusargs("min_lost=%d", min_lost));
     if ($value$plusargs("max_slips=%d", max_slips)) sp_top_slip_limit(max_slips);
+    if ($value$plusargs("acq_limit=%f", acq_limit)) sp_top_first_read_limit(acq_limit);
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("sos_spacing=%d", sos_spacing));
     sp_top_spacing_expect(spacing, sos_spacing);
@@ -736,6 +779,13 @@ module tb_top;
     if (test_name == "reset") begin
       if (reset_at < 0) $fatal(1, "reset test needs +reset_at");
       run_reset_test();
+    end
+    for (int i = 0; i < sp_sector_count(); i++)
+      first_reads += sp_sector_field(i, "vga_below") >= 0 || sp_sector_field(i, "measure") > 0;
+    if (first_reads > 0) begin
+      fork
+        run_first_reads();
+      join_none
     end
 
     // polled registers are read in turn while the run lasts
