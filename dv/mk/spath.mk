@@ -141,3 +141,36 @@ endef
 
 $(eval $(call sp_phase_test,top_zps_zero_gap,zps_zero_gap.case,53,$(ZPS_ZERO_GAP_PHASES),+test=stream +llr_model=1 +poll_every=4))
 $(eval $(call sp_phase_test,top_zps_gap_sweep,zps_gap_sweep.case zps_gap_sweep_skip1.case,54,$(ZPS_SWEEP_PHASES),+test=stream +llr_model=1 +poll_every=4))
+
+# noise-free first reads whose VGA_INIT is the held code or 32 codes below it, from 16 phases at
+# -0.3 %, 0 and +0.3 %: TR_LAST_FIT, the AFE codes and the rms timing error over preamble bits 80
+# to 95 of every sector, against the timing chapter's noise-free bound. the zero-offset case runs
+# from each channel phase, and the other two place each sector at its own phase.
+# dv/scripts/acq_vga_step.py writes the cases
+TESTS += top_acq_vga_step
+
+ACQ_VGA_STEP_LIMIT := 0.04
+ACQ_VGA_STEP_PHASES := 0 0.0625 0.125 0.1875 0.25 0.3125 0.375 0.4375 0.5 0.5625 0.625 0.6875 0.75 \
+	0.8125 0.875 0.9375
+ACQ_VGA_STEP_READS := 96
+ACQ_VGA_STEP_LOGS := $(SP_BUILD)/acq_vga_step
+
+.PHONY: test-top_acq_vga_step
+test-top_acq_vga_step: $(SP_TOP_BIN)
+	@mkdir -p $(ACQ_VGA_STEP_LOGS)
+	@runs=0; failed=0; reads=0; \
+	for run in minus:- plus:- $(addprefix zero:,$(ACQ_VGA_STEP_PHASES)); do \
+	  case=$${run%%:*}; phase=$${run#*:}; name=top_acq_vga_step_$$case; channel=; \
+	  if [ "$$phase" != - ]; then name=$${name}_phase_$$phase; channel=+channel=phase=$$phase; fi; \
+	  runs=$$((runs + 1)); \
+	  $(SP_TOP_BIN) $(SP_SIM_RUN) +verilator+seed+75 +name=$$name +case=dv/tests/cases/acq_vga_step_$$case.case \
+	    $$channel +test=stream +acq_limit=$(ACQ_VGA_STEP_LIMIT) 2>&1 | tee $(ACQ_VGA_STEP_LOGS)/$$name.log; \
+	  test $${PIPESTATUS[0]} = 0 || failed=$$((failed + 1)); \
+	  reads=$$((reads + $$(grep -Ec '^(acquisition|ACQUISITION): offset' $(ACQ_VGA_STEP_LOGS)/$$name.log))); \
+	done; \
+	if [ $$failed = 0 ] && [ $$reads = $(ACQ_VGA_STEP_READS) ]; then \
+	  echo "PASS top_acq_vga_step: $$runs runs, $$reads first reads"; \
+	else \
+	  echo "FAIL top_acq_vga_step: $$failed of $$runs runs failed, $$reads of $(ACQ_VGA_STEP_READS) first reads reported"; \
+	  exit 1; \
+	fi
