@@ -313,6 +313,18 @@ channel line from the command line, and ``+channel_phase`` and
 several phases and noise realizations. Polls go out every 64 cycles, or every
 ``n`` cycles with ``+poll_every=n``.
 
+A case sector with ``vga_below=n`` has the testbench write its zone's
+VGA_INIT at the code that the closed-loop model holds less ``n``, with
+FREQ_INIT and FREQ_PROG 0 and ZONE_UPDATE, 16 cycles after the previous
+sector's gate fall. A sector with ``measure=1`` is judged on its own. The
+code must hold up to its commit and equal VGA_INIT after it, the model must
+give one fit, which TR_LAST_FIT must show when it is read after the sector,
+no AFE code may differ from the model from its start to the next sector's,
+and the rms timing error of its instants nearest preamble bits 80 to 95 must
+lie below ``+acq_limit``. With ``phase=p`` the sector must start within
+0.002 ``T`` of the phase ``p``. Each measured sector prints one line with its
+offset, phase, VGA_INIT, held code, TR_LAST_FIT and rms.
+
 A reset test (``+test=reset``) holds ``rst_n`` low for ``+reset_cycles``
 cycles from ``+reset_at`` cycles after the first release, and fails unless
 the design saw exactly that many low cycles. Every reset test offers an APB
@@ -729,6 +741,19 @@ After a reset cycle such a property expects the reset values.
        at preamble bit 80 below the timing chapter's bound
      - design review R14
      - see Status
+   * - ``top_acq_vga_step``
+     - noise-free first reads on the tanh channel at PW50/T 1.0, with the
+       amplitude that holds the VGA code at about 80 and taps fitted for the
+       target G1 32, G2 0, from 16 phases at -0.3 %, 0 and +0.3 %, each with
+       VGA_INIT at the code held since the sector before and 32 codes below
+       it (96 reads, each after a sector that left the code held).
+       TR_LAST_FIT over APB against the model's fit, the AFE codes in every
+       cycle, and the rms timing error over preamble bits 80 to 95 of every
+       read below 0.04 T
+     - Timing recovery, Window and block values and Noise bound; Front end,
+       Gain step marker
+     - fails from 32 codes below at phases 5/16 and 11/16 at zero offset
+       (0.0405 T and 0.0436 T), listed as known
    * - ``top_slip_first_read``
      - one 36,864-bit first read at -0.3 % and 18.2 dB with the LMS on taps
        and target (channel seed 38, the target harness's taps, lead and AFE
