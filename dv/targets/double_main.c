@@ -143,7 +143,8 @@ static void usage(void) {
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
-          "                   [-watch 0|1] [-sector-phase p] [-gap bits]\n");
+          "                   [-watch 0|1] [-sector-phase p] [-gap bits] [-lsb per-unit]\n"
+          "                   [-vga-init code]\n");
 }
 
 int main(int argc, char **argv) {
@@ -168,6 +169,8 @@ int main(int argc, char **argv) {
   int watch = 0;
   double sector_phase = -1.0;
   int gap_bits = 64;
+  double lsb_per_unit = WRC_TARGET_LSB_PER_UNIT;
+  int vga_init = -1;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -189,12 +192,18 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-watch")) watch = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-sector-phase")) sector_phase = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-gap")) gap_bits = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-lsb")) lsb_per_unit = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-vga-init")) vga_init = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
     }
   }
   if (bits > 0) sectors = (int)((bits + length - 1) / length);
+  if (vga_init > 127 || lsb_per_unit <= 0.0) {
+    usage();
+    return 2;
+  }
 
   wrc_channel_cfg_t ccfg;
   wrc_channel_defaults(&ccfg);
@@ -226,6 +235,7 @@ int main(int argc, char **argv) {
   wrc_dchain_defaults(&cfg);
   cfg.codeword_length = length;
   cfg.np_adapt = np_adapt;
+  if (vga_init >= 0) cfg.vga_init = vga_init;
   loop_reset_values(&cfg);
   for (int i = 0; i < loops; i++) {
     if (loop_field(&cfg, loop[i]) != 0) {
@@ -269,7 +279,7 @@ int main(int argc, char **argv) {
     }
   }
   free(gaps);
-  wrc_dchain_t *chain = wrc_dchain_new(&cfg, WRC_TARGET_LSB_PER_UNIT);
+  wrc_dchain_t *chain = wrc_dchain_new(&cfg, lsb_per_unit);
   wrc_ber_t ber = {0, 0};
   wrc_mi_t mi;
   wrc_mi_init(&mi, 2048, 40.0);
@@ -286,6 +296,8 @@ int main(int argc, char **argv) {
   double *acq_square = calloc((size_t)sectors, sizeof(double));
   int *acq_count = calloc((size_t)sectors, sizeof(int));
   int *acq_from_learned = calloc((size_t)sectors, sizeof(int));
+  double *bit80_error = calloc((size_t)sectors, sizeof(double));
+  int *bit80_seen = calloc((size_t)sectors, sizeof(int));
   double *phase_sum = calloc((size_t)sectors, sizeof(double));
   long *phase_count = calloc((size_t)sectors, sizeof(long));
   double centroid_start = tap_centroid_int(cfg.taps);
@@ -301,6 +313,14 @@ int main(int argc, char **argv) {
     wrc_channel_cycle_t in;
     wrc_channel_step(channel, &in);
     wrc_dchain_cycle(chain, &in);
+    /* the code driven in the sos cycle is the one held since the sector before */
+    if (in.gate_rise) {
+      int vga;
+      int offset_code;
+      wrc_dchain_codes(chain, &vga, &offset_code);
+      printf("double model: sector %d sos at cycle %lld, vga code held %d, zone vga_init %d\n", in.sector,
+             (long long)cycle, vga, cfg.vga_init);
+    }
     wrc_dchain_instant_t instant;
     while (wrc_dchain_pop_instant(chain, &instant)) {
       /* instants near preamble bits 80 to 95 of the sector that owns them */
@@ -313,6 +333,10 @@ int main(int argc, char **argv) {
           acq_square[s] += (instant.time - nearest) * (instant.time - nearest);
           acq_count[s]++;
           acq_from_learned[s] = !instant.first_read;
+          if (nearest == sec->start_bit + 80 && !bit80_seen[s]) {
+            bit80_seen[s] = 1;
+            bit80_error[s] = fabs(instant.time - nearest);
+          }
           break;
         }
         /* after acquisition every instant lands on the next bit */
@@ -383,6 +407,16 @@ int main(int argc, char **argv) {
          "learned frequency\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
          (unsigned long long)acq_learned.count);
+  double bit80_worst[2] = {0.0, 0.0};
+  int bit80_sectors[2] = {0, 0};
+  for (int s = 0; s < sectors; s++) {
+    if (!bit80_seen[s]) continue;
+    bit80_sectors[acq_from_learned[s]]++;
+    if (bit80_error[s] > bit80_worst[acq_from_learned[s]]) bit80_worst[acq_from_learned[s]] = bit80_error[s];
+  }
+  printf("double model: timing error at preamble bit 80 at most %.4f T over %d first reads, %.4f T over %d sectors "
+         "with a learned frequency\n",
+         bit80_worst[0], bit80_sectors[0], bit80_worst[1], bit80_sectors[1]);
   for (int s = 0; s < sectors; s++) {
     if (acq_count[s] == 0) continue;
     printf("double model: sector %d acquisition %s, rms %.4f T over %d instants, phase %.4f\n", s,
@@ -398,6 +432,8 @@ int main(int argc, char **argv) {
   free(acq_count);
   free(acq_from_learned);
   free(phase_sum);
+  free(bit80_error);
+  free(bit80_seen);
   free(slipped);
   free(phase_count);
   wrc_mi_free(&mi);
