@@ -16,6 +16,8 @@
 #define INSTANT_QUEUE 65536
 #define ALIGNER_CAP 256
 #define FLUSH_SAMPLES 12
+#define WINDOW_QUEUE 64
+#define WINDOW_BLOCKS 22
 
 typedef struct {
   int valid;
@@ -29,6 +31,7 @@ typedef struct {
   int seq;
   int zone;
   int tag;
+  int vga_step;             /* quantized with a new vga code */
   double g1;
   double g2;
 } word_t;
@@ -137,9 +140,13 @@ struct wrc_dchain {
   int gear_ki[2];
   int trk_kp[2][2];
   int trk_ki[2][2];
-  double est_i[22];
-  double est_q[22];
+  double est_i[WINDOW_BLOCKS];
+  double est_q[WINDOW_BLOCKS];
+  uint32_t est_marks;
+  int64_t est_first_cycle;
+  int est_split;
   double est_zc;
+  double est_zb;
   double est_slope;
   int est_ok;
   int est_erased;
@@ -209,6 +216,9 @@ struct wrc_dchain {
   wrc_dchain_instant_t *instant;
   int instant_head;
   int instant_tail;
+  wrc_dchain_window_t windows[WINDOW_QUEUE];
+  int window_head;
+  int window_tail;
 
   /*
    * diagnostics, from the environment: WRC_DM_TRACE lists sector tags to trace cycle by cycle on
@@ -359,6 +369,13 @@ int wrc_dchain_pop_sector(wrc_dchain_t *ch, wrc_dchain_sector_t *out) {
   return 1;
 }
 
+int wrc_dchain_pop_window(wrc_dchain_t *ch, wrc_dchain_window_t *out) {
+  if (ch->window_head == ch->window_tail) return 0;
+  *out = ch->windows[ch->window_head];
+  ch->window_head = (ch->window_head + 1) % WINDOW_QUEUE;
+  return 1;
+}
+
 int wrc_dchain_pop_instant(wrc_dchain_t *ch, wrc_dchain_instant_t *out) {
   if (ch->instant_head == ch->instant_tail) return 0;
   *out = ch->instant[ch->instant_head];
@@ -377,13 +394,20 @@ static void front_end(wrc_dchain_t *ch, int64_t u, const wrc_channel_cycle_t *in
   int old = u >= 17 ? ch->offset_code[(u - 17) & RING_MASK] : 0;
   ch->corr[slot] = ch->f_reg - old;
 
+  /* gain step marker from the codes the afe applies to this word and the one before */
   int codes[4];
+  int vga_word;
+  int vga_before;
+  int offset_word;
+  wrc_afe_codes_at(&ch->afe, u, &vga_word, &offset_word);
+  wrc_afe_codes_at(&ch->afe, u - 1, &vga_before, &offset_word);
   wrc_afe_convert(&ch->afe, u, in->analog, codes);
   wrc_afe_drive(&ch->afe, u, ch->vga_code[slot], ch->offset_code[slot]);
 
   word_t *w = &ch->adc[slot];
   memset(w, 0, sizeof(*w));
   w->valid = 1;
+  w->vga_step = vga_word != vga_before;
   w->sos = in->gate && !ch->gate_before;
   w->eos = !in->gate && ch->gate_before;
   ch->gate_before = in->gate;
@@ -556,33 +580,57 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   }
   int64_t block = k - ch->sos_cycle - ch->zps_skip;
   if (in->eos && block >= 0 && block < 21) ch->sos_cycle = -1000;
-  if (ch->sos_cycle >= 0 && block >= 0 && block < 22) {
+  if (ch->sos_cycle >= 0 && block >= 0 && block < WINDOW_BLOCKS) {
     double x[4];
     for (int i = 0; i < 4; i++) x[i] = in->erase[i] ? 0.0 : in->data[i];
     /* a window with an erased lane leaves the first read without a fit */
     for (int i = 0; i < 4; i++) ch->est_erased |= in->erase[i];
     ch->est_i[block] = x[0] - x[2];
     ch->est_q[block] = x[3] - x[1];
-    if (block == 21) {
+    if (block == 0) {
+      ch->est_marks = 0;
+      ch->est_first_cycle = adc_cycle;
+    }
+    if (in->vga_step) ch->est_marks |= 1u << block;
+    if (block == WINDOW_BLOCKS - 1) {
+      /* split at the last marked block; a mark on block 0 lies before the window */
+      int split = 0;
+      for (int i = 1; i < WINDOW_BLOCKS; i++)
+        if (ch->est_marks >> i & 1) split = i;
+
       double si = 0.0;
       double sq = 0.0;
-      double slope = 0.0;
-      for (int i = 0; i < 22; i++) {
+      double sib = 0.0;
+      double sqb = 0.0;
+      for (int i = 0; i < WINDOW_BLOCKS; i++) {
         si += ch->est_i[i];
         sq += ch->est_q[i];
       }
-      for (int i = 1; i < 22; i++) {
-        double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
-        slope += i * (22 - i) * delta;
+      for (int i = split; i < WINDOW_BLOCKS; i++) {
+        sib += ch->est_i[i];
+        sqb += ch->est_q[i];
       }
+
+      /* one slope, an offset for each segment, no weight on the difference across the step */
+      double slope = 0.0;
+      for (int i = 1; i < WINDOW_BLOCKS; i++) {
+        double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
+        int weight = i < split ? i * (split - i) : i == split ? 0 : (i - split) * (WINDOW_BLOCKS - i);
+        slope += weight * delta;
+      }
+      int rest = WINDOW_BLOCKS - split;
+      double norm = (double)(split * (split * split - 1) + rest * (rest * rest - 1));
+
       if (ch->block_log) {
-        fprintf(stderr, "blocks tag %d", in->tag);
-        for (int i = 0; i < 22; i++)
+        fprintf(stderr, "blocks tag %d m %d", in->tag, split);
+        for (int i = 0; i < WINDOW_BLOCKS; i++)
           fprintf(stderr, " %.4f/%.0f", angle(ch->est_i[i], ch->est_q[i]), hypot(ch->est_i[i], ch->est_q[i]));
         fprintf(stderr, "\n");
       }
+      ch->est_split = split;
       ch->est_zc = angle(si, sq);
-      ch->est_slope = 6.0 * slope / (22.0 * (22 * 22 - 1));
+      ch->est_zb = angle(sib, sqb);
+      ch->est_slope = 6.0 * slope / norm;
       ch->est_ok = 1;
     }
   }
@@ -652,8 +700,13 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   double psi = ch->phi + ch->corr_p[slot];
   int q = ch->q;
   if (ch->open && m == ch->load_cycle && ch->est_ok) {
+    /* a fit loads the second segment's phase, advanced from its centre at block (m + 21) / 2 */
     double fl = ch->zone_freq;
+    double zl = ch->est_zc;
+    double h = 7.0;
     if (ch->first_read && !ch->est_erased) {
+      zl = ch->est_zb;
+      h = 7.0 - ch->est_split;
       double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
       double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
       fl = clampd(-ch->est_slope, lo, hi);
@@ -669,7 +722,19 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
                 ch->trace_clamped);
       }
     }
-    double zr = ch->est_zc - 3.5 * fl;
+    int next = (ch->window_tail + 1) % WINDOW_QUEUE;
+    if (next != ch->window_head) {
+      wrc_dchain_window_t *rec = &ch->windows[ch->window_tail];
+      rec->tag = wm->tag;
+      rec->first_cycle = ch->est_first_cycle;
+      rec->marks = ch->est_marks;
+      rec->split = ch->est_split;
+      rec->first_read = ch->first_read;
+      rec->fit_used = ch->first_read && !ch->est_erased;
+      rec->fit = -ch->est_slope;
+      ch->window_tail = next;
+    }
+    double zr = zl - h / 2.0 * fl;
     double turns = -zr - floor(-zr);
     double v = 4.0 * turns - 0.5;
     psi = (v - floor(v)) * (1.0 + fl);

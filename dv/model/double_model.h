@@ -103,6 +103,17 @@ typedef struct {
   int first_read;           /* the sector fits its frequency */
 } wrc_dchain_instant_t;
 
+/* preamble estimator window of a sector that loads */
+typedef struct {
+  int tag;
+  int64_t first_cycle;      /* adc cycle of block 0 */
+  uint32_t marks;           /* bit i set when block i carried the gain step marker */
+  int split;                /* m, the first block of the second segment, 0 without a step */
+  int first_read;
+  int fit_used;
+  double fit;               /* before the clamp, samples per bit minus one */
+} wrc_dchain_window_t;
+
 typedef struct wrc_dchain wrc_dchain_t;
 
 wrc_dchain_t *wrc_dchain_new(const wrc_dchain_cfg_t *cfg, double lsb_per_unit);
@@ -112,6 +123,7 @@ void wrc_dchain_cycle(wrc_dchain_t *chain, const wrc_channel_cycle_t *in);
 int wrc_dchain_pop_sector(wrc_dchain_t *chain, wrc_dchain_sector_t *out);
 void wrc_dchain_sector_free(wrc_dchain_sector_t *sector);
 int wrc_dchain_pop_instant(wrc_dchain_t *chain, wrc_dchain_instant_t *out);
+int wrc_dchain_pop_window(wrc_dchain_t *chain, wrc_dchain_window_t *out);
 void wrc_dchain_codes(const wrc_dchain_t *chain, int *vga, int *offset);
 /* the zone's taps and target as the next sector will commit them */
 void wrc_dchain_zone(const wrc_dchain_t *chain, double taps[WRC_DM_TAPS], double *g1, double *g2);

@@ -144,7 +144,7 @@ static void usage(void) {
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
           "                   [-watch 0|1] [-sector-phase p] [-gap bits] [-lsb per-unit]\n"
-          "                   [-vga-init code]\n");
+          "                   [-vga-init code] [-check-step 0|1]\n");
 }
 
 int main(int argc, char **argv) {
@@ -171,6 +171,7 @@ int main(int argc, char **argv) {
   int gap_bits = 64;
   double lsb_per_unit = WRC_TARGET_LSB_PER_UNIT;
   int vga_init = -1;
+  int check_step = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -194,6 +195,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-gap")) gap_bits = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-lsb")) lsb_per_unit = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-vga-init")) vga_init = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-check-step")) check_step = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
@@ -298,6 +300,14 @@ int main(int argc, char **argv) {
   int *acq_from_learned = calloc((size_t)sectors, sizeof(int));
   double *bit80_error = calloc((size_t)sectors, sizeof(double));
   int *bit80_seen = calloc((size_t)sectors, sizeof(int));
+  int *held_code = calloc((size_t)sectors, sizeof(int));
+  int64_t *sos_at = malloc((size_t)sectors * sizeof(int64_t));
+  for (int s = 0; s < sectors; s++) sos_at[s] = -1;
+  int step_windows = 0;
+  int plain_windows = 0;
+  int fits_checked = 0;
+  int step_failures = 0;
+  double true_word = 1.0 / (1.0 + offset) - 1.0;
   double *phase_sum = calloc((size_t)sectors, sizeof(double));
   long *phase_count = calloc((size_t)sectors, sizeof(long));
   double centroid_start = tap_centroid_int(cfg.taps);
@@ -320,6 +330,56 @@ int main(int argc, char **argv) {
       wrc_dchain_codes(chain, &vga, &offset_code);
       printf("double model: sector %d sos at cycle %lld, vga code held %d, zone vga_init %d\n", in.sector,
              (long long)cycle, vga, cfg.vga_init);
+      if (in.sector >= 0 && in.sector < sectors) {
+        held_code[in.sector] = vga;
+        sos_at[in.sector] = cycle;
+      }
+    }
+
+    /*
+     * the gain step check: with the gate low long enough before the sos, the only step in the window is
+     * the commit's, on block 12 - zps_skip, and a fit across it without noise lands within 0.01 %
+     */
+    wrc_dchain_window_t window;
+    while (wrc_dchain_pop_window(chain, &window)) {
+      if (!check_step) continue;
+      int s = -1;
+      for (int t = 0; t < sectors; t++)
+        if (sos_at[t] >= 0 && sos_at[t] <= window.first_cycle && (t & 0xff) == window.tag) s = t;
+      if (s < 0) {
+        printf("double model: FAIL, window from cycle %lld with tag %d has no sector\n", (long long)window.first_cycle,
+               window.tag);
+        step_failures++;
+        continue;
+      }
+      int step = held_code[s] != cfg.vga_init;
+      int block = 12 - cfg.zps_skip;
+      uint32_t expected = step ? 1u << block : 0u;
+      int ok = window.marks == expected && window.split == (step ? block : 0);
+      char seen[96] = "none";
+      int used = 0;
+      for (int i = 0; i < 22; i++)
+        if (window.marks >> i & 1)
+          used += snprintf(seen + used, sizeof(seen) - (size_t)used, "%s%d (cycle %lld)", used ? ", " : "", i,
+                           (long long)(window.first_cycle + i));
+      printf("double model: sector %d window from cycle %lld, held vga %d, vga_init %d, marked blocks %s, m %d, "
+             "expected %s%d",
+             s, (long long)window.first_cycle, held_code[s], cfg.vga_init, seen, window.split,
+             step ? "block " : "none, m ", step ? block : 0);
+      if (window.fit_used && step) {
+        double error = window.fit - true_word;
+        int fit_ok = fabs(error) <= 1e-4;
+        printf(", fit %+.5f %% true %+.5f %% error %+.5f %% (bound 0.01 %%)%s", 100.0 * window.fit,
+               100.0 * true_word, 100.0 * error, fit_ok ? "" : " over");
+        ok = ok && fit_ok;
+        fits_checked++;
+      }
+      printf(": %s\n", ok ? "ok" : "FAIL");
+      step_failures += !ok;
+      if (step)
+        step_windows++;
+      else
+        plain_windows++;
     }
     wrc_dchain_instant_t instant;
     while (wrc_dchain_pop_instant(chain, &instant)) {
@@ -432,6 +492,8 @@ int main(int argc, char **argv) {
   free(acq_count);
   free(acq_from_learned);
   free(phase_sum);
+  free(held_code);
+  free(sos_at);
   free(bit80_error);
   free(bit80_seen);
   free(slipped);
@@ -439,6 +501,14 @@ int main(int argc, char **argv) {
   wrc_mi_free(&mi);
   wrc_dchain_free(chain);
   wrc_channel_free(channel);
+  /* a check that saw no step or no fit across one has checked nothing */
+  if (check_step) {
+    int ok = step_failures == 0 && step_windows > 0 && fits_checked > 0;
+    printf("double model: gain step check %s, %d windows with a step, %d without, %d fits across a step, "
+           "%d failed\n",
+           ok ? "PASS" : "FAIL", step_windows, plain_windows, fits_checked, step_failures);
+    if (!ok) return 1;
+  }
   /* a self-check: every sector decoded, no slip, ber at most max_ber */
   if (max_ber >= 0.0) {
     int ok = decoded == sectors && slips == 0 && wrc_ber_value(&ber) <= max_ber;
