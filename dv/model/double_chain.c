@@ -31,7 +31,7 @@ typedef struct {
   int seq;
   int zone;
   int tag;
-  int vga_step;             /* quantized with a new vga code */
+  int afe_step;             /* quantized with new afe codes */
   double g1;
   double g2;
 } word_t;
@@ -145,6 +145,8 @@ struct wrc_dchain {
   uint32_t est_marks;
   int64_t est_first_cycle;
   int est_split;
+  int est_marked;
+  double est_quiet;
   double est_zc;
   double est_zb;
   double est_slope;
@@ -223,7 +225,8 @@ struct wrc_dchain {
   /*
    * diagnostics, from the environment: WRC_DM_TRACE lists sector tags to trace cycle by cycle on
    * stderr for WRC_DM_TRACE_CYCLES cycles from the sos, WRC_DM_FIT_LOG logs every first-read fit,
-   * WRC_DM_BLOCK_LOG the angle (turns) and magnitude of every estimator block, and
+   * WRC_DM_BLOCK_LOG the split m, the quiet sum N and the angle and magnitude of every estimator block
+   * (angles and N in turns), and
    * WRC_DM_FIT_ERROR (in %) replaces every fit by the true word plus that error
    */
   int fit_error_set;
@@ -394,20 +397,21 @@ static void front_end(wrc_dchain_t *ch, int64_t u, const wrc_channel_cycle_t *in
   int old = u >= 17 ? ch->offset_code[(u - 17) & RING_MASK] : 0;
   ch->corr[slot] = ch->f_reg - old;
 
-  /* gain step marker from the codes the afe applies to this word and the one before */
+  /* code step marker from the codes the afe applies to this word and the one before */
   int codes[4];
   int vga_word;
   int vga_before;
   int offset_word;
+  int offset_before;
   wrc_afe_codes_at(&ch->afe, u, &vga_word, &offset_word);
-  wrc_afe_codes_at(&ch->afe, u - 1, &vga_before, &offset_word);
+  wrc_afe_codes_at(&ch->afe, u - 1, &vga_before, &offset_before);
   wrc_afe_convert(&ch->afe, u, in->analog, codes);
   wrc_afe_drive(&ch->afe, u, ch->vga_code[slot], ch->offset_code[slot]);
 
   word_t *w = &ch->adc[slot];
   memset(w, 0, sizeof(*w));
   w->valid = 1;
-  w->vga_step = vga_word != vga_before;
+  w->afe_step = vga_word != vga_before || offset_word != offset_before;
   w->sos = in->gate && !ch->gate_before;
   w->eos = !in->gate && ch->gate_before;
   ch->gate_before = in->gate;
@@ -591,12 +595,24 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       ch->est_marks = 0;
       ch->est_first_cycle = adc_cycle;
     }
-    if (in->vga_step) ch->est_marks |= 1u << block;
+    if (in->afe_step) ch->est_marks |= 1u << block;
     if (block == WINDOW_BLOCKS - 1) {
-      /* split at the last marked block; a mark on block 0 lies before the window */
-      int split = 0;
+      double z[WINDOW_BLOCKS];
+      double delta[WINDOW_BLOCKS];
+      for (int i = 0; i < WINDOW_BLOCKS; i++) z[i] = angle(ch->est_i[i], ch->est_q[i]);
+      delta[0] = 0.0;
+      for (int i = 1; i < WINDOW_BLOCKS; i++) delta[i] = wrap_turn(z[i] - z[i - 1]);
+
+      /* last marked block; a mark on block 0 lies before the window */
+      int marked = 0;
       for (int i = 1; i < WINDOW_BLOCKS; i++)
-        if (ch->est_marks >> i & 1) split = i;
+        if (ch->est_marks >> i & 1) marked = i;
+
+      /* quiet window: second differences that touch no marked block, unwrapped */
+      double quiet = 0.0;
+      for (int i = 2; i < WINDOW_BLOCKS; i++)
+        if (!(ch->est_marks >> i & 1) && !(ch->est_marks >> (i - 1) & 1)) quiet += fabs(delta[i] - delta[i - 1]);
+      int split = quiet < 0.25 ? marked : 0;
 
       double si = 0.0;
       double sq = 0.0;
@@ -614,20 +630,21 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       /* one slope, an offset for each segment, no weight on the difference across the step */
       double slope = 0.0;
       for (int i = 1; i < WINDOW_BLOCKS; i++) {
-        double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
         int weight = i < split ? i * (split - i) : i == split ? 0 : (i - split) * (WINDOW_BLOCKS - i);
-        slope += weight * delta;
+        slope += weight * delta[i];
       }
       int rest = WINDOW_BLOCKS - split;
       double norm = (double)(split * (split * split - 1) + rest * (rest * rest - 1));
 
       if (ch->block_log) {
-        fprintf(stderr, "blocks tag %d m %d", in->tag, split);
+        fprintf(stderr, "blocks tag %d m %d n %.4f", in->tag, split, quiet);
         for (int i = 0; i < WINDOW_BLOCKS; i++)
-          fprintf(stderr, " %.4f/%.0f", angle(ch->est_i[i], ch->est_q[i]), hypot(ch->est_i[i], ch->est_q[i]));
+          fprintf(stderr, " %.4f/%.0f", z[i], hypot(ch->est_i[i], ch->est_q[i]));
         fprintf(stderr, "\n");
       }
       ch->est_split = split;
+      ch->est_marked = marked;
+      ch->est_quiet = quiet;
       ch->est_zc = angle(si, sq);
       ch->est_zb = angle(sib, sqb);
       ch->est_slope = 6.0 * slope / norm;
@@ -729,6 +746,8 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       rec->first_cycle = ch->est_first_cycle;
       rec->marks = ch->est_marks;
       rec->split = ch->est_split;
+      rec->marked = ch->est_marked;
+      rec->quiet = ch->est_quiet;
       rec->first_read = ch->first_read;
       rec->fit_used = ch->first_read && !ch->est_erased;
       rec->fit = -ch->est_slope;

@@ -107,8 +107,10 @@ typedef struct {
 typedef struct {
   int tag;
   int64_t first_cycle;      /* adc cycle of block 0 */
-  uint32_t marks;           /* bit i set when block i carried the gain step marker */
-  int split;                /* m, the first block of the second segment, 0 without a step */
+  uint32_t marks;           /* bit i set when block i carried the code step marker */
+  int marked;               /* the last marked block from 1 to 21, 0 without one */
+  double quiet;             /* N in turns */
+  int split;                /* m, the first block of the second segment, 0 for the whole window */
   int first_read;
   int fit_used;
   double fit;               /* before the clamp, samples per bit minus one */
