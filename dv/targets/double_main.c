@@ -144,7 +144,7 @@ static void usage(void) {
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
           "                   [-watch 0|1] [-sector-phase p] [-gap bits] [-lsb per-unit]\n"
-          "                   [-vga-init code] [-check-step 0|1]\n");
+          "                   [-vga-init code] [-offset-init code] [-check-step 0|1]\n");
 }
 
 int main(int argc, char **argv) {
@@ -171,6 +171,7 @@ int main(int argc, char **argv) {
   int gap_bits = 64;
   double lsb_per_unit = WRC_TARGET_LSB_PER_UNIT;
   int vga_init = -1;
+  int offset_init = 0;
   int check_step = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
@@ -195,6 +196,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-gap")) gap_bits = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-lsb")) lsb_per_unit = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-vga-init")) vga_init = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-offset-init")) offset_init = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-check-step")) check_step = atoi(argv[i + 1]);
     else {
       usage();
@@ -202,7 +204,7 @@ int main(int argc, char **argv) {
     }
   }
   if (bits > 0) sectors = (int)((bits + length - 1) / length);
-  if (vga_init > 127 || lsb_per_unit <= 0.0) {
+  if (vga_init > 127 || offset_init < -64 || offset_init > 63 || lsb_per_unit <= 0.0) {
     usage();
     return 2;
   }
@@ -238,6 +240,7 @@ int main(int argc, char **argv) {
   cfg.codeword_length = length;
   cfg.np_adapt = np_adapt;
   if (vga_init >= 0) cfg.vga_init = vga_init;
+  cfg.offset_init = offset_init;
   loop_reset_values(&cfg);
   for (int i = 0; i < loops; i++) {
     if (loop_field(&cfg, loop[i]) != 0) {
@@ -301,13 +304,18 @@ int main(int argc, char **argv) {
   double *bit80_error = calloc((size_t)sectors, sizeof(double));
   int *bit80_seen = calloc((size_t)sectors, sizeof(int));
   int *held_code = calloc((size_t)sectors, sizeof(int));
+  int *held_offset = calloc((size_t)sectors, sizeof(int));
   int64_t *sos_at = malloc((size_t)sectors * sizeof(int64_t));
   for (int s = 0; s < sectors; s++) sos_at[s] = -1;
   int step_windows = 0;
+  int offset_windows = 0;
   int plain_windows = 0;
   int fits_checked = 0;
   int step_failures = 0;
   double true_word = 1.0 / (1.0 + offset) - 1.0;
+  double fine = cfg.offset_init + cfg.dc_fine / 1024.0;
+  int zone_offset = (int)floor(fine + 0.5);
+  zone_offset = zone_offset < -64 ? -64 : zone_offset > 63 ? 63 : zone_offset;
   double *phase_sum = calloc((size_t)sectors, sizeof(double));
   long *phase_count = calloc((size_t)sectors, sizeof(long));
   double centroid_start = tap_centroid_int(cfg.taps);
@@ -323,24 +331,27 @@ int main(int argc, char **argv) {
     wrc_channel_cycle_t in;
     wrc_channel_step(channel, &in);
     wrc_dchain_cycle(chain, &in);
-    /* the code driven in the sos cycle is the one held since the sector before */
+    /* the codes driven in the sos cycle are the ones held since the sector before */
     if (in.gate_rise) {
       int vga;
       int offset_code;
       wrc_dchain_codes(chain, &vga, &offset_code);
-      printf("double model: sector %d sos at cycle %lld, vga code held %d, zone vga_init %d\n", in.sector,
-             (long long)cycle, vga, cfg.vga_init);
+      printf("double model: sector %d sos at cycle %lld, vga code held %d, zone vga_init %d, offset code held %d, "
+             "zone offset code %d\n",
+             in.sector, (long long)cycle, vga, cfg.vga_init, offset_code, zone_offset);
       if (in.sector >= 0 && in.sector < sectors) {
         held_code[in.sector] = vga;
+        held_offset[in.sector] = offset_code;
         sos_at[in.sector] = cycle;
       }
     }
 
     /*
-     * the gain step check: with the gate low long enough before the sos, the only step in the window is
-     * the commit's, and a fit across it without noise lands within 0.03 %, the residual that the adc's
-     * rounding leaves without a step. this model drives a new afe code one cycle earlier than the front
-     * end does, so the commit's code reaches block 11 - zps_skip here instead of 12 - zps_skip
+     * the code step check: with the gate low long enough before the sos, the only step in the window is
+     * the commit's, a window without noise is quiet, so it is split there, and a fit across the step lands
+     * within 0.03 %, the residual that the adc's rounding leaves without a step. this model drives new afe
+     * codes one cycle earlier than the front end does, so the commit's codes reach block 11 - zps_skip
+     * here instead of 12 - zps_skip
      */
     wrc_dchain_window_t window;
     while (wrc_dchain_pop_window(chain, &window)) {
@@ -354,20 +365,24 @@ int main(int argc, char **argv) {
         step_failures++;
         continue;
       }
-      int step = held_code[s] != cfg.vga_init;
+      int vga_step = held_code[s] != cfg.vga_init;
+      int offset_step = held_offset[s] != zone_offset;
+      int step = vga_step || offset_step;
       int block = 11 - cfg.zps_skip;
       uint32_t expected = step ? 1u << block : 0u;
-      int ok = window.marks == expected && window.split == (step ? block : 0);
+      int quiet = window.quiet < 0.25;
+      int ok = window.marks == expected && window.marked == (step ? block : 0) && quiet &&
+               window.split == (step ? block : 0);
       char seen[96] = "none";
       int used = 0;
       for (int i = 0; i < 22; i++)
         if (window.marks >> i & 1)
           used += snprintf(seen + used, sizeof(seen) - (size_t)used, "%s%d (cycle %lld)", used ? ", " : "", i,
                            (long long)(window.first_cycle + i));
-      printf("double model: sector %d window from cycle %lld, held vga %d, vga_init %d, marked blocks %s, m %d, "
-             "expected %s%d",
-             s, (long long)window.first_cycle, held_code[s], cfg.vga_init, seen, window.split,
-             step ? "block " : "none, m ", step ? block : 0);
+      printf("double model: sector %d window from cycle %lld, held vga %d offset %d, zone vga %d offset %d, "
+             "marked blocks %s, n %.4f turn (bound 0.25)%s, m %d, expected %s%d",
+             s, (long long)window.first_cycle, held_code[s], held_offset[s], cfg.vga_init, zone_offset, seen,
+             window.quiet, quiet ? "" : " over", window.split, step ? "block " : "none, m ", step ? block : 0);
       if (window.fit_used && step) {
         double error = window.fit - true_word;
         int fit_ok = fabs(error) <= 3e-4;
@@ -382,6 +397,7 @@ int main(int argc, char **argv) {
         step_windows++;
       else
         plain_windows++;
+      offset_windows += offset_step && !vga_step;
     }
     wrc_dchain_instant_t instant;
     while (wrc_dchain_pop_instant(chain, &instant)) {
@@ -495,6 +511,7 @@ int main(int argc, char **argv) {
   free(acq_from_learned);
   free(phase_sum);
   free(held_code);
+  free(held_offset);
   free(sos_at);
   free(bit80_error);
   free(bit80_seen);
@@ -506,9 +523,9 @@ int main(int argc, char **argv) {
   /* a check that saw no step or no fit across one has checked nothing */
   if (check_step) {
     int ok = step_failures == 0 && step_windows > 0 && fits_checked > 0;
-    printf("double model: gain step check %s, %d windows with a step, %d without, %d fits across a step, "
-           "%d failed\n",
-           ok ? "PASS" : "FAIL", step_windows, plain_windows, fits_checked, step_failures);
+    printf("double model: code step check %s, %d windows with a step (%d with the offset code's alone), %d "
+           "without, %d fits across a step, %d failed\n",
+           ok ? "PASS" : "FAIL", step_windows, offset_windows, plain_windows, fits_checked, step_failures);
     if (!ok) return 1;
   }
   /* a self-check: every sector decoded, no slip, ber at most max_ber */
