@@ -143,7 +143,8 @@ static void usage(void) {
           "                   [-bits n] [-seed s] [-length n] [-design dB] [-max-ber b]\n"
           "                   [-adapt bits] [-wb mask] [-detune share] [-ber-from sector]\n"
           "                   [-loop field=value[,value...]]... [-ns-adapt 0|1] [-skip sectors]\n"
-          "                   [-watch 0|1] [-sector-phase p] [-gap bits]\n");
+          "                   [-watch 0|1] [-sector-phase p] [-gap bits] [-lsb per-unit]\n"
+          "                   [-vga-init code] [-offset-init code] [-check-step 0|1]\n");
 }
 
 int main(int argc, char **argv) {
@@ -168,6 +169,10 @@ int main(int argc, char **argv) {
   int watch = 0;
   double sector_phase = -1.0;
   int gap_bits = 64;
+  double lsb_per_unit = WRC_TARGET_LSB_PER_UNIT;
+  int vga_init = -1;
+  int offset_init = 0;
+  int check_step = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "-snr")) snr = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-jitter")) jitter = atof(argv[i + 1]);
@@ -189,12 +194,20 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "-watch")) watch = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "-sector-phase")) sector_phase = atof(argv[i + 1]);
     else if (!strcmp(argv[i], "-gap")) gap_bits = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-lsb")) lsb_per_unit = atof(argv[i + 1]);
+    else if (!strcmp(argv[i], "-vga-init")) vga_init = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-offset-init")) offset_init = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "-check-step")) check_step = atoi(argv[i + 1]);
     else {
       usage();
       return 2;
     }
   }
   if (bits > 0) sectors = (int)((bits + length - 1) / length);
+  if (vga_init > 127 || offset_init < -64 || offset_init > 63 || lsb_per_unit <= 0.0) {
+    usage();
+    return 2;
+  }
 
   wrc_channel_cfg_t ccfg;
   wrc_channel_defaults(&ccfg);
@@ -226,6 +239,8 @@ int main(int argc, char **argv) {
   wrc_dchain_defaults(&cfg);
   cfg.codeword_length = length;
   cfg.np_adapt = np_adapt;
+  if (vga_init >= 0) cfg.vga_init = vga_init;
+  cfg.offset_init = offset_init;
   loop_reset_values(&cfg);
   for (int i = 0; i < loops; i++) {
     if (loop_field(&cfg, loop[i]) != 0) {
@@ -269,7 +284,7 @@ int main(int argc, char **argv) {
     }
   }
   free(gaps);
-  wrc_dchain_t *chain = wrc_dchain_new(&cfg, WRC_TARGET_LSB_PER_UNIT);
+  wrc_dchain_t *chain = wrc_dchain_new(&cfg, lsb_per_unit);
   wrc_ber_t ber = {0, 0};
   wrc_mi_t mi;
   wrc_mi_init(&mi, 2048, 40.0);
@@ -286,6 +301,21 @@ int main(int argc, char **argv) {
   double *acq_square = calloc((size_t)sectors, sizeof(double));
   int *acq_count = calloc((size_t)sectors, sizeof(int));
   int *acq_from_learned = calloc((size_t)sectors, sizeof(int));
+  double *bit80_error = calloc((size_t)sectors, sizeof(double));
+  int *bit80_seen = calloc((size_t)sectors, sizeof(int));
+  int *held_code = calloc((size_t)sectors, sizeof(int));
+  int *held_offset = calloc((size_t)sectors, sizeof(int));
+  int64_t *sos_at = malloc((size_t)sectors * sizeof(int64_t));
+  for (int s = 0; s < sectors; s++) sos_at[s] = -1;
+  int step_windows = 0;
+  int offset_windows = 0;
+  int plain_windows = 0;
+  int fits_checked = 0;
+  int step_failures = 0;
+  double true_word = 1.0 / (1.0 + offset) - 1.0;
+  double fine = cfg.offset_init + cfg.dc_fine / 1024.0;
+  int zone_offset = (int)floor(fine + 0.5);
+  zone_offset = zone_offset < -64 ? -64 : zone_offset > 63 ? 63 : zone_offset;
   double *phase_sum = calloc((size_t)sectors, sizeof(double));
   long *phase_count = calloc((size_t)sectors, sizeof(long));
   double centroid_start = tap_centroid_int(cfg.taps);
@@ -301,6 +331,74 @@ int main(int argc, char **argv) {
     wrc_channel_cycle_t in;
     wrc_channel_step(channel, &in);
     wrc_dchain_cycle(chain, &in);
+    /* the codes driven in the sos cycle are the ones held since the sector before */
+    if (in.gate_rise) {
+      int vga;
+      int offset_code;
+      wrc_dchain_codes(chain, &vga, &offset_code);
+      printf("double model: sector %d sos at cycle %lld, vga code held %d, zone vga_init %d, offset code held %d, "
+             "zone offset code %d\n",
+             in.sector, (long long)cycle, vga, cfg.vga_init, offset_code, zone_offset);
+      if (in.sector >= 0 && in.sector < sectors) {
+        held_code[in.sector] = vga;
+        held_offset[in.sector] = offset_code;
+        sos_at[in.sector] = cycle;
+      }
+    }
+
+    /*
+     * the code step check: with the gate low long enough before the sos, the only step in the window is
+     * the commit's, a window without noise is quiet, so it is split there, and a fit across the step lands
+     * within 0.03 %, the residual that the adc's rounding leaves without a step. this model drives new afe
+     * codes one cycle earlier than the front end does, so the commit's codes reach block 11 - zps_skip
+     * here instead of 12 - zps_skip
+     */
+    wrc_dchain_window_t window;
+    while (wrc_dchain_pop_window(chain, &window)) {
+      if (!check_step) continue;
+      int s = -1;
+      for (int t = 0; t < sectors; t++)
+        if (sos_at[t] >= 0 && sos_at[t] <= window.first_cycle && (t & 0xff) == window.tag) s = t;
+      if (s < 0) {
+        printf("double model: FAIL, window from cycle %lld with tag %d has no sector\n", (long long)window.first_cycle,
+               window.tag);
+        step_failures++;
+        continue;
+      }
+      int vga_step = held_code[s] != cfg.vga_init;
+      int offset_step = held_offset[s] != zone_offset;
+      int step = vga_step || offset_step;
+      int block = 11 - cfg.zps_skip;
+      uint32_t expected = step ? 1u << block : 0u;
+      int quiet = window.quiet < 0.25;
+      int ok = window.marks == expected && window.marked == (step ? block : 0) && quiet &&
+               window.split == (step ? block : 0);
+      char seen[96] = "none";
+      int used = 0;
+      for (int i = 0; i < 22; i++)
+        if (window.marks >> i & 1)
+          used += snprintf(seen + used, sizeof(seen) - (size_t)used, "%s%d (cycle %lld)", used ? ", " : "", i,
+                           (long long)(window.first_cycle + i));
+      printf("double model: sector %d window from cycle %lld, held vga %d offset %d, zone vga %d offset %d, "
+             "marked blocks %s, n %.4f turn (bound 0.25)%s, m %d, expected %s%d",
+             s, (long long)window.first_cycle, held_code[s], held_offset[s], cfg.vga_init, zone_offset, seen,
+             window.quiet, quiet ? "" : " over", window.split, step ? "block " : "none, m ", step ? block : 0);
+      if (window.fit_used && step) {
+        double error = window.fit - true_word;
+        int fit_ok = fabs(error) <= 3e-4;
+        printf(", fit %+.5f %% true %+.5f %% error %+.5f %% (bound 0.03 %%)%s", 100.0 * window.fit,
+               100.0 * true_word, 100.0 * error, fit_ok ? "" : " over");
+        ok = ok && fit_ok;
+        fits_checked++;
+      }
+      printf(": %s\n", ok ? "ok" : "FAIL");
+      step_failures += !ok;
+      if (step)
+        step_windows++;
+      else
+        plain_windows++;
+      offset_windows += offset_step && !vga_step;
+    }
     wrc_dchain_instant_t instant;
     while (wrc_dchain_pop_instant(chain, &instant)) {
       /* instants near preamble bits 80 to 95 of the sector that owns them */
@@ -313,6 +411,10 @@ int main(int argc, char **argv) {
           acq_square[s] += (instant.time - nearest) * (instant.time - nearest);
           acq_count[s]++;
           acq_from_learned[s] = !instant.first_read;
+          if (nearest == sec->start_bit + 80 && !bit80_seen[s]) {
+            bit80_seen[s] = 1;
+            bit80_error[s] = fabs(instant.time - nearest);
+          }
           break;
         }
         /* after acquisition every instant lands on the next bit */
@@ -383,6 +485,16 @@ int main(int argc, char **argv) {
          "learned frequency\n",
          wrc_stat_rms(&acq_first), (unsigned long long)acq_first.count, wrc_stat_rms(&acq_learned),
          (unsigned long long)acq_learned.count);
+  double bit80_worst[2] = {0.0, 0.0};
+  int bit80_sectors[2] = {0, 0};
+  for (int s = 0; s < sectors; s++) {
+    if (!bit80_seen[s]) continue;
+    bit80_sectors[acq_from_learned[s]]++;
+    if (bit80_error[s] > bit80_worst[acq_from_learned[s]]) bit80_worst[acq_from_learned[s]] = bit80_error[s];
+  }
+  printf("double model: timing error at preamble bit 80 at most %.4f T over %d first reads, %.4f T over %d sectors "
+         "with a learned frequency\n",
+         bit80_worst[0], bit80_sectors[0], bit80_worst[1], bit80_sectors[1]);
   for (int s = 0; s < sectors; s++) {
     if (acq_count[s] == 0) continue;
     printf("double model: sector %d acquisition %s, rms %.4f T over %d instants, phase %.4f\n", s,
@@ -398,11 +510,24 @@ int main(int argc, char **argv) {
   free(acq_count);
   free(acq_from_learned);
   free(phase_sum);
+  free(held_code);
+  free(held_offset);
+  free(sos_at);
+  free(bit80_error);
+  free(bit80_seen);
   free(slipped);
   free(phase_count);
   wrc_mi_free(&mi);
   wrc_dchain_free(chain);
   wrc_channel_free(channel);
+  /* a check that saw no step or no fit across one has checked nothing */
+  if (check_step) {
+    int ok = step_failures == 0 && step_windows > 0 && fits_checked > 0;
+    printf("double model: code step check %s, %d windows with a step (%d with the offset code's alone), %d "
+           "without, %d fits across a step, %d failed\n",
+           ok ? "PASS" : "FAIL", step_windows, offset_windows, plain_windows, fits_checked, step_failures);
+    if (!ok) return 1;
+  }
   /* a self-check: every sector decoded, no slip, ber at most max_ber */
   if (max_ber >= 0.0) {
     int ok = decoded == sectors && slips == 0 && wrc_ber_value(&ber) <= max_ber;
