@@ -35,6 +35,7 @@ module wrc_frontend_loop (
     output wire [9:0] corr,
     output wire [6:0] afe_vga_code,
     output wire [6:0] afe_offset_code,
+    output wire       vga_step,
 
     output wire        wb_valid,
     output wire [ 2:0] wb_seq,
@@ -63,6 +64,7 @@ module wrc_frontend_loop (
   localparam DELTA_W = PRE_AGC_W + FRAC;
   localparam ACC_W = DELTA_W + 2;
   localparam CODE_HISTORY = 16;
+  localparam STEP_HISTORY = 21;
 
   localparam signed [ACC_W-1:0] DC_MAX = (1 <<< (DC_W - 1)) - 1;
   localparam signed [ACC_W-1:0] DC_MIN = -(1 <<< (DC_W - 1));
@@ -181,6 +183,19 @@ module wrc_frontend_loop (
   assign afe_vga_code    = vga_code_reg;
   assign afe_offset_code = $unsigned(offset_code_reg);
   assign corr            = $unsigned(corr_reg);
+
+  // vga code changes, the oldest one for the word in S12
+  reg [STEP_HISTORY-1:0] vga_step_history_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vga_step_history_reg <= {STEP_HISTORY{1'b0}};
+    end else begin
+      vga_step_history_reg <= {vga_step_history_reg[STEP_HISTORY-2:0], vga_now != vga_code_reg};
+    end
+  end
+
+  assign vga_step = vga_step_history_reg[STEP_HISTORY-1];
 
   // preamble error, squares (E1)
   reg  [INDEX_W-1:0] index_reg;

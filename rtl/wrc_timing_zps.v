@@ -8,6 +8,9 @@ module wrc_timing_zps (
     input wire [ 3:0] fe_erase,
     input wire        fe_sos,
     input wire        fe_eos,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        fe_vga_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 1:0] cfg_zps_skip,
 
     // sector values latched at the commit
