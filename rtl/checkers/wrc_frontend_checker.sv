@@ -6,6 +6,7 @@ module wrc_frontend_checker (
     input logic [31:0] fe_data,
     input logic [ 3:0] fe_erase,
     input logic [21:0] fe_sb,
+    input logic        fe_vga_step,
     input logic [ 6:0] afe_vga_code,
     input logic [ 6:0] afe_offset_code,
     input logic        sos_pulse,
@@ -22,6 +23,8 @@ module wrc_frontend_checker (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned LATENCY = 12;
+  // afe latency and pipeline from a code to the word it marks
+  localparam int unsigned STEP_DELAY = 21;
 
   logic               fe_open;
   logic               seq_seen;
@@ -30,6 +33,7 @@ module wrc_frontend_checker (
   logic [        2:0] last_commit_seq;
   logic [        3:0] since_reset;
   logic [LATENCY-1:0] valid_history;
+  logic [        6:0] vga_history     [STEP_DELAY+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -40,6 +44,7 @@ module wrc_frontend_checker (
       last_commit_seq <= '0;
       since_reset     <= '0;
       valid_history   <= '0;
+      for (int unsigned k = 0; k <= STEP_DELAY; k++) vga_history[k] <= 7'd64;
     end else begin
       if (fe_valid && fe_sb[WRC_SB_SOS]) fe_open <= 1'b1;
       else if (fe_valid && fe_sb[WRC_SB_EOS]) fe_open <= 1'b0;
@@ -52,7 +57,9 @@ module wrc_frontend_checker (
         last_commit_seq <= commit_seq;
       end
       if (since_reset != 4'hf) since_reset <= since_reset + 1'b1;
-      valid_history <= {valid_history[LATENCY-2:0], s1_valid};
+      valid_history  <= {valid_history[LATENCY-2:0], s1_valid};
+      vga_history[0] <= afe_vga_code;
+      for (int unsigned k = 1; k <= STEP_DELAY; k++) vga_history[k] <= vga_history[k-1];
     end
   end
 
@@ -87,6 +94,22 @@ module wrc_frontend_checker (
       (32'(since_reset) > LATENCY) |-> fe_valid == valid_history[LATENCY-1])
   else $error("wrc_frontend: output valid does not follow the input stage");
 
+  // gain step marker
+  a_vga_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_valid |-> !fe_vga_step)
+  else $error("wrc_frontend: gain step marker without a word");
+
+  a_vga_step_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid |-> fe_vga_step == (vga_history[STEP_DELAY-1] != vga_history[STEP_DELAY]))
+  else
+    $error(
+        "wrc_frontend: gain step marker %0d, codes %0d then %0d",
+        fe_vga_step,
+        vga_history[STEP_DELAY],
+        vga_history[STEP_DELAY-1]
+    );
+
   // sequence numbers and write-back
   a_seq_increments :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,7 +131,7 @@ module wrc_frontend_checker (
 
   a_codes_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {afe_vga_code, afe_offset_code, fe_valid, wb_valid, sos_pulse}
+      {afe_vga_code, afe_offset_code, fe_valid, fe_vga_step, wb_valid, sos_pulse}
   ))
   else $error("wrc_frontend: unknown code or control output");
 
@@ -122,6 +145,7 @@ bind wrc_frontend wrc_frontend_checker u_frontend_checker (
     .fe_data        (fe_data),
     .fe_erase       (fe_erase),
     .fe_sb          (fe_sb),
+    .fe_vga_step    (fe_vga_step),
     .afe_vga_code   (afe_vga_code),
     .afe_offset_code(afe_offset_code),
     .sos_pulse      (sos_pulse),
