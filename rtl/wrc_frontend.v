@@ -18,7 +18,7 @@ module wrc_frontend (
     output wire [31:0] fe_data,
     output wire [ 3:0] fe_erase,
     output wire [21:0] fe_sb,
-    output wire        fe_vga_step,
+    output wire        fe_afe_step,
 
     // decision-directed errors from the equalizer
     input wire        dd_valid,
@@ -243,7 +243,7 @@ module wrc_frontend (
 
   // dc and agc loops
   wire [CORR_W-1:0] corr;
-  wire              vga_step;
+  wire              afe_step;
 
   wrc_frontend_loop u_loop (
       .clk                 (clk),
@@ -274,7 +274,7 @@ module wrc_frontend (
       .corr                (corr),
       .afe_vga_code        (afe_vga_code),
       .afe_offset_code     (afe_offset_code),
-      .vga_step            (vga_step),
+      .afe_step            (afe_step),
       .wb_valid            (wb_valid),
       .wb_seq              (wb_seq),
       .wb_vga              (wb_vga),
@@ -419,7 +419,7 @@ module wrc_frontend (
   reg        [FE_WORD_W-1:0] out_data_reg;
   reg        [WRC_LANES-1:0] out_erase_reg;
   reg        [ WRC_SB_W-1:0] out_sb_reg;
-  reg                        out_vga_step_reg;
+  reg                        out_afe_step_reg;
   reg        [FE_WORD_W-1:0] out_data_next;
 
   reg signed [PRODUCT_W-1:0] product_lane;
@@ -453,11 +453,11 @@ module wrc_frontend (
     if (!rst_n) begin
       out_valid_reg    <= 1'b0;
       out_sb_reg       <= {WRC_SB_W{1'b0}};
-      out_vga_step_reg <= 1'b0;
+      out_afe_step_reg <= 1'b0;
     end else begin
       out_valid_reg    <= product_valid_reg;
       out_sb_reg       <= product_sb_reg;
-      out_vga_step_reg <= product_valid_reg && vga_step;
+      out_afe_step_reg <= product_valid_reg && afe_step;
     end
   end
 
@@ -470,6 +470,6 @@ module wrc_frontend (
   assign fe_data     = out_data_reg;
   assign fe_erase    = out_erase_reg;
   assign fe_sb       = out_sb_reg;
-  assign fe_vga_step = out_vga_step_reg;
+  assign fe_afe_step = out_afe_step_reg;
 
 endmodule

@@ -35,7 +35,7 @@ module wrc_frontend_loop (
     output wire [9:0] corr,
     output wire [6:0] afe_vga_code,
     output wire [6:0] afe_offset_code,
-    output wire       vga_step,
+    output wire       afe_step,
 
     output wire        wb_valid,
     output wire [ 2:0] wb_seq,
@@ -185,17 +185,17 @@ module wrc_frontend_loop (
   assign corr            = $unsigned(corr_reg);
 
   // vga code changes, the oldest one for the word in S12
-  reg [STEP_HISTORY-1:0] vga_step_history_reg;
+  reg [STEP_HISTORY-1:0] step_history_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      vga_step_history_reg <= {STEP_HISTORY{1'b0}};
+      step_history_reg <= {STEP_HISTORY{1'b0}};
     end else begin
-      vga_step_history_reg <= {vga_step_history_reg[STEP_HISTORY-2:0], vga_now != vga_code_reg};
+      step_history_reg <= {step_history_reg[STEP_HISTORY-2:0], vga_now != vga_code_reg};
     end
   end
 
-  assign vga_step = vga_step_history_reg[STEP_HISTORY-1];
+  assign afe_step = step_history_reg[STEP_HISTORY-1];
 
   // preamble error, squares (E1)
   reg  [INDEX_W-1:0] index_reg;

@@ -9,7 +9,7 @@ module wrc_timing_zps (
     input wire        fe_sos,
     input wire        fe_eos,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire        fe_vga_step,
+    input wire        fe_afe_step,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 1:0] cfg_zps_skip,
 

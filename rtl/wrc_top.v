@@ -61,7 +61,7 @@ module wrc_top (
     wire [WRC_LANES*WRC_FE_W-1:0]   fe_data;
     wire [WRC_LANES-1:0]            fe_erase;
     wire [WRC_SB_W-1:0]             fe_sb;
-    wire                            fe_vga_step;
+    wire                            fe_afe_step;
 
     wire                            tr_valid;
     wire [WRC_COUNT_W-1:0]          tr_count;
@@ -247,7 +247,7 @@ module wrc_top (
         .fe_data(fe_data),
         .fe_erase(fe_erase),
         .fe_sb(fe_sb),
-        .fe_vga_step(fe_vga_step),
+        .fe_afe_step(fe_afe_step),
         .dd_valid(dd_valid),
         .dd_seq(dd_seq),
         .dd_dc_error(dd_dc_error),
@@ -286,7 +286,7 @@ module wrc_top (
         .fe_data(fe_data),
         .fe_erase(fe_erase),
         .fe_sb(fe_sb),
-        .fe_vga_step(fe_vga_step),
+        .fe_afe_step(fe_afe_step),
         .te_valid(te_valid),
         .te_error(te_error),
         .te_seq(te_seq),

@@ -6,7 +6,7 @@ module wrc_frontend_checker (
     input logic [31:0] fe_data,
     input logic [ 3:0] fe_erase,
     input logic [21:0] fe_sb,
-    input logic        fe_vga_step,
+    input logic        fe_afe_step,
     input logic [ 6:0] afe_vga_code,
     input logic [ 6:0] afe_offset_code,
     input logic        sos_pulse,
@@ -95,17 +95,17 @@ module wrc_frontend_checker (
   else $error("wrc_frontend: output valid does not follow the input stage");
 
   // gain step marker
-  a_vga_step_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_valid |-> !fe_vga_step)
+  a_afe_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_valid |-> !fe_afe_step)
   else $error("wrc_frontend: gain step marker without a word");
 
-  a_vga_step_code :
+  a_afe_step_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fe_valid |-> fe_vga_step == (vga_history[STEP_DELAY-1] != vga_history[STEP_DELAY]))
+      fe_valid |-> fe_afe_step == (vga_history[STEP_DELAY-1] != vga_history[STEP_DELAY]))
   else
     $error(
         "wrc_frontend: gain step marker %0d, codes %0d then %0d",
-        fe_vga_step,
+        fe_afe_step,
         vga_history[STEP_DELAY],
         vga_history[STEP_DELAY-1]
     );
@@ -131,7 +131,7 @@ module wrc_frontend_checker (
 
   a_codes_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {afe_vga_code, afe_offset_code, fe_valid, fe_vga_step, wb_valid, sos_pulse}
+      {afe_vga_code, afe_offset_code, fe_valid, fe_afe_step, wb_valid, sos_pulse}
   ))
   else $error("wrc_frontend: unknown code or control output");
 
@@ -145,7 +145,7 @@ bind wrc_frontend wrc_frontend_checker u_frontend_checker (
     .fe_data        (fe_data),
     .fe_erase       (fe_erase),
     .fe_sb          (fe_sb),
-    .fe_vga_step    (fe_vga_step),
+    .fe_afe_step    (fe_afe_step),
     .afe_vga_code   (afe_vga_code),
     .afe_offset_code(afe_offset_code),
     .sos_pulse      (sos_pulse),
