@@ -456,7 +456,7 @@ numbers below are those of the current RTL.
    * - M17
      - frontend
      - control
-     - ``wrc_frontend_loop.v:393``
+     - ``wrc_frontend_loop.v:396``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-unit_frontend``
@@ -472,7 +472,7 @@ numbers below are those of the current RTL.
    * - M19
      - frontend
      - data
-     - ``wrc_frontend_loop.v:401``
+     - ``wrc_frontend_loop.v:404``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b0}};``
      - ``agc_pre_shift_reg <= {SHIFT_W{1'b1}};``
      - ``test-unit_frontend``
@@ -480,7 +480,7 @@ numbers below are those of the current RTL.
    * - M20
      - frontend
      - data
-     - ``wrc_frontend_loop.v:243``
+     - ``wrc_frontend_loop.v:246``
      - ``pre1_valid_reg <= 1'b0;``
      - ``pre1_valid_reg <= 1'b1;``
      - ``test-unit_frontend``

@@ -184,14 +184,17 @@ module wrc_frontend_loop (
   assign afe_offset_code = $unsigned(offset_code_reg);
   assign corr            = $unsigned(corr_reg);
 
-  // vga code changes, the oldest one for the word in S12
-  reg [STEP_HISTORY-1:0] step_history_reg;
+  // afe code changes, the oldest one for the word in S12
+  reg  [STEP_HISTORY-1:0] step_history_reg;
+  wire                    code_change;
+
+  assign code_change = (vga_now != vga_code_reg) || (offset_now != offset_code_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       step_history_reg <= {STEP_HISTORY{1'b0}};
     end else begin
-      step_history_reg <= {step_history_reg[STEP_HISTORY-2:0], vga_now != vga_code_reg};
+      step_history_reg <= {step_history_reg[STEP_HISTORY-2:0], code_change};
     end
   end
 

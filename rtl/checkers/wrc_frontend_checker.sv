@@ -26,14 +26,15 @@ module wrc_frontend_checker (
   // afe latency and pipeline from a code to the word it marks
   localparam int unsigned STEP_DELAY = 21;
 
-  logic               fe_open;
-  logic               seq_seen;
-  logic [        2:0] last_sos_seq;
-  logic               committed;
-  logic [        2:0] last_commit_seq;
-  logic [        3:0] since_reset;
-  logic [LATENCY-1:0] valid_history;
-  logic [        6:0] vga_history     [STEP_DELAY+1];
+  logic                      fe_open;
+  logic                      seq_seen;
+  logic        [        2:0] last_sos_seq;
+  logic                      committed;
+  logic        [        2:0] last_commit_seq;
+  logic        [        3:0] since_reset;
+  logic        [LATENCY-1:0] valid_history;
+  logic        [        6:0] vga_history     [STEP_DELAY+1];
+  logic signed [        6:0] offset_history  [STEP_DELAY+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -44,7 +45,10 @@ module wrc_frontend_checker (
       last_commit_seq <= '0;
       since_reset     <= '0;
       valid_history   <= '0;
-      for (int unsigned k = 0; k <= STEP_DELAY; k++) vga_history[k] <= 7'd64;
+      for (int unsigned k = 0; k <= STEP_DELAY; k++) begin
+        vga_history[k]    <= 7'd64;
+        offset_history[k] <= 7'd0;
+      end
     end else begin
       if (fe_valid && fe_sb[WRC_SB_SOS]) fe_open <= 1'b1;
       else if (fe_valid && fe_sb[WRC_SB_EOS]) fe_open <= 1'b0;
@@ -58,8 +62,12 @@ module wrc_frontend_checker (
       end
       if (since_reset != 4'hf) since_reset <= since_reset + 1'b1;
       valid_history  <= {valid_history[LATENCY-2:0], s1_valid};
-      vga_history[0] <= afe_vga_code;
-      for (int unsigned k = 1; k <= STEP_DELAY; k++) vga_history[k] <= vga_history[k-1];
+      vga_history[0]    <= afe_vga_code;
+      offset_history[0] <= $signed(afe_offset_code);
+      for (int unsigned k = 1; k <= STEP_DELAY; k++) begin
+        vga_history[k]    <= vga_history[k-1];
+        offset_history[k] <= offset_history[k-1];
+      end
     end
   end
 
@@ -94,20 +102,23 @@ module wrc_frontend_checker (
       (32'(since_reset) > LATENCY) |-> fe_valid == valid_history[LATENCY-1])
   else $error("wrc_frontend: output valid does not follow the input stage");
 
-  // gain step marker
+  // code step marker
   a_afe_step_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !fe_valid |-> !fe_afe_step)
-  else $error("wrc_frontend: gain step marker without a word");
+  else $error("wrc_frontend: code step marker without a word");
 
   a_afe_step_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fe_valid |-> fe_afe_step == (vga_history[STEP_DELAY-1] != vga_history[STEP_DELAY]))
+      fe_valid |-> fe_afe_step == ((vga_history[STEP_DELAY-1] != vga_history[STEP_DELAY]) ||
+                                   (offset_history[STEP_DELAY-1] != offset_history[STEP_DELAY])))
   else
     $error(
-        "wrc_frontend: gain step marker %0d, codes %0d then %0d",
+        "wrc_frontend: code step marker %0d, vga codes %0d then %0d, offset codes %0d then %0d",
         fe_afe_step,
         vga_history[STEP_DELAY],
-        vga_history[STEP_DELAY-1]
+        vga_history[STEP_DELAY-1],
+        offset_history[STEP_DELAY],
+        offset_history[STEP_DELAY-1]
     );
 
   // sequence numbers and write-back
