@@ -10,6 +10,7 @@
 #define FE_G_MAX 131071
 #define FE_G_RESET 65536
 #define FE_CODE_DELAY 17
+#define FE_AFE_LATENCY 8
 
 typedef struct {
   int emitted;
@@ -21,6 +22,7 @@ typedef struct {
   int sos;
   int eos;
   int asperity;
+  int vga_step;
   uint32_t fields;
 } fe_word_t;
 
@@ -43,6 +45,7 @@ struct wrc_fe_model {
   int64_t g;
   int64_t f_history[FE_RING];
   int code_history[FE_RING];
+  int vga_history[FE_RING]; /* vga code driven in each cycle */
   int offset_code;
   int vga_code;
   int asym;
@@ -113,6 +116,10 @@ void wrc_fe_reset(wrc_fe_model_t *m) {
   m->cycle = cycle;
   m->g = FE_G_RESET;
   m->vga_code = 64;
+  /* codes before the first cycle after reset count as 64 */
+  for (int i = 0; i < FE_RING; i++) {
+    m->vga_history[i] = 64;
+  }
 }
 
 int wrc_fe_state_f(const wrc_fe_model_t *m) { return (int)m->f; }
@@ -174,8 +181,10 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_
   }
 
   /* s1: marking */
+  m->vga_history[u & FE_MASK] = m->vga_code;
   fe_word_t *in = &m->words[u & FE_MASK];
   memset(in, 0, sizeof(*in));
+  in->vga_step = m->vga_history[(u - FE_AFE_LATENCY) & FE_MASK] != m->vga_history[(u - FE_AFE_LATENCY - 1) & FE_MASK];
   in->gate = adc->read_gate != 0;
   in->sos = in->gate && !m->gate_previous;
   in->eos = !in->gate && m->gate_previous;
@@ -219,6 +228,7 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_
       }
     }
     word->sb = w12->fields | ((uint32_t)w12->sos << WRC_SB_SOS) | ((uint32_t)w12->eos << WRC_SB_EOS);
+    word->vga_step = w12->vga_step;
   }
   fe_word_t *w11 = &m->words[(u - 11) & FE_MASK];
   int asym_next = m->asym;

@@ -18,6 +18,7 @@ enum { MODE_IDLE, MODE_WAIT, MODE_ACQ, MODE_TRK };
 typedef struct {
   int data[WRC_LANES];
   int erase[WRC_LANES];
+  int vga_step;
   uint32_t sb;
 } tr_input_t;
 
@@ -48,7 +49,11 @@ typedef struct {
   int valid;
   int64_t r;
   int zc;
-  int64_t slope;            /* S of the chapter */
+  int zb;
+  int split;                /* m, the last marked block from 1 to 21, or 0 */
+  int marks;
+  int skip;
+  int64_t fit;              /* Ifit0 */
   int erased;               /* a window word had an fe_erase bit, so a first read loads without its fit */
 } tr_estimate_t;
 
@@ -91,6 +96,8 @@ struct wrc_tr_model {
   int est_i[WRC_TR_WINDOW];
   int est_q[WRC_TR_WINDOW];
   int est_erased;
+  int est_split;
+  int est_marks;
   tr_estimate_t estimate;
 
   /* tracking accumulator */
@@ -229,6 +236,41 @@ int wrc_tr_cordic(int i_sum, int q_sum, int scale) {
   return (int)mod(z, 65536);
 }
 
+/* D(m) of the chapter, and K(m) rounded half up in integers */
+static int64_t fit_denominator(int split) {
+  int64_t first = split;
+  int64_t second = WRC_TR_WINDOW - split;
+  return first * (first * first - 1) + second * (second * second - 1);
+}
+
+int wrc_tr_fit_gain(int split) {
+  int64_t d = fit_denominator(split);
+  return (int)((2 * 6 * (1LL << 24) + d) / (2 * d));
+}
+
+/* weight w(i) of the difference Delta(i) */
+static int64_t fit_weight(int i, int split) {
+  if (i < split) {
+    return (int64_t)i * (split - i);
+  }
+  if (i == split) {
+    return 0;
+  }
+  return (int64_t)(i - split) * (WRC_TR_WINDOW - i);
+}
+
+int64_t wrc_tr_fit_sum(const int angle[WRC_TR_WINDOW], int split) {
+  int64_t sum = 0;
+  for (int i = 1; i < WRC_TR_WINDOW; i++) {
+    sum += fit_weight(i, split) * wrap16((int64_t)angle[i] - angle[i - 1]);
+  }
+  return sum;
+}
+
+int64_t wrc_tr_fit_raw(const int angle[WRC_TR_WINDOW], int split) {
+  return shr(-wrc_tr_fit_sum(angle, split) * wrc_tr_fit_gain(split), 12);
+}
+
 /* the window's 22 block values, ahead of the delay line */
 static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *word, const wrc_tr_cfg_t *cfg) {
   if (wrc_sb_flag(word->sb, WRC_SB_SOS)) {
@@ -236,6 +278,8 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
     m->est_start = index;
     m->est_skip = cfg->zps_skip & 3;
     m->est_erased = 0;
+    m->est_split = 0;
+    m->est_marks = 0;
   }
   if (!m->est_active) {
     return;
@@ -255,27 +299,41 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   }
   m->est_i[block] = x[0] - x[2];
   m->est_q[block] = x[3] - x[1];
+  if (word->vga_step) {
+    m->est_marks++;
+    /* a marked block 0 has its step before the window */
+    if (block > 0) {
+      m->est_split = (int)block;
+    }
+  }
   if (block < WRC_TR_WINDOW - 1) {
     return;
   }
 
+  int split = m->est_split;
   int si = 0;
   int sq = 0;
+  int si_second = 0;
+  int sq_second = 0;
   int z[WRC_TR_WINDOW];
   for (int i = 0; i < WRC_TR_WINDOW; i++) {
     si += m->est_i[i];
     sq += m->est_q[i];
+    if (i >= split) {
+      si_second += m->est_i[i];
+      sq_second += m->est_q[i];
+    }
     z[i] = wrc_tr_cordic(m->est_i[i], m->est_q[i], 32);
-  }
-  int64_t slope = 0;
-  for (int i = 1; i < WRC_TR_WINDOW; i++) {
-    slope += (int64_t)i * (WRC_TR_WINDOW - i) * wrap16((int64_t)z[i] - z[i - 1]);
   }
   m->estimate.valid = 1;
   m->estimate.erased = m->est_erased;
   m->estimate.r = m->est_start + m->est_skip + 14;
   m->estimate.zc = wrc_tr_cordic(si, sq, 2);
-  m->estimate.slope = slope;
+  m->estimate.zb = wrc_tr_cordic(si_second, sq_second, 2);
+  m->estimate.split = split;
+  m->estimate.marks = m->est_marks;
+  m->estimate.skip = m->est_skip;
+  m->estimate.fit = wrc_tr_fit_raw(z, split);
   m->est_active = 0;
 }
 
@@ -385,23 +443,27 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   const tr_estimate_t *est = &m->estimate;
   int64_t fl;
   int64_t fit = 0;
+  int64_t zl = est->zc;
+  int64_t h = 7;
   int use_fit = m->first_read && !est->erased;
   if (use_fit) {
-    int64_t fit0 = shr(-est->slope * 9473, 12);
+    int64_t fit0 = est->fit;
     int64_t low = 256LL * (m->gains.freq_prog - m->latched.freq_clamp);
     int64_t high = 256LL * (m->gains.freq_prog + m->latched.freq_clamp);
     int clamped = 0;
     int unused = 0;
     fit = sat24(clamp(fit0, low, high, &clamped), &unused);
     fl = fit;
+    zl = est->zb;
+    h = 7 - est->split;
     m->next.fit_valid = 1;
     m->next.fit_freq = (int)shr(fit, 8);
     m->next.evt_fit_clamp = clamped;
   } else {
     fl = 256LL * m->gains.freq_init;
   }
-  int64_t adv = shr(7 * -fl, 13);
-  int64_t zr = mod(est->zc + adv, 65536);
+  int64_t adv = shr(h * -fl, 13);
+  int64_t zr = mod(zl + adv, 65536);
   int64_t u = mod(-zr, 65536);
   int64_t v = u - 8192;
   int64_t f = mod(v, 16384);
@@ -416,6 +478,12 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   }
   m->loaded = 1;
   m->load_r = r;
+  m->next.load_valid = 1;
+  m->next.load_fit = use_fit;
+  m->next.load_first_read = m->first_read;
+  m->next.load_split = est->split;
+  m->next.load_marks = est->marks;
+  m->next.load_skip = est->skip;
 }
 
 /* a gain field {m, s} with its shift lowered by `less`, down to 0 */
@@ -587,6 +655,7 @@ void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_te_t *te, co
       word->data[i] = fe->data[i];
       word->erase[i] = fe->erase[i] != 0;
     }
+    word->vga_step = fe->vga_step != 0;
     word->sb = fe->sb;
 
     estimator_take(m, index, word, cfg);

@@ -65,7 +65,7 @@
  * One word of an internal stream (fe_, tr_, eq_, al_, fr_). Data are signed
  * lane values, lane 0 the earliest. count is used by tr_ and eq_, dec by eq_
  * and al_, erase by fe_ and tr_ (later an erased sample is -128), track by
- * tr_, desc by eq_, al_ and fr_.
+ * tr_, desc by eq_, al_ and fr_, vga_step by fe_.
  */
 typedef struct {
   int valid;
@@ -77,6 +77,7 @@ typedef struct {
   int track[WRC_TR_LANES];
   uint32_t sb;
   uint64_t desc;
+  int vga_step;
 } wrc_word_t;
 
 /* one beat of an llr or extrinsic stream */
@@ -388,6 +389,13 @@ typedef struct {
   int evt_phase_sat;
   int evt_fit_clamp;
   int evt_wb_clamp;
+  /* the load of the nco step before, none of them ports */
+  int load_valid;
+  int load_fit;             /* a first read that uses its fit */
+  int load_first_read;
+  int load_split;           /* m of its window */
+  int load_marks;           /* window blocks with fe_vga_step, block 0 included */
+  int load_skip;
 } wrc_tr_out_t;
 
 typedef struct wrc_tr_model wrc_tr_model_t;
@@ -403,6 +411,10 @@ void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_te_t *te, co
 int wrc_tr_interpolate(const int t[4], int mu);
 /* angle of (i, q) in 2^-16 turn, with the pre-rotation scale of the chapter */
 int wrc_tr_cordic(int i_sum, int q_sum, int scale);
+/* frequency fit of a window split at block `split` (0 for none): K(m), S and Ifit0 from the 22 block angles */
+int wrc_tr_fit_gain(int split);
+int64_t wrc_tr_fit_sum(const int angle[WRC_TR_WINDOW], int split);
+int64_t wrc_tr_fit_raw(const int angle[WRC_TR_WINDOW], int split);
 /* loop state of the cycle the nco handled last, for the timing targets */
 int wrc_tr_integrator(const wrc_tr_model_t *m);
 
