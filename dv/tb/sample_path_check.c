@@ -236,6 +236,390 @@ static void check_equalizer(void) {
   wrc_eq_free(m);
 }
 
+/* K(m) of the timing chapter's table, for m and 22 - m */
+static const int chapter_gain[12] = {9473,  10894, 12605, 14665, 17137, 20068,
+                                     23465, 27236, 31127, 34664, 37200, 38130};
+
+static int64_t floor_shift(int64_t value, int shift) {
+  int64_t d = 1LL << shift;
+  return value >= 0 ? value / d : -((-value + d - 1) / d);
+}
+
+static int wrap_angle(int64_t value) {
+  int64_t r = ((value % 65536) + 65536) % 65536;
+  return (int)(r >= 32768 ? r - 65536 : r);
+}
+
+/* the split least-squares fit on block angles given directly */
+static void check_fit_split(void) {
+  int table_ok = 1;
+  for (int split = 0; split < WRC_TR_WINDOW; split++) {
+    int want = chapter_gain[split <= 11 ? split : WRC_TR_WINDOW - split];
+    if (wrc_tr_fit_gain(split) != want) {
+      table_ok = 0;
+      printf("     K(%d) computed %d, table %d\n", split, wrc_tr_fit_gain(split), want);
+    }
+  }
+  check(table_ok, "K(m) from its formula equals the chapter's table", table_ok, 1);
+
+  /* a line with a step at block m: the fit returns the line's slope, whatever the step */
+  srand(31);
+  int line_errors = 0;
+  int step_errors = 0;
+  for (int split = 1; split < WRC_TR_WINDOW; split++) {
+    for (int trial = 0; trial < 40; trial++) {
+      int slope = rand() % 3001 - 1500;
+      int start = rand() % 65536;
+      int step = rand() % 65536;
+      int stepped[WRC_TR_WINDOW];
+      int straight[WRC_TR_WINDOW];
+      for (int i = 0; i < WRC_TR_WINDOW; i++) {
+        int64_t a = start + (int64_t)slope * i;
+        straight[i] = (int)(((a % 65536) + 65536) % 65536);
+        stepped[i] = (int)((((a + (i >= split ? step : 0)) % 65536) + 65536) % 65536);
+      }
+      int64_t fit = wrc_tr_fit_raw(stepped, split);
+      int64_t truth = -4096LL * slope;
+      /* K(m) is rounded to an integer, so the slope is exact to a part in 2 K(m) */
+      int64_t error = fit > truth ? fit - truth : truth - fit;
+      line_errors += error * 2 * wrc_tr_fit_gain(split) > (truth < 0 ? -truth : truth) + 2 * wrc_tr_fit_gain(split);
+      step_errors += fit != wrc_tr_fit_raw(straight, split) ||
+                     wrc_tr_fit_sum(stepped, split) != wrc_tr_fit_sum(straight, split);
+    }
+  }
+  check(line_errors == 0, "a split fit of a line returns its slope for every m from 1 to 21", line_errors, 0);
+  check(step_errors == 0, "the step at block m enters neither S nor the fit", step_errors, 0);
+
+  /* without a split the fit is the unsplit least-squares slope with 9473 */
+  int unsplit_errors = 0;
+  for (int trial = 0; trial < 2000; trial++) {
+    int angle[WRC_TR_WINDOW];
+    for (int i = 0; i < WRC_TR_WINDOW; i++) {
+      angle[i] = rand() % 65536;
+    }
+    int64_t sum = 0;
+    for (int i = 1; i < WRC_TR_WINDOW; i++) {
+      sum += (int64_t)i * (22 - i) * wrap_angle((int64_t)angle[i] - angle[i - 1]);
+    }
+    unsplit_errors += wrc_tr_fit_sum(angle, 0) != sum || wrc_tr_fit_raw(angle, 0) != floor_shift(-sum * 9473, 12);
+  }
+  check(unsplit_errors == 0, "without a split, S and Ifit0 equal the unsplit formula", unsplit_errors, 0);
+}
+
+/*
+ * A 2T preamble with the phase ramp of a frequency error e and a phase step
+ * at window block m, through the timing model. Words are numbered from the
+ * model's reset, the SOS word is word 30 and the window starts one word
+ * later. marks lists the marked window blocks.
+ */
+#define SYNTH_SOS 30
+
+typedef struct {
+  int fit_valid;
+  int fit_freq;
+  int load_valid;
+  int load_fit;
+  int load_split;
+  int f;                    /* distance from lane 0 of word r to its first bit instant, 2^-14 bit */
+} synth_result_t;
+
+static double synth_angle(int64_t word, double slope, double start, int split, double step) {
+  int block = (int)(word - SYNTH_SOS - 1);
+  return start + slope * (double)word + (word >= SYNTH_SOS + 1 && block >= split ? step : 0.0);
+}
+
+static void synth_window(double slope, double start, int split, double step, const int *marks, int mark_count,
+                         int learned, int erased_block, synth_result_t *res) {
+  wrc_tr_model_t *m = wrc_tr_new();
+  wrc_tr_zone_t zone[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    wrc_tr_zone_reset_values(&zone[z]);
+    zone[z].freq_learned = learned;
+    zone[z].freq_init = learned ? (int)floor(-slope * 1048576.0 + 0.5) : 0;
+  }
+  wrc_tr_cfg_t cfg;
+  wrc_tr_cfg_reset_values(&cfg);
+  wrc_te_t te;
+  memset(&te, 0, sizeof(te));
+  memset(res, 0, sizeof(*res));
+  int64_t r = SYNTH_SOS + cfg.zps_skip + 14;
+  int64_t outputs = 0;
+  for (int64_t word = 0; word < r + 40; word++) {
+    wrc_word_t in;
+    memset(&in, 0, sizeof(in));
+    in.valid = 1;
+    in.sb = wrc_sb_sector(1, 0, 7) | (word == SYNTH_SOS ? 1u << WRC_SB_SOS : 0);
+    double theta = synth_angle(word, slope, start, split, step);
+    for (int lane = 0; lane < WRC_LANES; lane++) {
+      in.data[lane] = (int)floor(100.0 * cos(2.0 * M_PI * (lane / 4.0 + theta)) + 0.5);
+    }
+    int block = (int)(word - SYNTH_SOS - cfg.zps_skip);
+    for (int k = 0; k < mark_count; k++) {
+      in.vga_step |= block == marks[k];
+    }
+    if (block == erased_block) {
+      in.data[1] = 0;
+      in.erase[1] = 1;
+    }
+    wrc_tr_out_t out;
+    wrc_tr_step(m, &in, &te, zone, &cfg, &out);
+    if (out.fit_valid) {
+      res->fit_valid = 1;
+      res->fit_freq = out.fit_freq;
+    }
+    if (out.load_valid) {
+      res->load_valid = 1;
+      res->load_fit = out.load_fit;
+      res->load_split = out.load_split;
+    }
+    if (out.word.valid && outputs++ == r) {
+      int64_t position = 256LL * out.index[0] + out.mu[0];
+      double fl = res->fit_valid ? 256.0 * res->fit_freq : 256.0 * zone[0].freq_init;
+      res->f = (int)floor(position * 64.0 / (1.0 + fl / 268435456.0) + 0.5);
+    }
+  }
+  wrc_tr_free(m);
+}
+
+/* circular distance of the loaded instant from the one of phase theta at the load word, in 2^-14 bit */
+static int synth_phase_error(const synth_result_t *res, double theta) {
+  double u = -theta * 65536.0;
+  double want = fmod(fmod(u - 8192.0, 16384.0) + 16384.0, 16384.0);
+  double d = fmod(res->f - want + 3.0 * 16384.0 + 8192.0, 16384.0) - 8192.0;
+  return (int)fabs(d);
+}
+
+static void check_split_window(void) {
+  const double slopes[2] = {0.002, -0.0015};
+  const double step = 0.1;
+  int fit_errors = 0;
+  int phase_errors = 0;
+  int learned_errors = 0;
+  int same_errors = 0;
+  int worst_fit = 0;
+  int worst_phase = 0;
+  for (int split = 1; split < WRC_TR_WINDOW; split++) {
+    for (int n = 0; n < 2; n++) {
+      double slope = slopes[n];
+      double start = 0.37 + 0.05 * split;
+      int64_t r = SYNTH_SOS + 1 + 14;
+      double after = synth_angle(r, slope, start, 0, step);
+      synth_result_t fit;
+      int marks[2] = {split, 0};
+      synth_window(slope, start, split, step, marks, 1, 0, -1, &fit);
+      int want_freq = (int)floor(-slope * 1048576.0 + 0.5);
+      int fit_error = abs(fit.fit_freq - want_freq);
+      int phase_error = synth_phase_error(&fit, after);
+      worst_fit = fit_error > worst_fit ? fit_error : worst_fit;
+      worst_phase = phase_error > worst_phase ? phase_error : worst_phase;
+      fit_errors += !fit.fit_valid || !fit.load_fit || fit.load_split != split || fit_error > 100;
+      phase_errors += phase_error > 150;
+
+      /* a marked block 0 and an earlier marked block change nothing */
+      synth_result_t more;
+      int more_marks[2] = {0, split > 1 ? split - 1 : 0};
+      int both[2] = {more_marks[1], split};
+      synth_window(slope, start, split, step, both, 2, 0, -1, &more);
+      same_errors += more.fit_freq != fit.fit_freq || more.f != fit.f || more.load_split != split;
+      synth_window(slope, start, 0, 0.0, more_marks, 1, 0, -1, &more);
+      synth_result_t plain;
+      synth_window(slope, start, 0, 0.0, NULL, 0, 0, -1, &plain);
+      same_errors += more.fit_freq != plain.fit_freq || more.f != plain.f || more.load_split != 0;
+
+      /* a learned frequency keeps the phase of the whole window, between those of the two codes */
+      synth_result_t learned;
+      synth_window(slope, start, split, step, marks, 1, 1, -1, &learned);
+      double before = synth_angle(r, slope, start, WRC_TR_WINDOW, step);
+      int from_before = synth_phase_error(&learned, before);
+      int from_after = synth_phase_error(&learned, after);
+      int span = (int)(step * 65536.0);
+      learned_errors += learned.fit_valid || learned.load_fit || !learned.load_valid ||
+                        abs(from_before + from_after - span) > 150 ||
+                        abs(from_after - span * split / WRC_TR_WINDOW) > 150;
+
+      /* an erased window word loads like a learned frequency, from freq_init, without a fit */
+      synth_result_t erased;
+      synth_window(slope, start, split, step, marks, 1, 0, 5, &erased);
+      learned_errors += erased.fit_valid || erased.load_fit || !erased.load_valid || erased.load_split != split;
+    }
+  }
+  printf("     split windows: worst fit error %d of 2^-20, worst phase error %d of 2^-14 bit\n", worst_fit,
+         worst_phase);
+  check(fit_errors == 0, "a first read split at m fits the ramp for every m from 1 to 21", fit_errors, 0);
+  check(phase_errors == 0, "a first read split at m loads the phase of the second segment", phase_errors, 0);
+  check(same_errors == 0, "a marked block 0 and an earlier marked block leave the fit and load as they are",
+        same_errors, 0);
+  check(learned_errors == 0, "learned and erased windows load the phase of the whole window without a fit",
+        learned_errors, 0);
+
+  /* the same window without its marker reads the step as frequency */
+  synth_result_t blind;
+  synth_window(0.002, 0.37, 11, step, NULL, 0, 0, -1, &blind);
+  int blind_error = abs(blind.fit_freq - (int)floor(-0.002 * 1048576.0 + 0.5));
+  check(blind_error > 400, "an unmarked step moves the fit", blind_error, 400);
+}
+
+/*
+ * fe_vga_step of every emitted word against the VGA codes the front end
+ * drove: word c leaves in cycle c + 13 and is marked when the codes of
+ * cycles c - 8 and c - 9 differ, codes before the first cycle after a reset
+ * counting as 64.
+ */
+#define MARK_CYCLES 8000
+
+static void check_gain_marker(void) {
+  static int code[MARK_CYCLES];
+  wrc_fe_model_t *m = wrc_fe_new();
+  wrc_fe_zone_t zone[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    wrc_fe_zone_reset_values(&zone[z]);
+    zone[z].vga_init = 48 + 9 * z;
+    zone[z].agc_dd_shift = 8;
+  }
+  wrc_fe_cfg_t cfg;
+  wrc_fe_cfg_reset_values(&cfg);
+  srand(41);
+  int first = 0;            /* first cycle after the latest reset */
+  int gate_left = 0;
+  int low_left = 5;
+  int seq = 0;
+  int words = 0;
+  int marked = 0;
+  int marked_erased = 0;
+  int reset_masked = 0;     /* words whose raw codes differ across a reset and that stay unmarked */
+  int errors = 0;
+  for (int t = 0; t < MARK_CYCLES; t++) {
+    int reset = t < 3 || (t >= 4000 && t < 4002);
+    if (reset) {
+      first = t + 1;
+    }
+    wrc_adc_in_t adc;
+    memset(&adc, 0, sizeof(adc));
+    if (gate_left > 0) {
+      gate_left--;
+    } else if (low_left > 0) {
+      low_left--;
+    } else {
+      gate_left = 40 + rand() % 400;
+      low_left = 1 + rand() % 40;
+    }
+    adc.read_gate = gate_left > 0;
+    adc.zone = rand() % WRC_ZONES;
+    adc.adc_valid = rand() % 50 != 0;
+    for (int i = 0; i < WRC_LANES; i++) {
+      adc.adc[i] = rand() % 41 - 20;
+    }
+    wrc_dd_t dd = {rand() % 3 == 0, seq, rand() % 601 - 300, rand() % 4001 - 2000};
+    wrc_fe_out_t out;
+    wrc_fe_step(m, &adc, &dd, zone, &cfg, reset, &out);
+    code[t] = out.vga_code;
+    if (out.sos_pulse) {
+      seq = out.sos_seq;
+    }
+    if (reset || !out.word.valid) {
+      continue;
+    }
+    int c = t - 13;
+    if (c < first) {
+      errors++;
+      continue;
+    }
+    int now = c - 8 < first ? 64 : code[c - 8];
+    int before = c - 9 < first ? 64 : code[c - 9];
+    errors += out.word.vga_step != (now != before);
+    reset_masked += c - 9 >= 0 && c - 9 < first && code[c - 9] != code[c - 8] && !out.word.vga_step;
+    words++;
+    marked += out.word.vga_step;
+    marked_erased += out.word.vga_step && out.word.erase[0];
+  }
+  printf("     gain marker: %d words, %d marked, %d of them erased, %d unmarked across a reset\n", words, marked,
+         marked_erased, reset_masked);
+  check(errors == 0, "fe_vga_step follows the vga codes of cycles c - 8 and c - 9", errors, 0);
+  check(marked > 100 && marked_erased > 0 && reset_masked > 0, "gain marker stimulus marks words, erased words and "
+        "words after a reset", marked, 100);
+  wrc_fe_free(m);
+}
+
+/*
+ * The closed loop with VGA_INIT away from the code the AGC settles at: the
+ * commit's code reaches word s + 12 of each sector, no other word of the
+ * preamble up to s + 24 is marked, and the first read splits its window at
+ * block 12 - zps_skip.
+ */
+static void check_commit_marker(void) {
+  wrc_channel_cfg_t cfg;
+  wrc_channel_defaults(&cfg);
+  cfg.seed = 43;
+  cfg.phase = 0.23;
+  wrc_channel_t *ch = wrc_channel_new(&cfg);
+  wrc_settings_t settings;
+  wrc_settings_reset(&settings);
+  settings.fr.codeword_length = 1024;
+  for (int z = 0; z < WRC_ZONES; z++) {
+    memcpy(settings.eq_zone[z].taps, reference_taps, sizeof(reference_taps));
+    settings.eq_zone[z].g1 = reference_g1;
+    settings.eq_zone[z].g2 = reference_g2;
+    settings.fe_zone[z].vga_init = 56;
+  }
+  for (int i = 0; i < 3; i++) {
+    wrc_sector_cfg_t sec;
+    wrc_sector_defaults(&sec);
+    sec.tag = 60 + i;
+    sec.cw_len = 1024;
+    wrc_channel_add_sector(ch, &sec);
+  }
+  wrc_afe_cfg_t afe;
+  wrc_afe_defaults(&afe);
+  wrc_sp_t *sp = wrc_sp_new(afe.lsb_per_unit);
+  static int code[4000];
+  static int mark[4000];
+  int sos_words[8];
+  int sectors = 0;
+  int word = 0;
+  int splits = 0;
+  int split_errors = 0;
+  int expected_splits = 0;
+  for (int cycle = 0; cycle < 4000; cycle++) {
+    wrc_channel_cycle_t cy;
+    wrc_channel_step(ch, &cy);
+    wrc_adc_in_t ports = {1, {0, 0, 0, 0}, cy.gate, cy.tag, cy.zone};
+    wrc_sp_cycle_t out;
+    wrc_sp_step(sp, cy.analog, &ports, &settings, cycle < 16, &out);
+    code[cycle] = out.fe.vga_code;
+    if (out.tr.load_valid) {
+      splits++;
+      int s = sos_words[splits - 1 < 8 ? splits - 1 : 7];
+      int changed = code[s + 3] != settings.fe_zone[0].vga_init;
+      expected_splits += changed;
+      split_errors += !out.tr.load_fit || out.tr.load_split != (changed ? 12 - settings.tr.zps_skip : 0);
+    }
+    if (!out.fe.word.valid) {
+      continue;
+    }
+    /* the adc is valid in every cycle, so word numbers are cycles */
+    word = cycle - 13;
+    mark[word] = out.fe.word.vga_step;
+    if (wrc_sb_flag(out.fe.word.sb, WRC_SB_SOS) && sectors < 8) {
+      sos_words[sectors++] = word;
+    }
+  }
+  int errors = 0;
+  for (int i = 0; i < sectors; i++) {
+    int s = sos_words[i];
+    for (int c = s; c <= s + 24 && c <= word; c++) {
+      int want = c == s + 12 && code[s + 3] != settings.fe_zone[0].vga_init;
+      errors += mark[c] != want;
+    }
+  }
+  printf("     commit marker: %d sectors, %d loads, %d of them split at the commit\n", sectors, splits,
+         expected_splits);
+  check(sectors == 3 && errors == 0, "the commit's code marks word s + 12 alone in words s to s + 24", errors, 0);
+  check(splits == 3 && expected_splits >= 2 && split_errors == 0,
+        "the sample path's first reads split their windows at block 12 - zps_skip", split_errors, 0);
+  wrc_sp_free(sp);
+  wrc_channel_free(ch);
+}
+
 /* a sector at the offset, through the closed-loop model from the channel alone */
 static void check_closed_loop(double offset, uint64_t seed) {
   wrc_channel_cfg_t cfg;
@@ -465,6 +849,10 @@ static void check_seq_reuse(void) {
 int main(void) {
   check_interpolator();
   check_cordic();
+  check_fit_split();
+  check_split_window();
+  check_gain_marker();
+  check_commit_marker();
   check_equalizer();
   check_closed_loop(-0.003, 21);
   check_closed_loop(0.0, 22);
