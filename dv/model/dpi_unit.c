@@ -318,6 +318,9 @@ static struct {
   int64_t sos_pulses;
   int64_t gaps;
   int64_t code_changes;
+  int64_t vga_steps;
+  int64_t erased_steps;
+  int64_t resets_off_code;  /* resets that found a vga code other than 64 */
   int last_offset;
 } fe;
 
@@ -435,9 +438,9 @@ static void fe_next_inputs(int *zone_changed) {
 }
 
 void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
-                  int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga, int wb_offset,
-                  int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data, int *read_gate,
-                  int *sector_tag, int *sector_zone, int *dd_valid, int *dd_seq, int *dd_dc_error,
+                  int fe_vga_step, int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga,
+                  int wb_offset, int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data,
+                  int *read_gate, int *sector_tag, int *sector_zone, int *dd_valid, int *dd_seq, int *dd_dc_error,
                   int *dd_agc_error, int *dc_freeze, int *agc_freeze, int *pre_words, int *zone_changed) {
   run_t *run = &fe.run;
   if (run->cycle > 0) {
@@ -455,6 +458,9 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
           compare(run, "fe_erase", i, out.word.erase[i], (fe_erase >> i) & 1);
         }
         compare(run, "fe_sb", -1, out.word.sb, fe_sb);
+        compare(run, "fe_vga_step", -1, out.word.vga_step, fe_vga_step);
+        fe.vga_steps += out.word.vga_step;
+        fe.erased_steps += out.word.vga_step && out.word.erase[0];
       }
       compare(run, "sos_pulse", -1, out.sos_pulse, sos_pulse);
       if (out.sos_pulse && sos_pulse) {
@@ -474,6 +480,7 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
       fe.gaps += out.evt_adc_gap;
     }
     if (fe.reset) {
+      fe.resets_off_code += run->known && out.vga_code != 64;
       run->known = 1;
     }
   }
@@ -495,11 +502,14 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
 }
 
 int sp_fe_end(void) {
-  int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets, "
-                             "%lld adc gaps in a sector, %lld offset code changes\n",
+  int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets (%lld off vga "
+                             "code 64), %lld adc gaps in a sector, %lld offset code changes, %lld words with "
+                             "fe_vga_step (%lld erased)\n",
                     (long long)fe.sos_pulses, (long long)fe.writebacks, (long long)fe.resets,
-                    (long long)fe.gaps, (long long)fe.code_changes);
-  if (fe.sos_pulses < 10 || fe.writebacks < 10 || fe.resets == 0 || fe.gaps == 0 || fe.code_changes < 10) {
+                    (long long)fe.resets_off_code, (long long)fe.gaps, (long long)fe.code_changes,
+                    (long long)fe.vga_steps, (long long)fe.erased_steps);
+  if (fe.sos_pulses < 10 || fe.writebacks < 10 || fe.resets == 0 || fe.gaps == 0 || fe.code_changes < 10 ||
+      fe.vga_steps < 10 || fe.erased_steps == 0 || fe.resets_off_code == 0) {
     printf("frontend: stimulus missed a required case\n");
     bad++;
   }
@@ -934,6 +944,12 @@ static struct {
   int gap_words;            /* words left in a least gap with the adc paused, -1 with the adc running */
   int window_whole;         /* the last sector has no eos before its last window word */
   int window_first;         /* and was a first read by the settings of its sos word */
+  unit_rng_t mark_rng;      /* own generator for fe_vga_step and the window erasures */
+  int marks;                /* short sectors with dense markers, erased window words and zps_skip up to 2 */
+  uint32_t mark_plan;       /* blocks -2 to 23 of the window to mark, block b in bit b + 2 */
+  int window_marked;        /* a block from 1 to 21 of the open window was marked */
+  int erase_block;          /* window block to erase, or -1 */
+  int erase_lanes;
   int seq;
   uint32_t fields;
   int random_eq;
@@ -952,6 +968,14 @@ static struct {
   int64_t fit_clamps;
   int64_t wb_clamps;
   int64_t tracking_lanes;
+  int64_t marked_words;
+  int64_t fit_splits[WRC_TR_WINDOW];  /* fits by m */
+  int64_t fit_block0;       /* fits with only block 0 of the window marked */
+  int64_t fit_multiple;     /* fits split at m with another block marked */
+  int64_t fit_skips[4];     /* split fits by zps_skip */
+  int64_t learned_splits;   /* loads of a learned frequency from a split window */
+  int64_t erased_splits;    /* first reads without their fit from a split window */
+  int64_t cut_marked;       /* sectors closed before their last window word after a marked block */
   int tr_index_seen[WRC_TR_LANES];
   int tr_mu_seen[WRC_TR_LANES];
 } tr;
@@ -980,8 +1004,8 @@ static void tr_add_sectors(int count) {
   for (int i = 0; i < count; i++) {
     wrc_sector_cfg_t sec;
     wrc_sector_defaults(&sec);
-    sec.cw_len = between(&tr.rng, 1, 3000);
-    sec.gap_bits = between(&tr.rng, 64, 400);
+    sec.cw_len = between(&tr.rng, 1, tr.marks ? 160 : 3000);
+    sec.gap_bits = between(&tr.rng, 64, tr.marks ? 160 : 400);
     sec.tag = below(&tr.rng, 256);
     sec.zone = below(&tr.rng, 4);
     if (chance(&tr.rng, 0.1)) {
@@ -992,13 +1016,16 @@ static void tr_add_sectors(int count) {
   }
 }
 
-int sp_tr_begin(int seed, int spacing_cuts) {
+int sp_tr_begin(int seed, int spacing_cuts, int marks) {
   memset(&tr, 0, sizeof(tr));
   tr.spacing_cuts = spacing_cuts;
+  tr.marks = marks;
   tr.gap_words = -1;
+  tr.erase_block = -1;
   tr.run.unit = "timing";
   tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
   tr.cut_rng.state = (uint64_t)seed * 0x100000001b3ULL + 29;
+  tr.mark_rng.state = (uint64_t)seed * 0x100000001b3ULL + 41;
   tr.model = wrc_tr_new();
   wrc_channel_cfg_t cfg;
   wrc_channel_defaults(&cfg);
@@ -1126,6 +1153,10 @@ static void tr_next_inputs(int *zone_changed) {
     tr.cut_low--;
   }
   if (gate && !tr.gate_previous) {
+    if (tr.marks) {
+      tr.cfg.zps_skip = below(&tr.mark_rng, 3);
+    }
+
     /* words between the last window word of the previous sector and the first of this one */
     int spacing = tr.cut_words + (tr.cfg.zps_skip & 3) - tr.cut_skip - WRC_TR_WINDOW;
     if (tr.window_whole && spacing >= 0 && spacing < 4) {
@@ -1136,6 +1167,19 @@ static void tr_next_inputs(int *zone_changed) {
     tr.cut_open = chance(&tr.cut_rng, tr.spacing_cuts ? 0.2 : 0.15);
     tr.cut_skip = tr.cfg.zps_skip & 3;
     tr.cut_words = 0;
+
+    /* fe_vga_step on a few window blocks, half of them at the ends, the centre or the commit's block */
+    tr.mark_plan = 0;
+    tr.window_marked = 0;
+    if (chance(&tr.mark_rng, tr.marks ? 0.85 : 0.3)) {
+      const int chosen[6] = {0, 1, 11, 12, 21, 12 - tr.cut_skip};
+      for (int n = 1 + below(&tr.mark_rng, 3); n > 0; n--) {
+        int block = chance(&tr.mark_rng, 0.5) ? chosen[below(&tr.mark_rng, 6)] : between(&tr.mark_rng, -2, 23);
+        tr.mark_plan |= 1u << (block + 2);
+      }
+    }
+    tr.erase_block = tr.marks && chance(&tr.mark_rng, 0.15) ? below(&tr.mark_rng, WRC_TR_WINDOW) : -1;
+    tr.erase_lanes = between(&tr.mark_rng, 1, 15);
     if (tr.cut_open && tr.spacing_cuts) {
       int last = tr.cut_skip + WRC_TR_WINDOW - 1;
       tr.cut_target = chance(&tr.cut_rng, 0.5) ? last : last + between(&tr.cut_rng, -9, 3);
@@ -1168,15 +1212,24 @@ static void tr_next_inputs(int *zone_changed) {
     if (eos && tr.cut_open && tr.cut_words >= tr.cut_skip + 14 && tr.cut_words < tr.cut_skip + 21) {
       tr.cuts_after_load++;
     }
+    if (eos && tr.window_marked && tr.cut_words < tr.cut_skip + WRC_TR_WINDOW - 1) {
+      tr.cut_marked++;
+    }
+    int block = tr.cut_words - tr.cut_skip;
     tr.cut_words++;
     tr.fe.valid = 1;
     tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
+    int planned = block >= -2 && block <= 23 && ((tr.mark_plan >> (block + 2)) & 1);
+    tr.fe.vga_step = planned || chance(&tr.mark_rng, tr.marks ? 0.02 : 0.005);
+    tr.marked_words += tr.fe.vga_step;
+    tr.window_marked |= tr.fe.vga_step && block >= 1 && block < WRC_TR_WINDOW;
     int erased = tr.erasing && chance(&tr.rng, 0.005);
     for (int i = 0; i < WRC_LANES; i++) {
       double v = 104.0 * cy.analog[i];
       int code = (int)(v < 0 ? v - 0.5 : v + 0.5);
-      tr.fe.data[i] = erased ? 0 : code < -128 ? -128 : code > 127 ? 127 : code;
-      tr.fe.erase[i] = erased;
+      int lane_erased = erased || (tr.erase_block >= 0 && block == tr.erase_block && ((tr.erase_lanes >> i) & 1));
+      tr.fe.data[i] = lane_erased ? 0 : code < -128 ? -128 : code > 127 ? 127 : code;
+      tr.fe.erase[i] = lane_erased;
     }
   }
 
@@ -1193,7 +1246,7 @@ static void tr_next_inputs(int *zone_changed) {
 void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int wb_valid,
                  int wb_seq, int wb_freq, int fit_valid, int fit_freq, int evt_freq_sat, int evt_phase_sat,
                  int evt_fit_clamp, int evt_wb_clamp, int *rst_n, int *fe_valid, int *fe_data, int *fe_erase,
-                 int *fe_sb, int *te_valid, int *te_seq, int *te_error, int *zone_changed) {
+                 int *fe_sb, int *fe_vga_step, int *te_valid, int *te_seq, int *te_error, int *zone_changed) {
   run_t *run = &tr.run;
   if (run->cycle > 0) {
     wrc_tr_out_t out;
@@ -1237,6 +1290,15 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
       tr.wb_clamps += out.evt_wb_clamp;
       tr.freq_sat += out.evt_freq_sat;
       tr.phase_sat += out.evt_phase_sat;
+      if (out.load_valid && out.load_fit) {
+        tr.fit_splits[out.load_split]++;
+        tr.fit_block0 += out.load_split == 0 && out.load_marks > 0;
+        tr.fit_multiple += out.load_split > 0 && out.load_marks > 1;
+        tr.fit_skips[out.load_skip & 3] += out.load_split > 0;
+      } else if (out.load_valid) {
+        tr.erased_splits += out.load_first_read && out.load_split > 0;
+        tr.learned_splits += !out.load_first_read && out.load_split > 0;
+      }
     }
     if (tr.reset) {
       wrc_tr_reset(tr.model);
@@ -1250,6 +1312,7 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
   *fe_data = (int)wrc_pack_lanes(tr.fe.data, WRC_LANES, 8);
   *fe_erase = (int)wrc_pack_lanes(tr.fe.erase, WRC_LANES, 1);
   *fe_sb = (int)tr.fe.sb;
+  *fe_vga_step = tr.fe.vga_step;
   *te_valid = tr.te.valid;
   *te_seq = tr.te.seq;
   *te_error = tr.te.error;
@@ -1274,8 +1337,27 @@ int sp_tr_end(void) {
     printf(" (learned frequency and first read)\n");
     spaced = spaced && tr.spacing[0][0] > 0 && tr.spacing[0][1] > 0;
   }
+  printf("timing: %lld words with fe_vga_step; fits by split m from 0 to 21:", (long long)tr.marked_words);
+  int splits_seen = 0;
+  for (int split = 0; split < WRC_TR_WINDOW; split++) {
+    printf(" %lld", (long long)tr.fit_splits[split]);
+    splits_seen += tr.fit_splits[split] > 0;
+  }
+  printf("; %lld with block 0 marked alone, %lld split with more marks, split fits at zps_skip 0, 1 and 2: %lld, "
+         "%lld and %lld; split windows of %lld learned loads and %lld first reads without their fit; %lld sectors "
+         "closed after a marked block and before their last window word\n",
+         (long long)tr.fit_block0, (long long)tr.fit_multiple, (long long)tr.fit_skips[0], (long long)tr.fit_skips[1],
+         (long long)tr.fit_skips[2], (long long)tr.learned_splits, (long long)tr.erased_splits,
+         (long long)tr.cut_marked);
+  int marked = tr.marked_words > 0;
+  if (tr.marks) {
+    marked = marked && splits_seen == WRC_TR_WINDOW && tr.fit_block0 > 0 && tr.fit_multiple > 0 &&
+             tr.fit_skips[0] > 0 && tr.fit_skips[1] > 0 && tr.fit_skips[2] > 0 && tr.learned_splits > 0 &&
+             tr.erased_splits > 0 && tr.cut_marked > 0;
+  }
   if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
-      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5 || !spaced) {
+      tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5 || !spaced ||
+      !marked) {
     printf("timing: stimulus missed a required case\n");
     bad++;
   }

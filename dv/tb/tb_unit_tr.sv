@@ -2,7 +2,8 @@ module tb_unit_tr;
 
   import "DPI-C" function int sp_tr_begin(
     input int seed,
-    input int spacing_cuts
+    input int spacing_cuts,
+    input int marks
   );
   import "DPI-C" function int sp_tr_end();
   import "DPI-C" function int sp_tr_zone_field(
@@ -45,6 +46,7 @@ module tb_unit_tr;
     output int     fe_data,
     output int     fe_erase,
     output int     fe_sb,
+    output int     fe_vga_step,
     output int     te_valid,
     output int     te_seq,
     output int     te_error,
@@ -57,6 +59,7 @@ module tb_unit_tr;
   logic [31:0] fe_data;
   logic [ 3:0] fe_erase;
   logic [21:0] fe_sb;
+  logic        fe_vga_step;
   logic        te_valid;
   logic [23:0] te_error;
   logic [ 2:0] te_seq;
@@ -106,6 +109,7 @@ module tb_unit_tr;
       .fe_data          (fe_data),
       .fe_erase         (fe_erase),
       .fe_sb            (fe_sb),
+      .fe_vga_step      (fe_vga_step),
       .te_valid         (te_valid),
       .te_error         (te_error),
       .te_seq           (te_seq),
@@ -152,6 +156,7 @@ module tb_unit_tr;
   int cycles;
   int seed;
   int spacing_cuts;
+  int marks;
   int count = 0;
 
   task automatic load_settings();
@@ -188,24 +193,26 @@ module tb_unit_tr;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("spacing_cuts=%d", spacing_cuts)) spacing_cuts = 0;
-    if (sp_tr_begin(seed, spacing_cuts) != 0) $fatal(1, "timing model did not start");
+    if (!$value$plusargs("marks=%d", marks)) marks = 0;
+    if (sp_tr_begin(seed, spacing_cuts, marks) != 0) $fatal(1, "timing model did not start");
   end
 
   always @(posedge clk) begin
-    int r, v, d, e, s, tv, ts, terr, changed;
+    int r, v, d, e, s, g, tv, ts, terr, changed;
     for (int j = 0; j < 5; j++) sp_tr_lane(j, int'(tr_index[3*j+:3]), int'(tr_mu[8*j+:8]));
     sp_tr_cycle(int'(tr_valid), int'(tr_count), longint'(tr_data), int'(tr_erase), int'(tr_track),
                 int'(tr_sb), int'(wb_valid), int'(wb_seq), int'(wb_freq), int'(st_fit_valid),
                 int'(st_fit_freq), int'(evt_freq_sat), int'(evt_phase_sat), int'(evt_fit_clamp),
-                int'(evt_wb_clamp), r, v, d, e, s, tv, ts, terr, changed);
-    rst_n    <= r[0];
-    fe_valid <= v[0];
-    fe_data  <= d;
-    fe_erase <= e[3:0];
-    fe_sb    <= s[21:0];
-    te_valid <= tv[0];
-    te_seq   <= ts[2:0];
-    te_error <= terr[23:0];
+                int'(evt_wb_clamp), r, v, d, e, s, g, tv, ts, terr, changed);
+    rst_n       <= r[0];
+    fe_valid    <= v[0];
+    fe_data     <= d;
+    fe_erase    <= e[3:0];
+    fe_sb       <= s[21:0];
+    fe_vga_step <= g[0];
+    te_valid    <= tv[0];
+    te_seq      <= ts[2:0];
+    te_error    <= terr[23:0];
     // settings follow every cycle, because the globals can change between sectors
     load_settings();
     count++;
