@@ -26,7 +26,6 @@ typedef struct {
   int count;
   int sos;
   int eos;
-  int vga_step;
   int seq;
   int zone;
   int tag;
@@ -141,9 +140,7 @@ struct wrc_dchain {
   double est_i[22];
   double est_q[22];
   double est_zc;
-  double est_zb;
   double est_slope;
-  int est_split;
   int est_ok;
   int est_erased;
   int first_read;
@@ -387,7 +384,6 @@ static void front_end(wrc_dchain_t *ch, int64_t u, const wrc_channel_cycle_t *in
   word_t *w = &ch->adc[slot];
   memset(w, 0, sizeof(*w));
   w->valid = 1;
-  w->vga_step = ch->vga_code[(u - 8) & RING_MASK] != ch->vga_code[(u - 9) & RING_MASK];
   w->sos = in->gate && !ch->gate_before;
   w->eos = !in->gate && ch->gate_before;
   ch->gate_before = in->gate;
@@ -557,7 +553,6 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     ch->zps_skip = cfg->zps_skip;
     ch->est_ok = 0;
     ch->est_erased = 0;
-    ch->est_split = 0;
   }
   int64_t block = k - ch->sos_cycle - ch->zps_skip;
   if (in->eos && block >= 0 && block < 21) ch->sos_cycle = -1000;
@@ -568,29 +563,18 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
     for (int i = 0; i < 4; i++) ch->est_erased |= in->erase[i];
     ch->est_i[block] = x[0] - x[2];
     ch->est_q[block] = x[3] - x[1];
-    /* the window splits at the last block quantized with a new vga code */
-    if (in->vga_step && block > 0) ch->est_split = (int)block;
     if (block == 21) {
-      int split = ch->est_split;
       double si = 0.0;
       double sq = 0.0;
-      double si_second = 0.0;
-      double sq_second = 0.0;
       double slope = 0.0;
       for (int i = 0; i < 22; i++) {
         si += ch->est_i[i];
         sq += ch->est_q[i];
-        if (i >= split) {
-          si_second += ch->est_i[i];
-          sq_second += ch->est_q[i];
-        }
       }
       for (int i = 1; i < 22; i++) {
         double delta = wrap_turn(angle(ch->est_i[i], ch->est_q[i]) - angle(ch->est_i[i - 1], ch->est_q[i - 1]));
-        double weight = i < split ? i * (split - i) : i == split ? 0.0 : (i - split) * (22 - i);
-        slope += weight * delta;
+        slope += i * (22 - i) * delta;
       }
-      double denominator = split * (split * split - 1.0) + (22 - split) * ((22 - split) * (22 - split) - 1.0);
       if (ch->block_log) {
         fprintf(stderr, "blocks tag %d", in->tag);
         for (int i = 0; i < 22; i++)
@@ -598,8 +582,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
         fprintf(stderr, "\n");
       }
       ch->est_zc = angle(si, sq);
-      ch->est_zb = angle(si_second, sq_second);
-      ch->est_slope = 6.0 * slope / denominator;
+      ch->est_slope = 6.0 * slope / (22.0 * (22 * 22 - 1));
       ch->est_ok = 1;
     }
   }
@@ -670,12 +653,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   int q = ch->q;
   if (ch->open && m == ch->load_cycle && ch->est_ok) {
     double fl = ch->zone_freq;
-    double zl = ch->est_zc;
-    double words = 3.5;
     if (ch->first_read && !ch->est_erased) {
-      /* the phase of the second segment, at its centre (m + 21) / 2 */
-      zl = ch->est_zb;
-      words = (7 - ch->est_split) / 2.0;
       double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
       double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
       fl = clampd(-ch->est_slope, lo, hi);
@@ -691,7 +669,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
                 ch->trace_clamped);
       }
     }
-    double zr = zl - words * fl;
+    double zr = ch->est_zc - 3.5 * fl;
     double turns = -zr - floor(-zr);
     double v = 4.0 * turns - 0.5;
     psi = (v - floor(v)) * (1.0 + fl);
