@@ -460,7 +460,7 @@ After a reset cycle such a property expects the reset values.
        a line with a step at every ``m`` from 1 to 21 and the unsplit fit
        against the unsplit formula, 2T windows with a phase step through the
        timing model (fit, phase of the second segment, learned and erased
-       windows), ``fe_vga_step`` of every word against the VGA codes across
+       windows), ``fe_afe_step`` of every word against the VGA codes across
        resets, the commit's marker at word ``s + 12`` and the split at block
        ``12 - a`` in the closed loop, static equalizer against a direct
        convolution, closed-loop model from the channel at -0.3 %, 0 and
@@ -472,9 +472,9 @@ After a reset cycle such a property expects the reset values.
      - front end: marking, SEQ, gap erasure, DC and asymmetry correction,
        AGC and DC loops on preamble errors and on random ``dd_*`` records,
        commit and write-back, freezes, random zone settings, resets,
-       ``fe_vga_step`` of every word
+       ``fe_afe_step`` of every word
      - Front end chapter
-     - fails until the design drives ``fe_vga_step``
+     - fails until the design drives ``fe_afe_step``
    * - ``unit_timing``
      - timing unit on channel samples at random offset: estimator, first-read
        fit with its clamp, phase load, NCO, interpolator, acquisition loop,
@@ -482,12 +482,12 @@ After a reset cycle such a property expects the reset values.
        learned-frequency record with its clamp and the erasure rule, latched
        globals, early gate falls, sectors cut 12 to 24 cycles after the gate
        rises with the next gate rise after the least gap, resets,
-       ``fe_vga_step`` on random words and window blocks
+       ``fe_afe_step`` on random words and window blocks
      - Timing recovery chapter
-     - fails until the design splits the window at ``fe_vga_step``
+     - fails until the design splits the window at ``fe_afe_step``
    * - ``unit_timing_marks``
      - the ``unit_timing`` harness on seed 17 with codewords of up to 160
-       bits, ``zps_skip`` 0 to 2 drawn for each sector, ``fe_vga_step`` on
+       bits, ``zps_skip`` 0 to 2 drawn for each sector, ``fe_afe_step`` on
        one to three window blocks of most sectors and erased lanes in a
        window block of some, until first reads have fitted every ``m`` from
        0 to 21, a marked block 0 alone, several marked blocks and every
@@ -495,7 +495,7 @@ After a reset cycle such a property expects the reset values.
        falls have met split windows
      - Timing recovery chapter (Window and block values, Frequency fit,
        Phase load)
-     - fails until the design splits the window at ``fe_vga_step``
+     - fails until the design splits the window at ``fe_afe_step``
    * - ``unit_timing_spacing``
      - the ``unit_timing`` harness on seed 16 with sectors cut from nine words
        before to three words after the last estimator window word, the ADC
@@ -503,19 +503,19 @@ After a reset cycle such a property expects the reset values.
        its SOS word, so that whole windows of learned frequencies and first
        reads are followed by the next window after 0 to 3 words
      - Timing recovery chapter (Window and block values)
-     - fails until the design splits the window at ``fe_vga_step``
+     - fails until the design splits the window at ``fe_afe_step``
    * - ``unit_timing_spacing_comp``
      - the same on seed 15, where the last acquisition errors of a cut sector
        reach the loop filter after the next sector's commit, with another
        ``acq_comp``
      - Timing recovery chapter (Loop filter)
-     - fails until the design splits the window at ``fe_vga_step``
+     - fails until the design splits the window at ``fe_afe_step``
    * - ``unit_timing_spacing_history``
      - the same on seed 102, where a cut sector with at most one word before
        the next SOS word also has its error history shifted after the next
        sector's commit
      - Timing recovery chapter (Loop filter)
-     - fails until the design splits the window at ``fe_vga_step``
+     - fails until the design splits the window at ``fe_afe_step``
    * - ``timing_acq``
      - timing unit and equalizer on the channel at 30 dB, 16 phases at
        -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over

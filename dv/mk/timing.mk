@@ -41,7 +41,7 @@ $(eval $(call sp_unit_test,unit_timing_spacing,tb_unit_tr,timing,16,200000,+spac
 # sector's commit, which latched another acq_comp
 $(eval $(call sp_unit_test,unit_timing_spacing_comp,tb_unit_tr,timing,15,200000,+spacing_cuts=1))
 
-# the timing unit harness with short sectors, fe_vga_step on random window blocks, erased window
+# the timing unit harness with short sectors, fe_afe_step on random window blocks, erased window
 # words and zps_skip 0 to 2, so that every split of the window is fitted and loaded
 TESTS += unit_timing_marks
 .PHONY: test-unit_timing_marks

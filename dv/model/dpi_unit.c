@@ -318,7 +318,7 @@ static struct {
   int64_t sos_pulses;
   int64_t gaps;
   int64_t code_changes;
-  int64_t vga_steps;
+  int64_t afe_steps;
   int64_t erased_steps;
   int64_t resets_off_code;  /* resets that found a vga code other than 64 */
   int last_offset;
@@ -438,7 +438,7 @@ static void fe_next_inputs(int *zone_changed) {
 }
 
 void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
-                  int fe_vga_step, int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga,
+                  int fe_afe_step, int sos_pulse, int sos_zone, int sos_seq, int wb_valid, int wb_seq, int wb_vga,
                   int wb_offset, int wb_dc_fine, int evt_adc_gap, int *rst_n, int *adc_valid, int *adc_data,
                   int *read_gate, int *sector_tag, int *sector_zone, int *dd_valid, int *dd_seq, int *dd_dc_error,
                   int *dd_agc_error, int *dc_freeze, int *agc_freeze, int *pre_words, int *zone_changed) {
@@ -458,9 +458,9 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
           compare(run, "fe_erase", i, out.word.erase[i], (fe_erase >> i) & 1);
         }
         compare(run, "fe_sb", -1, out.word.sb, fe_sb);
-        compare(run, "fe_vga_step", -1, out.word.vga_step, fe_vga_step);
-        fe.vga_steps += out.word.vga_step;
-        fe.erased_steps += out.word.vga_step && out.word.erase[0];
+        compare(run, "fe_afe_step", -1, out.word.afe_step, fe_afe_step);
+        fe.afe_steps += out.word.afe_step;
+        fe.erased_steps += out.word.afe_step && out.word.erase[0];
       }
       compare(run, "sos_pulse", -1, out.sos_pulse, sos_pulse);
       if (out.sos_pulse && sos_pulse) {
@@ -504,12 +504,12 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
 int sp_fe_end(void) {
   int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets (%lld off vga "
                              "code 64), %lld adc gaps in a sector, %lld offset code changes, %lld words with "
-                             "fe_vga_step (%lld erased)\n",
+                             "fe_afe_step (%lld erased)\n",
                     (long long)fe.sos_pulses, (long long)fe.writebacks, (long long)fe.resets,
                     (long long)fe.resets_off_code, (long long)fe.gaps, (long long)fe.code_changes,
-                    (long long)fe.vga_steps, (long long)fe.erased_steps);
+                    (long long)fe.afe_steps, (long long)fe.erased_steps);
   if (fe.sos_pulses < 10 || fe.writebacks < 10 || fe.resets == 0 || fe.gaps == 0 || fe.code_changes < 10 ||
-      fe.vga_steps < 10 || fe.erased_steps == 0 || fe.resets_off_code == 0) {
+      fe.afe_steps < 10 || fe.erased_steps == 0 || fe.resets_off_code == 0) {
     printf("frontend: stimulus missed a required case\n");
     bad++;
   }
@@ -944,7 +944,7 @@ static struct {
   int gap_words;            /* words left in a least gap with the adc paused, -1 with the adc running */
   int window_whole;         /* the last sector has no eos before its last window word */
   int window_first;         /* and was a first read by the settings of its sos word */
-  unit_rng_t mark_rng;      /* own generator for fe_vga_step and the window erasures */
+  unit_rng_t mark_rng;      /* own generator for fe_afe_step and the window erasures */
   int marks;                /* short sectors with dense markers, erased window words and zps_skip up to 2 */
   uint32_t mark_plan;       /* blocks -2 to 23 of the window to mark, block b in bit b + 2 */
   int window_marked;        /* a block from 1 to 21 of the open window was marked */
@@ -1168,7 +1168,7 @@ static void tr_next_inputs(int *zone_changed) {
     tr.cut_skip = tr.cfg.zps_skip & 3;
     tr.cut_words = 0;
 
-    /* fe_vga_step on a few window blocks, half of them at the ends, the centre or the commit's block */
+    /* fe_afe_step on a few window blocks, half of them at the ends, the centre or the commit's block */
     tr.mark_plan = 0;
     tr.window_marked = 0;
     if (chance(&tr.mark_rng, tr.marks ? 0.85 : 0.3)) {
@@ -1220,9 +1220,9 @@ static void tr_next_inputs(int *zone_changed) {
     tr.fe.valid = 1;
     tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
     int planned = block >= -2 && block <= 23 && ((tr.mark_plan >> (block + 2)) & 1);
-    tr.fe.vga_step = planned || chance(&tr.mark_rng, tr.marks ? 0.02 : 0.005);
-    tr.marked_words += tr.fe.vga_step;
-    tr.window_marked |= tr.fe.vga_step && block >= 1 && block < WRC_TR_WINDOW;
+    tr.fe.afe_step = planned || chance(&tr.mark_rng, tr.marks ? 0.02 : 0.005);
+    tr.marked_words += tr.fe.afe_step;
+    tr.window_marked |= tr.fe.afe_step && block >= 1 && block < WRC_TR_WINDOW;
     int erased = tr.erasing && chance(&tr.rng, 0.005);
     for (int i = 0; i < WRC_LANES; i++) {
       double v = 104.0 * cy.analog[i];
@@ -1246,7 +1246,7 @@ static void tr_next_inputs(int *zone_changed) {
 void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int wb_valid,
                  int wb_seq, int wb_freq, int fit_valid, int fit_freq, int evt_freq_sat, int evt_phase_sat,
                  int evt_fit_clamp, int evt_wb_clamp, int *rst_n, int *fe_valid, int *fe_data, int *fe_erase,
-                 int *fe_sb, int *fe_vga_step, int *te_valid, int *te_seq, int *te_error, int *zone_changed) {
+                 int *fe_sb, int *fe_afe_step, int *te_valid, int *te_seq, int *te_error, int *zone_changed) {
   run_t *run = &tr.run;
   if (run->cycle > 0) {
     wrc_tr_out_t out;
@@ -1312,7 +1312,7 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
   *fe_data = (int)wrc_pack_lanes(tr.fe.data, WRC_LANES, 8);
   *fe_erase = (int)wrc_pack_lanes(tr.fe.erase, WRC_LANES, 1);
   *fe_sb = (int)tr.fe.sb;
-  *fe_vga_step = tr.fe.vga_step;
+  *fe_afe_step = tr.fe.afe_step;
   *te_valid = tr.te.valid;
   *te_seq = tr.te.seq;
   *te_error = tr.te.error;
@@ -1337,7 +1337,7 @@ int sp_tr_end(void) {
     printf(" (learned frequency and first read)\n");
     spaced = spaced && tr.spacing[0][0] > 0 && tr.spacing[0][1] > 0;
   }
-  printf("timing: %lld words with fe_vga_step; fits by split m from 0 to 21:", (long long)tr.marked_words);
+  printf("timing: %lld words with fe_afe_step; fits by split m from 0 to 21:", (long long)tr.marked_words);
   int splits_seen = 0;
   for (int split = 0; split < WRC_TR_WINDOW; split++) {
     printf(" %lld", (long long)tr.fit_splits[split]);

@@ -22,7 +22,7 @@ typedef struct {
   int sos;
   int eos;
   int asperity;
-  int vga_step;
+  int afe_step;
   uint32_t fields;
 } fe_word_t;
 
@@ -184,7 +184,7 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_
   m->vga_history[u & FE_MASK] = m->vga_code;
   fe_word_t *in = &m->words[u & FE_MASK];
   memset(in, 0, sizeof(*in));
-  in->vga_step = m->vga_history[(u - FE_AFE_LATENCY) & FE_MASK] != m->vga_history[(u - FE_AFE_LATENCY - 1) & FE_MASK];
+  in->afe_step = m->vga_history[(u - FE_AFE_LATENCY) & FE_MASK] != m->vga_history[(u - FE_AFE_LATENCY - 1) & FE_MASK];
   in->gate = adc->read_gate != 0;
   in->sos = in->gate && !m->gate_previous;
   in->eos = !in->gate && m->gate_previous;
@@ -228,7 +228,7 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_
       }
     }
     word->sb = w12->fields | ((uint32_t)w12->sos << WRC_SB_SOS) | ((uint32_t)w12->eos << WRC_SB_EOS);
-    word->vga_step = w12->vga_step;
+    word->afe_step = w12->afe_step;
   }
   fe_word_t *w11 = &m->words[(u - 11) & FE_MASK];
   int asym_next = m->asym;

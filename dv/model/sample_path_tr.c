@@ -18,7 +18,7 @@ enum { MODE_IDLE, MODE_WAIT, MODE_ACQ, MODE_TRK };
 typedef struct {
   int data[WRC_LANES];
   int erase[WRC_LANES];
-  int vga_step;
+  int afe_step;
   uint32_t sb;
 } tr_input_t;
 
@@ -299,7 +299,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   }
   m->est_i[block] = x[0] - x[2];
   m->est_q[block] = x[3] - x[1];
-  if (word->vga_step) {
+  if (word->afe_step) {
     m->est_marks++;
     /* a marked block 0 has its step before the window */
     if (block > 0) {
@@ -655,7 +655,7 @@ void wrc_tr_step(wrc_tr_model_t *m, const wrc_word_t *fe, const wrc_te_t *te, co
       word->data[i] = fe->data[i];
       word->erase[i] = fe->erase[i] != 0;
     }
-    word->vga_step = fe->vga_step != 0;
+    word->afe_step = fe->afe_step != 0;
     word->sb = fe->sb;
 
     estimator_take(m, index, word, cfg);

@@ -65,7 +65,7 @@
  * One word of an internal stream (fe_, tr_, eq_, al_, fr_). Data are signed
  * lane values, lane 0 the earliest. count is used by tr_ and eq_, dec by eq_
  * and al_, erase by fe_ and tr_ (later an erased sample is -128), track by
- * tr_, desc by eq_, al_ and fr_, vga_step by fe_.
+ * tr_, desc by eq_, al_ and fr_, afe_step by fe_.
  */
 typedef struct {
   int valid;
@@ -77,7 +77,7 @@ typedef struct {
   int track[WRC_TR_LANES];
   uint32_t sb;
   uint64_t desc;
-  int vga_step;
+  int afe_step;
 } wrc_word_t;
 
 /* one beat of an llr or extrinsic stream */
@@ -394,7 +394,7 @@ typedef struct {
   int load_fit;             /* a first read that uses its fit */
   int load_first_read;
   int load_split;           /* m of its window */
-  int load_marks;           /* window blocks with fe_vga_step, block 0 included */
+  int load_marks;           /* window blocks with fe_afe_step, block 0 included */
   int load_skip;
 } wrc_tr_out_t;
 

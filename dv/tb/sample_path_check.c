@@ -355,7 +355,7 @@ static void synth_window(double slope, double start, int split, double step, con
     }
     int block = (int)(word - SYNTH_SOS - cfg.zps_skip);
     for (int k = 0; k < mark_count; k++) {
-      in.vga_step |= block == marks[k];
+      in.afe_step |= block == marks[k];
     }
     if (block == erased_block) {
       in.data[1] = 0;
@@ -460,7 +460,7 @@ static void check_split_window(void) {
 }
 
 /*
- * fe_vga_step of every emitted word against the VGA codes the front end
+ * fe_afe_step of every emitted word against the VGA codes the front end
  * drove: word c leaves in cycle c + 13 and is marked when the codes of
  * cycles c - 8 and c - 9 differ, codes before the first cycle after a reset
  * counting as 64.
@@ -526,15 +526,15 @@ static void check_gain_marker(void) {
     }
     int now = c - 8 < first ? 64 : code[c - 8];
     int before = c - 9 < first ? 64 : code[c - 9];
-    errors += out.word.vga_step != (now != before);
-    reset_masked += c - 9 >= 0 && c - 9 < first && code[c - 9] != code[c - 8] && !out.word.vga_step;
+    errors += out.word.afe_step != (now != before);
+    reset_masked += c - 9 >= 0 && c - 9 < first && code[c - 9] != code[c - 8] && !out.word.afe_step;
     words++;
-    marked += out.word.vga_step;
-    marked_erased += out.word.vga_step && out.word.erase[0];
+    marked += out.word.afe_step;
+    marked_erased += out.word.afe_step && out.word.erase[0];
   }
   printf("     gain marker: %d words, %d marked, %d of them erased, %d unmarked across a reset\n", words, marked,
          marked_erased, reset_masked);
-  check(errors == 0, "fe_vga_step follows the vga codes of cycles c - 8 and c - 9", errors, 0);
+  check(errors == 0, "fe_afe_step follows the vga codes of cycles c - 8 and c - 9", errors, 0);
   check(marked > 100 && marked_erased > 0 && reset_masked > 0, "gain marker stimulus marks words, erased words and "
         "words after a reset", marked, 100);
   wrc_fe_free(m);
@@ -598,7 +598,7 @@ static void check_commit_marker(void) {
     }
     /* the adc is valid in every cycle, so word numbers are cycles */
     word = cycle - 13;
-    mark[word] = out.fe.word.vga_step;
+    mark[word] = out.fe.word.afe_step;
     if (wrc_sb_flag(out.fe.word.sb, WRC_SB_SOS) && sectors < 8) {
       sos_words[sectors++] = word;
     }

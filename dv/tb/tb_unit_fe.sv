@@ -13,7 +13,7 @@ module tb_unit_fe;
     input int fe_data,
     input int fe_erase,
     input int fe_sb,
-    input int fe_vga_step,
+    input int fe_afe_step,
     input int sos_pulse,
     input int sos_zone,
     input int sos_seq,
@@ -52,7 +52,7 @@ module tb_unit_fe;
   logic [31:0] fe_data;
   logic [ 3:0] fe_erase;
   logic [21:0] fe_sb;
-  logic        fe_vga_step;
+  logic        fe_afe_step;
   logic        dd_valid;
   logic [ 2:0] dd_seq;
   logic [12:0] dd_dc_error;
@@ -93,7 +93,7 @@ module tb_unit_fe;
       .fe_data           (fe_data),
       .fe_erase          (fe_erase),
       .fe_sb             (fe_sb),
-      .fe_vga_step       (fe_vga_step),
+      .fe_afe_step       (fe_afe_step),
       .dd_valid          (dd_valid),
       .dd_seq            (dd_seq),
       .dd_dc_error       (dd_dc_error),
@@ -154,7 +154,7 @@ module tb_unit_fe;
   always @(posedge clk) begin
     int r, v, d, g, t, z, dv, ds, dc, da, dfz, afz, pw, changed;
     sp_fe_cycle(int'(afe_vga_code), int'(afe_offset_code), int'(fe_valid), int'(fe_data),
-                 int'(fe_erase), int'(fe_sb), int'(fe_vga_step), int'(sos_pulse), int'(sos_zone),
+                 int'(fe_erase), int'(fe_sb), int'(fe_afe_step), int'(sos_pulse), int'(sos_zone),
                  int'(sos_seq), int'(wb_valid), int'(wb_seq), int'(wb_vga), int'(wb_offset),
                  int'(wb_dc_fine), int'(evt_adc_gap), r, v, d, g, t, z, dv, ds, dc, da, dfz, afz, pw,
                  changed);

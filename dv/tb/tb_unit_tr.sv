@@ -46,7 +46,7 @@ module tb_unit_tr;
     output int     fe_data,
     output int     fe_erase,
     output int     fe_sb,
-    output int     fe_vga_step,
+    output int     fe_afe_step,
     output int     te_valid,
     output int     te_seq,
     output int     te_error,
@@ -59,7 +59,7 @@ module tb_unit_tr;
   logic [31:0] fe_data;
   logic [ 3:0] fe_erase;
   logic [21:0] fe_sb;
-  logic        fe_vga_step;
+  logic        fe_afe_step;
   logic        te_valid;
   logic [23:0] te_error;
   logic [ 2:0] te_seq;
@@ -109,7 +109,7 @@ module tb_unit_tr;
       .fe_data          (fe_data),
       .fe_erase         (fe_erase),
       .fe_sb            (fe_sb),
-      .fe_vga_step      (fe_vga_step),
+      .fe_afe_step      (fe_afe_step),
       .te_valid         (te_valid),
       .te_error         (te_error),
       .te_seq           (te_seq),
@@ -209,7 +209,7 @@ module tb_unit_tr;
     fe_data     <= d;
     fe_erase    <= e[3:0];
     fe_sb       <= s[21:0];
-    fe_vga_step <= g[0];
+    fe_afe_step <= g[0];
     te_valid    <= tv[0];
     te_seq      <= ts[2:0];
     te_error    <= terr[23:0];

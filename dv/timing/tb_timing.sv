@@ -126,7 +126,7 @@ module tb_timing;
       .fe_erase         (fe_erase),
       .fe_sb            (fe_sb),
       // the channel's codes come at one gain, so no word is marked
-      .fe_vga_step      (1'b0),
+      .fe_afe_step      (1'b0),
       .te_valid         (te_valid),
       .te_error         (te_error),
       .te_seq           (te_seq),
