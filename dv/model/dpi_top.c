@@ -652,7 +652,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   /* mode a */
   wrc_fe_out_t fe_out;
   wrc_fe_step(top.fe, &adc, &dd_rtl, set->fe_zone, &set->fe, reset, &fe_out);
-  /* fe_afe_step of the front-end model, whose vga codes are compared with the design's in every cycle */
+  /* fe_afe_step of the front-end model, whose codes are compared with the design's in every cycle */
   fe_rtl.afe_step = fe_out.word.afe_step;
   wrc_tr_out_t tr_out;
   wrc_tr_step(top.tr, reset ? &idle : &fe_rtl, reset ? &no_te : &te_rtl, set->tr_zone, &set->tr, &tr_out);

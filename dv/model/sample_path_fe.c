@@ -44,8 +44,8 @@ struct wrc_fe_model {
   int64_t f;
   int64_t g;
   int64_t f_history[FE_RING];
-  int code_history[FE_RING];
-  int vga_history[FE_RING]; /* vga code driven in each cycle */
+  int code_history[FE_RING]; /* offset and vga codes driven in each cycle */
+  int vga_history[FE_RING];
   int offset_code;
   int vga_code;
   int asym;
@@ -116,7 +116,7 @@ void wrc_fe_reset(wrc_fe_model_t *m) {
   m->cycle = cycle;
   m->g = FE_G_RESET;
   m->vga_code = 64;
-  /* codes before the first cycle after reset count as 64 */
+  /* codes before the first cycle after reset count as 64 and 0 */
   for (int i = 0; i < FE_RING; i++) {
     m->vga_history[i] = 64;
   }
@@ -184,7 +184,9 @@ void wrc_fe_step(wrc_fe_model_t *m, const wrc_adc_in_t *adc, const wrc_dd_t *dd_
   m->vga_history[u & FE_MASK] = m->vga_code;
   fe_word_t *in = &m->words[u & FE_MASK];
   memset(in, 0, sizeof(*in));
-  in->afe_step = m->vga_history[(u - FE_AFE_LATENCY) & FE_MASK] != m->vga_history[(u - FE_AFE_LATENCY - 1) & FE_MASK];
+  int64_t now = (u - FE_AFE_LATENCY) & FE_MASK;
+  int64_t before = (u - FE_AFE_LATENCY - 1) & FE_MASK;
+  in->afe_step = m->vga_history[now] != m->vga_history[before] || m->code_history[now] != m->code_history[before];
   in->gate = adc->read_gate != 0;
   in->sos = in->gate && !m->gate_previous;
   in->eos = !in->gate && m->gate_previous;

@@ -50,7 +50,9 @@ typedef struct {
   int64_t r;
   int zc;
   int zb;
-  int split;                /* m, the last marked block from 1 to 21, or 0 */
+  int split;                /* m */
+  int step;                 /* m_s */
+  int noise;                /* N */
   int marks;
   int skip;
   int64_t fit;              /* Ifit0 */
@@ -96,7 +98,7 @@ struct wrc_tr_model {
   int est_i[WRC_TR_WINDOW];
   int est_q[WRC_TR_WINDOW];
   int est_erased;
-  int est_split;
+  uint32_t est_marked;      /* block i in bit i */
   int est_marks;
   tr_estimate_t estimate;
 
@@ -271,6 +273,35 @@ int64_t wrc_tr_fit_raw(const int angle[WRC_TR_WINDOW], int split) {
   return shr(-wrc_tr_fit_sum(angle, split) * wrc_tr_fit_gain(split), 12);
 }
 
+/* second differences of the block angles that no marked block touches */
+int wrc_tr_window_noise(const int angle[WRC_TR_WINDOW], uint32_t marked) {
+  int noise = 0;
+  for (int i = 2; i < WRC_TR_WINDOW; i++) {
+    if ((marked >> (i - 1)) & 3) {
+      continue;
+    }
+    int difference = wrap16((int64_t)angle[i] - angle[i - 1]) - wrap16((int64_t)angle[i - 1] - angle[i - 2]);
+    noise += difference < 0 ? -difference : difference;
+  }
+  return noise;
+}
+
+/* m_s, where a marked block 0 has its step before the window */
+static int window_step(uint32_t marked) {
+  int step = 0;
+  for (int i = 1; i < WRC_TR_WINDOW; i++) {
+    if ((marked >> i) & 1) {
+      step = i;
+    }
+  }
+  return step;
+}
+
+int wrc_tr_window_split(const int angle[WRC_TR_WINDOW], uint32_t marked) {
+  int step = window_step(marked);
+  return step > 0 && wrc_tr_window_noise(angle, marked) < WRC_TR_QUIET_LIMIT ? step : 0;
+}
+
 /* the window's 22 block values, ahead of the delay line */
 static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *word, const wrc_tr_cfg_t *cfg) {
   if (wrc_sb_flag(word->sb, WRC_SB_SOS)) {
@@ -278,7 +309,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
     m->est_start = index;
     m->est_skip = cfg->zps_skip & 3;
     m->est_erased = 0;
-    m->est_split = 0;
+    m->est_marked = 0;
     m->est_marks = 0;
   }
   if (!m->est_active) {
@@ -301,21 +332,22 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   m->est_q[block] = x[3] - x[1];
   if (word->afe_step) {
     m->est_marks++;
-    /* a marked block 0 has its step before the window */
-    if (block > 0) {
-      m->est_split = (int)block;
-    }
+    m->est_marked |= 1u << block;
   }
   if (block < WRC_TR_WINDOW - 1) {
     return;
   }
 
-  int split = m->est_split;
+  int z[WRC_TR_WINDOW];
+  for (int i = 0; i < WRC_TR_WINDOW; i++) {
+    z[i] = wrc_tr_cordic(m->est_i[i], m->est_q[i], 32);
+  }
+
+  int split = wrc_tr_window_split(z, m->est_marked);
   int si = 0;
   int sq = 0;
   int si_second = 0;
   int sq_second = 0;
-  int z[WRC_TR_WINDOW];
   for (int i = 0; i < WRC_TR_WINDOW; i++) {
     si += m->est_i[i];
     sq += m->est_q[i];
@@ -323,7 +355,6 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
       si_second += m->est_i[i];
       sq_second += m->est_q[i];
     }
-    z[i] = wrc_tr_cordic(m->est_i[i], m->est_q[i], 32);
   }
   m->estimate.valid = 1;
   m->estimate.erased = m->est_erased;
@@ -331,6 +362,8 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   m->estimate.zc = wrc_tr_cordic(si, sq, 2);
   m->estimate.zb = wrc_tr_cordic(si_second, sq_second, 2);
   m->estimate.split = split;
+  m->estimate.step = window_step(m->est_marked);
+  m->estimate.noise = wrc_tr_window_noise(z, m->est_marked);
   m->estimate.marks = m->est_marks;
   m->estimate.skip = m->est_skip;
   m->estimate.fit = wrc_tr_fit_raw(z, split);
@@ -482,6 +515,8 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   m->next.load_fit = use_fit;
   m->next.load_first_read = m->first_read;
   m->next.load_split = est->split;
+  m->next.load_step = est->step;
+  m->next.load_noise = est->noise;
   m->next.load_marks = est->marks;
   m->next.load_skip = est->skip;
 }

@@ -394,6 +394,8 @@ typedef struct {
   int load_fit;             /* a first read that uses its fit */
   int load_first_read;
   int load_split;           /* m of its window */
+  int load_step;            /* m_s, the last marked block from 1 to 21, or 0 */
+  int load_noise;           /* N of its window */
   int load_marks;           /* window blocks with fe_afe_step, block 0 included */
   int load_skip;
 } wrc_tr_out_t;
@@ -415,6 +417,11 @@ int wrc_tr_cordic(int i_sum, int q_sum, int scale);
 int wrc_tr_fit_gain(int split);
 int64_t wrc_tr_fit_sum(const int angle[WRC_TR_WINDOW], int split);
 int64_t wrc_tr_fit_raw(const int angle[WRC_TR_WINDOW], int split);
+/* a window whose N is below the limit is quiet */
+#define WRC_TR_QUIET_LIMIT 16384
+/* N and m of a window from its block angles, with block i marked in bit i of `marked` */
+int wrc_tr_window_noise(const int angle[WRC_TR_WINDOW], uint32_t marked);
+int wrc_tr_window_split(const int angle[WRC_TR_WINDOW], uint32_t marked);
 /* loop state of the cycle the nco handled last, for the timing targets */
 int wrc_tr_integrator(const wrc_tr_model_t *m);
 

@@ -307,10 +307,11 @@ static void check_fit_split(void) {
 }
 
 /*
- * A 2T preamble with the phase ramp of a frequency error e and a phase step
- * at window block m, through the timing model. Words are numbered from the
- * model's reset, the SOS word is word 30 and the window starts one word
- * later. marks lists the marked window blocks.
+ * A 2T preamble with the phase ramp of a frequency error e, a phase step at
+ * window block m and an optional scatter of each block's phase, through the
+ * timing model. Words are numbered from the model's reset, the SOS word is
+ * word 30 and the window starts one word later. marks lists the marked
+ * window blocks.
  */
 #define SYNTH_SOS 30
 
@@ -320,16 +321,28 @@ typedef struct {
   int load_valid;
   int load_fit;
   int load_split;
+  int load_step;
+  int load_noise;
   int f;                    /* distance from lane 0 of word r to its first bit instant, 2^-14 bit */
 } synth_result_t;
 
-static double synth_angle(int64_t word, double slope, double start, int split, double step) {
+static double synth_angle(int64_t word, double slope, double start, int split, double step, const double *scatter) {
   int block = (int)(word - SYNTH_SOS - 1);
-  return start + slope * (double)word + (word >= SYNTH_SOS + 1 && block >= split ? step : 0.0);
+  int inside = block >= 0 && block < WRC_TR_WINDOW;
+  return start + slope * (double)word + (block >= 0 && block >= split ? step : 0.0) +
+         (scatter && inside ? scatter[block] : 0.0);
 }
 
-static void synth_window(double slope, double start, int split, double step, const int *marks, int mark_count,
-                         int learned, int erased_block, synth_result_t *res) {
+static void synth_data(int64_t word, double slope, double start, int split, double step, const double *scatter,
+                       int data[WRC_LANES]) {
+  double theta = synth_angle(word, slope, start, split, step, scatter);
+  for (int lane = 0; lane < WRC_LANES; lane++) {
+    data[lane] = (int)floor(100.0 * cos(2.0 * M_PI * (lane / 4.0 + theta)) + 0.5);
+  }
+}
+
+static void synth_scattered(double slope, double start, int split, double step, const double *scatter,
+                            const int *marks, int mark_count, int learned, int erased_block, synth_result_t *res) {
   wrc_tr_model_t *m = wrc_tr_new();
   wrc_tr_zone_t zone[WRC_ZONES];
   for (int z = 0; z < WRC_ZONES; z++) {
@@ -349,10 +362,7 @@ static void synth_window(double slope, double start, int split, double step, con
     memset(&in, 0, sizeof(in));
     in.valid = 1;
     in.sb = wrc_sb_sector(1, 0, 7) | (word == SYNTH_SOS ? 1u << WRC_SB_SOS : 0);
-    double theta = synth_angle(word, slope, start, split, step);
-    for (int lane = 0; lane < WRC_LANES; lane++) {
-      in.data[lane] = (int)floor(100.0 * cos(2.0 * M_PI * (lane / 4.0 + theta)) + 0.5);
-    }
+    synth_data(word, slope, start, split, step, scatter, in.data);
     int block = (int)(word - SYNTH_SOS - cfg.zps_skip);
     for (int k = 0; k < mark_count; k++) {
       in.afe_step |= block == marks[k];
@@ -371,6 +381,8 @@ static void synth_window(double slope, double start, int split, double step, con
       res->load_valid = 1;
       res->load_fit = out.load_fit;
       res->load_split = out.load_split;
+      res->load_step = out.load_step;
+      res->load_noise = out.load_noise;
     }
     if (out.word.valid && outputs++ == r) {
       int64_t position = 256LL * out.index[0] + out.mu[0];
@@ -379,6 +391,11 @@ static void synth_window(double slope, double start, int split, double step, con
     }
   }
   wrc_tr_free(m);
+}
+
+static void synth_window(double slope, double start, int split, double step, const int *marks, int mark_count,
+                         int learned, int erased_block, synth_result_t *res) {
+  synth_scattered(slope, start, split, step, NULL, marks, mark_count, learned, erased_block, res);
 }
 
 /* circular distance of the loaded instant from the one of phase theta at the load word, in 2^-14 bit */
@@ -403,7 +420,7 @@ static void check_split_window(void) {
       double slope = slopes[n];
       double start = 0.37 + 0.05 * split;
       int64_t r = SYNTH_SOS + 1 + 14;
-      double after = synth_angle(r, slope, start, 0, step);
+      double after = synth_angle(r, slope, start, 0, step, NULL);
       synth_result_t fit;
       int marks[2] = {split, 0};
       synth_window(slope, start, split, step, marks, 1, 0, -1, &fit);
@@ -429,7 +446,7 @@ static void check_split_window(void) {
       /* a learned frequency keeps the phase of the whole window, between those of the two codes */
       synth_result_t learned;
       synth_window(slope, start, split, step, marks, 1, 1, -1, &learned);
-      double before = synth_angle(r, slope, start, WRC_TR_WINDOW, step);
+      double before = synth_angle(r, slope, start, WRC_TR_WINDOW, step, NULL);
       int from_before = synth_phase_error(&learned, before);
       int from_after = synth_phase_error(&learned, after);
       int span = (int)(step * 65536.0);
@@ -459,22 +476,200 @@ static void check_split_window(void) {
   check(blind_error > 400, "an unmarked step moves the fit", blind_error, 400);
 }
 
-/*
- * fe_afe_step of every emitted word against the VGA codes the front end
- * drove: word c leaves in cycle c + 13 and is marked when the codes of
- * cycles c - 8 and c - 9 differ, codes before the first cycle after a reset
- * counting as 64.
- */
-#define MARK_CYCLES 8000
+/* N of the timing chapter, over the differences of two Deltas whose blocks were not marked */
+static int expected_noise(const int angle[WRC_TR_WINDOW], uint32_t marked) {
+  int delta[WRC_TR_WINDOW] = {0};
+  for (int i = 1; i < WRC_TR_WINDOW; i++) {
+    delta[i] = wrap_angle((int64_t)angle[i] - angle[i - 1]);
+  }
+  int noise = 0;
+  for (int i = 2; i < WRC_TR_WINDOW; i++) {
+    int counted = !((marked >> i) & 1) && !((marked >> (i - 1)) & 1);
+    noise += counted ? abs(delta[i] - delta[i - 1]) : 0;
+  }
+  return noise;
+}
 
-static void check_gain_marker(void) {
-  static int code[MARK_CYCLES];
+static int expected_split(const int angle[WRC_TR_WINDOW], uint32_t marked) {
+  int last = 0;
+  for (int i = WRC_TR_WINDOW - 1; i > 0 && last == 0; i--) {
+    last = (marked >> i) & 1 ? i : 0;
+  }
+  return expected_noise(angle, marked) < 16384 ? last : 0;
+}
+
+/* block angles on a line from start, with a step at each of the given blocks */
+static void gate_line(int *angle, int slope, int start, const int *steps, const int *sizes, int count) {
+  for (int i = 0; i < WRC_TR_WINDOW; i++) {
+    int64_t a = start + (int64_t)slope * i;
+    for (int k = 0; k < count; k++) {
+      a += i >= steps[k] ? sizes[k] : 0;
+    }
+    angle[i] = (int)(((a % 65536) + 65536) % 65536);
+  }
+}
+
+static void move_block(int *angle, int block, int by) {
+  angle[block] = (int)((((int64_t)angle[block] + by) % 65536 + 65536) % 65536);
+}
+
+/* the quiet-window gate on block angles given directly */
+static void check_quiet_gate(void) {
+  srand(53);
+
+  /* lines with a marked step and one block moved, so that N lands exactly on either side of 16384 */
+  int edge_errors = 0;
+  for (int trial = 0; trial < 400; trial++) {
+    int slope = rand() % 3001 - 1500;
+    int start = rand() % 65536;
+    int step = 1 + rand() % 19;
+    int size = rand() % 65536;
+    int angle[WRC_TR_WINDOW];
+    gate_line(angle, slope, start, &step, &size, 1);
+    uint32_t marked = 1u << step | (trial & 1 ? 1u : 0);
+    int quiet = trial & 2;
+    int sign = trial & 4 ? -1 : 1;
+    int noise;
+    if (trial & 8) {
+      /* block 21 moves the last difference alone */
+      move_block(angle, 21, sign * (quiet ? 16383 : 16384));
+      noise = quiet ? 16383 : 16384;
+    } else {
+      /* a block away from the step moves three counted differences by d, -2d and d */
+      int block;
+      do {
+        block = 2 + rand() % 18;
+      } while (block + 2 >= step && block <= step + 1);
+      move_block(angle, block, sign * (quiet ? 4095 : 4096));
+      noise = quiet ? 16380 : 16384;
+    }
+    int want = quiet ? step : 0;
+    edge_errors += wrc_tr_window_noise(angle, marked) != noise || wrc_tr_window_split(angle, marked) != want ||
+                   expected_noise(angle, marked) != noise;
+  }
+  check(edge_errors == 0, "a marked step on a line splits with N of 16383 or 16380 and not with 16384", edge_errors,
+        0);
+
+  /* the differences next to a marked block leave N, and an unmarked step enters it */
+  int step_errors = 0;
+  for (int trial = 0; trial < 400; trial++) {
+    int slope = rand() % 3001 - 1500;
+    int steps[2] = {1 + rand() % 10, 11 + rand() % 11};
+    int sizes[2] = {rand() % 65536, 16384 + rand() % 14000};
+    int angle[WRC_TR_WINDOW];
+    gate_line(angle, slope, rand() % 65536, steps, sizes, 2);
+    uint32_t both = 1u << steps[0] | 1u << steps[1];
+    uint32_t first = 1u << steps[0];
+    uint32_t block0 = 1u;
+    int jump = abs(wrap_angle((int64_t)slope + sizes[1]) - slope);
+    int unmarked = (steps[1] - 1 != steps[0] ? jump : 0) + (steps[1] < 21 ? jump : 0);
+    step_errors += wrc_tr_window_noise(angle, both) != 0 || wrc_tr_window_split(angle, both) != steps[1];
+    step_errors += wrc_tr_window_noise(angle, first) != unmarked || wrc_tr_window_split(angle, first) != 0;
+    gate_line(angle, slope, rand() % 65536, NULL, NULL, 0);
+    step_errors += wrc_tr_window_noise(angle, block0) != 0 || wrc_tr_window_split(angle, block0) != 0;
+  }
+  check(step_errors == 0, "marked steps leave N at 0 and split at the last, an unmarked step closes the gate",
+        step_errors, 0);
+
+  /* random scatter about a line and random marks against the rule */
+  int random_errors = 0;
+  int outcomes[2] = {0, 0};
+  for (int trial = 0; trial < 20000; trial++) {
+    int slope = rand() % 65536 - 32768;
+    int start = rand() % 65536;
+    int spread = rand() % 3000;
+    int angle[WRC_TR_WINDOW];
+    gate_line(angle, slope, start, NULL, NULL, 0);
+    uint32_t marked = 0;
+    for (int i = 0; i < WRC_TR_WINDOW; i++) {
+      move_block(angle, i, spread ? rand() % (2 * spread + 1) - spread : 0);
+      marked |= rand() % 8 == 0 ? 1u << i : 0;
+    }
+    int want = expected_split(angle, marked);
+    random_errors += wrc_tr_window_noise(angle, marked) != expected_noise(angle, marked) ||
+                     wrc_tr_window_split(angle, marked) != want;
+    outcomes[want > 0] += (marked & ~1u) != 0;
+  }
+  printf("     quiet gate: %d marked random windows taken whole and %d split\n", outcomes[0], outcomes[1]);
+  check(random_errors == 0 && outcomes[0] > 1000 && outcomes[1] > 1000,
+        "N and m of random windows follow the rule", random_errors, 0);
+}
+
+/* the gate through the timing model on 2T windows with a marked step and scatter */
+static void check_gate_window(void) {
+  srand(59);
+  int errors = 0;
+  int same_errors = 0;
+  int outcomes[2] = {0, 0};
+  int near[2] = {0, 0};
+  for (int trial = 0; trial < 300; trial++) {
+    double slope = (rand() % 4001 - 2000) * 1e-6;
+    double start = (rand() % 1000) / 1000.0;
+    int split = 1 + rand() % 21;
+    double step = (rand() % 2001 - 1000) / 10000.0;
+    double spread = (rand() % 1000) / 1000.0 * 0.03;
+    double scatter[WRC_TR_WINDOW];
+    for (int i = 0; i < WRC_TR_WINDOW; i++) {
+      scatter[i] = spread * ((rand() % 2001) / 1000.0 - 1.0);
+    }
+    int marks[2] = {split, rand() % split};
+    int mark_count = 1 + rand() % 2;
+
+    /* the expected N from the window's own block values */
+    int angle[WRC_TR_WINDOW];
+    uint32_t marked = 0;
+    for (int i = 0; i < WRC_TR_WINDOW; i++) {
+      int x[WRC_LANES];
+      synth_data(SYNTH_SOS + 1 + i, slope, start, split, step, scatter, x);
+      angle[i] = wrc_tr_cordic(x[0] - x[2], x[3] - x[1], 32);
+    }
+    for (int k = 0; k < mark_count; k++) {
+      marked |= 1u << marks[k];
+    }
+    int noise = expected_noise(angle, marked);
+    int want = expected_split(angle, marked);
+
+    synth_result_t res;
+    synth_scattered(slope, start, split, step, scatter, marks, mark_count, 0, -1, &res);
+    errors += !res.load_valid || !res.load_fit || res.load_noise != noise || res.load_split != want ||
+              res.load_step != split;
+    outcomes[want > 0]++;
+    near[want > 0] += abs(noise - 16384) <= 4096;
+
+    /* a window taken whole loads as the same window without marks */
+    if (want == 0) {
+      synth_result_t plain;
+      synth_scattered(slope, start, split, step, scatter, NULL, 0, 0, -1, &plain);
+      same_errors += plain.fit_freq != res.fit_freq || plain.f != res.f || plain.load_split != 0;
+    }
+  }
+  printf("     gate windows: %d taken whole and %d split, %d and %d of them with N within 4096 of 16384\n",
+         outcomes[0], outcomes[1], near[0], near[1]);
+  check(errors == 0, "the timing model splits a marked 2T window when its N is below 16384", errors, 0);
+  check(same_errors == 0, "a marked window taken whole fits and loads as without its marks", same_errors, 0);
+  check(outcomes[0] > 50 && outcomes[1] > 50 && near[0] > 10 && near[1] > 10,
+        "gate windows on both sides of the limit", near[0] < near[1] ? near[0] : near[1], 10);
+}
+
+/*
+ * fe_afe_step of every emitted word against the codes the front end drove:
+ * word c leaves in cycle c + 13 and is marked when the VGA or the offset
+ * codes of cycles c - 8 and c - 9 differ, codes before the first cycle after
+ * a reset counting as 64 and 0.
+ */
+#define MARK_CYCLES 12000
+
+static void check_code_marker(void) {
+  static int vga[MARK_CYCLES];
+  static int offset[MARK_CYCLES];
   wrc_fe_model_t *m = wrc_fe_new();
   wrc_fe_zone_t zone[WRC_ZONES];
   for (int z = 0; z < WRC_ZONES; z++) {
     wrc_fe_zone_reset_values(&zone[z]);
     zone[z].vga_init = 48 + 9 * z;
-    zone[z].agc_dd_shift = 8;
+    zone[z].offset_init = z == 0 ? 0 : 20 * z - 30;
+    /* zone 3 nearly holds its vga code, so its offset code changes come alone */
+    zone[z].agc_dd_shift = z == 3 ? 20 : 8;
   }
   wrc_fe_cfg_t cfg;
   wrc_fe_cfg_reset_values(&cfg);
@@ -485,11 +680,14 @@ static void check_gain_marker(void) {
   int seq = 0;
   int words = 0;
   int marked = 0;
+  int marked_vga = 0;
+  int marked_offset = 0;    /* words marked by an offset code change alone */
   int marked_erased = 0;
-  int reset_masked = 0;     /* words whose raw codes differ across a reset and that stay unmarked */
+  int reset_vga = 0;        /* words whose codes differ across a reset and that stay unmarked */
+  int reset_offset = 0;
   int errors = 0;
   for (int t = 0; t < MARK_CYCLES; t++) {
-    int reset = t < 3 || (t >= 4000 && t < 4002);
+    int reset = t < 3 || (t >= 4000 && t < 4002) || t == 8000;
     if (reset) {
       first = t + 1;
     }
@@ -512,7 +710,8 @@ static void check_gain_marker(void) {
     wrc_dd_t dd = {rand() % 3 == 0, seq, rand() % 601 - 300, rand() % 4001 - 2000};
     wrc_fe_out_t out;
     wrc_fe_step(m, &adc, &dd, zone, &cfg, reset, &out);
-    code[t] = out.vga_code;
+    vga[t] = out.vga_code;
+    offset[t] = out.offset_code;
     if (out.sos_pulse) {
       seq = out.sos_seq;
     }
@@ -524,33 +723,44 @@ static void check_gain_marker(void) {
       errors++;
       continue;
     }
-    int now = c - 8 < first ? 64 : code[c - 8];
-    int before = c - 9 < first ? 64 : code[c - 9];
-    errors += out.word.afe_step != (now != before);
-    reset_masked += c - 9 >= 0 && c - 9 < first && code[c - 9] != code[c - 8] && !out.word.afe_step;
+    int vga_now = c - 8 < first ? 64 : vga[c - 8];
+    int vga_before = c - 9 < first ? 64 : vga[c - 9];
+    int offset_now = c - 8 < first ? 0 : offset[c - 8];
+    int offset_before = c - 9 < first ? 0 : offset[c - 9];
+    int vga_step = vga_now != vga_before;
+    int offset_step = offset_now != offset_before;
+    errors += out.word.afe_step != (vga_step || offset_step);
+    int masked = c - 9 >= 0 && c - 9 < first && !out.word.afe_step;
+    reset_vga += masked && vga[c - 9] != vga[c - 8];
+    reset_offset += masked && offset[c - 9] != offset[c - 8];
     words++;
     marked += out.word.afe_step;
+    marked_vga += out.word.afe_step && vga_step;
+    marked_offset += out.word.afe_step && !vga_step;
     marked_erased += out.word.afe_step && out.word.erase[0];
   }
-  printf("     gain marker: %d words, %d marked, %d of them erased, %d unmarked across a reset\n", words, marked,
-         marked_erased, reset_masked);
-  check(errors == 0, "fe_afe_step follows the vga codes of cycles c - 8 and c - 9", errors, 0);
-  check(marked > 100 && marked_erased > 0 && reset_masked > 0, "gain marker stimulus marks words, erased words and "
-        "words after a reset", marked, 100);
+  printf("     code marker: %d words, %d marked (%d at a vga code change, %d at an offset code change alone), %d of "
+         "them erased, %d and %d unmarked at a vga and an offset code change across a reset\n",
+         words, marked, marked_vga, marked_offset, marked_erased, reset_vga, reset_offset);
+  check(errors == 0, "fe_afe_step follows the vga and offset codes of cycles c - 8 and c - 9", errors, 0);
+  check(marked_vga > 100 && marked_offset > 100 && marked_erased > 0 && reset_vga > 0 && reset_offset > 0,
+        "code marker stimulus marks vga and offset code changes, erased words and words after a reset",
+        marked_offset, 100);
   wrc_fe_free(m);
 }
 
 /*
- * The closed loop with VGA_INIT away from the code the AGC settles at: the
- * commit's code reaches word s + 12 of each sector, no other word of the
- * preamble up to s + 24 is marked, and the first read splits its window at
- * block 12 - zps_skip.
+ * The closed loop with VGA_INIT and OFFSET_INIT away from the codes the loops
+ * settle at: the commit's codes reach word s + 12 of each sector, no other
+ * word of the preamble up to s + 24 is marked, and the first read of the
+ * noiseless channel splits its window at block 12 - zps_skip.
  */
 static void check_commit_marker(void) {
   wrc_channel_cfg_t cfg;
   wrc_channel_defaults(&cfg);
   cfg.seed = 43;
   cfg.phase = 0.23;
+  cfg.offset = -0.002;
   wrc_channel_t *ch = wrc_channel_new(&cfg);
   wrc_settings_t settings;
   wrc_settings_reset(&settings);
@@ -560,6 +770,7 @@ static void check_commit_marker(void) {
     settings.eq_zone[z].g1 = reference_g1;
     settings.eq_zone[z].g2 = reference_g2;
     settings.fe_zone[z].vga_init = 56;
+    settings.fe_zone[z].offset_init = 3;
   }
   for (int i = 0; i < 3; i++) {
     wrc_sector_cfg_t sec;
@@ -571,7 +782,8 @@ static void check_commit_marker(void) {
   wrc_afe_cfg_t afe;
   wrc_afe_defaults(&afe);
   wrc_sp_t *sp = wrc_sp_new(afe.lsb_per_unit);
-  static int code[4000];
+  static int vga[4000];
+  static int offset[4000];
   static int mark[4000];
   int sos_words[8];
   int sectors = 0;
@@ -579,19 +791,23 @@ static void check_commit_marker(void) {
   int splits = 0;
   int split_errors = 0;
   int expected_splits = 0;
+  int worst_noise = 0;
   for (int cycle = 0; cycle < 4000; cycle++) {
     wrc_channel_cycle_t cy;
     wrc_channel_step(ch, &cy);
     wrc_adc_in_t ports = {1, {0, 0, 0, 0}, cy.gate, cy.tag, cy.zone};
     wrc_sp_cycle_t out;
     wrc_sp_step(sp, cy.analog, &ports, &settings, cycle < 16, &out);
-    code[cycle] = out.fe.vga_code;
+    vga[cycle] = out.fe.vga_code;
+    offset[cycle] = out.fe.offset_code;
     if (out.tr.load_valid) {
       splits++;
       int s = sos_words[splits - 1 < 8 ? splits - 1 : 7];
-      int changed = code[s + 3] != settings.fe_zone[0].vga_init;
+      int changed = vga[s + 3] != settings.fe_zone[0].vga_init || offset[s + 3] != settings.fe_zone[0].offset_init;
+      int split = changed ? 12 - settings.tr.zps_skip : 0;
       expected_splits += changed;
-      split_errors += !out.tr.load_fit || out.tr.load_split != (changed ? 12 - settings.tr.zps_skip : 0);
+      worst_noise = out.tr.load_noise > worst_noise ? out.tr.load_noise : worst_noise;
+      split_errors += !out.tr.load_fit || out.tr.load_step != split || out.tr.load_split != split;
     }
     if (!out.fe.word.valid) {
       continue;
@@ -607,13 +823,14 @@ static void check_commit_marker(void) {
   for (int i = 0; i < sectors; i++) {
     int s = sos_words[i];
     for (int c = s; c <= s + 24 && c <= word; c++) {
-      int want = c == s + 12 && code[s + 3] != settings.fe_zone[0].vga_init;
+      int want = c == s + 12 && (vga[s + 3] != settings.fe_zone[0].vga_init ||
+                                 offset[s + 3] != settings.fe_zone[0].offset_init);
       errors += mark[c] != want;
     }
   }
-  printf("     commit marker: %d sectors, %d loads, %d of them split at the commit\n", sectors, splits,
-         expected_splits);
-  check(sectors == 3 && errors == 0, "the commit's code marks word s + 12 alone in words s to s + 24", errors, 0);
+  printf("     commit marker: %d sectors, %d loads, %d of them split at the commit, largest N %d\n", sectors, splits,
+         expected_splits, worst_noise);
+  check(sectors == 3 && errors == 0, "the commit's codes mark word s + 12 alone in words s to s + 24", errors, 0);
   check(splits == 3 && expected_splits >= 2 && split_errors == 0,
         "the sample path's first reads split their windows at block 12 - zps_skip", split_errors, 0);
   wrc_sp_free(sp);
@@ -851,7 +1068,9 @@ int main(void) {
   check_cordic();
   check_fit_split();
   check_split_window();
-  check_gain_marker();
+  check_quiet_gate();
+  check_gate_window();
+  check_code_marker();
   check_commit_marker();
   check_equalizer();
   check_closed_loop(-0.003, 21);
