@@ -42,7 +42,8 @@ $(eval $(call sp_unit_test,unit_timing_spacing,tb_unit_tr,timing,16,200000,+spac
 $(eval $(call sp_unit_test,unit_timing_spacing_comp,tb_unit_tr,timing,15,200000,+spacing_cuts=1))
 
 # the timing unit harness with short sectors, fe_afe_step on random window blocks, erased window
-# words and zps_skip 0 to 2, so that every split of the window is fitted and loaded
+# words and zps_skip 0 to 2, so that every split of the window is fitted and loaded and quiet and
+# noisy windows meet every marker case
 TESTS += unit_timing_marks
 .PHONY: test-unit_timing_marks
 $(eval $(call sp_unit_test,unit_timing_marks,tb_unit_tr,timing,17,200000,+marks=1))

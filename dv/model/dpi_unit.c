@@ -18,7 +18,8 @@ static uint64_t draw(unit_rng_t *rng) {
 }
 
 static int below(unit_rng_t *rng, int n) { return n <= 1 ? 0 : (int)(draw(rng) % (uint64_t)n); }
-static int chance(unit_rng_t *rng, double p) { return (double)(draw(rng) >> 11) * (1.0 / 9007199254740992.0) < p; }
+static double uniform(unit_rng_t *rng) { return (double)(draw(rng) >> 11) * (1.0 / 9007199254740992.0); }
+static int chance(unit_rng_t *rng, double p) { return uniform(rng) < p; }
 static int between(unit_rng_t *rng, int low, int high) { return low + below(rng, high - low + 1); }
 
 /* shared run bookkeeping */
@@ -318,9 +319,14 @@ static struct {
   int64_t sos_pulses;
   int64_t gaps;
   int64_t code_changes;
-  int64_t afe_steps;
+  int64_t steps;
+  int64_t vga_steps;        /* marked words whose vga codes differ */
+  int64_t offset_steps;     /* and whose offset codes alone differ */
   int64_t erased_steps;
-  int64_t resets_off_code;  /* resets that found a vga code other than 64 */
+  int64_t resets_off_vga;   /* reset cycles that found a vga code other than 64 */
+  int64_t resets_off_offset;
+  int vga_codes[32];        /* codes by cycle, 64 and 0 before the first cycle after reset */
+  int offset_codes[32];
   int last_offset;
 } fe;
 
@@ -343,6 +349,9 @@ int sp_fe_begin(int seed) {
   memset(&fe, 0, sizeof(fe));
   fe.run.unit = "frontend";
   fe.rng.state = (uint64_t)seed * 0x100000001b3ULL + 5;
+  for (int i = 0; i < 32; i++) {
+    fe.vga_codes[i] = 64;
+  }
   fe.model = wrc_fe_new();
   for (int z = 0; z < WRC_ZONES; z++) {
     fe_random_zone(&fe.zone[z]);
@@ -459,7 +468,13 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
         }
         compare(run, "fe_sb", -1, out.word.sb, fe_sb);
         compare(run, "fe_afe_step", -1, out.word.afe_step, fe_afe_step);
-        fe.afe_steps += out.word.afe_step;
+        /* the word left s1 13 cycles ago and was quantized with the codes of 8 cycles before that */
+        int now = (int)((run->cycle - 21) & 31);
+        int before = (int)((run->cycle - 22) & 31);
+        int vga_step = fe.vga_codes[now] != fe.vga_codes[before];
+        fe.steps += out.word.afe_step;
+        fe.vga_steps += out.word.afe_step && vga_step;
+        fe.offset_steps += out.word.afe_step && !vga_step && fe.offset_codes[now] != fe.offset_codes[before];
         fe.erased_steps += out.word.afe_step && out.word.erase[0];
       }
       compare(run, "sos_pulse", -1, out.sos_pulse, sos_pulse);
@@ -480,8 +495,15 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
       fe.gaps += out.evt_adc_gap;
     }
     if (fe.reset) {
-      fe.resets_off_code += run->known && out.vga_code != 64;
+      fe.resets_off_vga += run->known && out.vga_code != 64;
+      fe.resets_off_offset += run->known && out.offset_code != 0;
       run->known = 1;
+    }
+    for (int i = 0; i < 32; i++) {
+      if (fe.reset || i == (run->cycle & 31)) {
+        fe.vga_codes[i] = fe.reset ? 64 : out.vga_code;
+        fe.offset_codes[i] = fe.reset ? 0 : out.offset_code;
+      }
     }
   }
   run->cycle++;
@@ -502,14 +524,17 @@ void sp_fe_cycle(int vga_code, int offset_code, int fe_valid, int fe_data, int f
 }
 
 int sp_fe_end(void) {
-  int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets (%lld off vga "
-                             "code 64), %lld adc gaps in a sector, %lld offset code changes, %lld words with "
-                             "fe_afe_step (%lld erased)\n",
+  int bad = summary(&fe.run, "frontend: %lld sector starts, %lld write-backs, %lld mid-run resets (%lld and %lld "
+                             "reset cycles off vga code 64 and offset code 0), %lld adc gaps in a sector, %lld "
+                             "offset code changes, %lld words with fe_afe_step (%lld at a vga code change, %lld at "
+                             "an offset code change alone, %lld erased)\n",
                     (long long)fe.sos_pulses, (long long)fe.writebacks, (long long)fe.resets,
-                    (long long)fe.resets_off_code, (long long)fe.gaps, (long long)fe.code_changes,
-                    (long long)fe.afe_steps, (long long)fe.erased_steps);
+                    (long long)fe.resets_off_vga, (long long)fe.resets_off_offset, (long long)fe.gaps,
+                    (long long)fe.code_changes, (long long)fe.steps, (long long)fe.vga_steps,
+                    (long long)fe.offset_steps, (long long)fe.erased_steps);
   if (fe.sos_pulses < 10 || fe.writebacks < 10 || fe.resets == 0 || fe.gaps == 0 || fe.code_changes < 10 ||
-      fe.afe_steps < 10 || fe.erased_steps == 0 || fe.resets_off_code == 0) {
+      fe.vga_steps < 10 || fe.offset_steps < 10 || fe.erased_steps == 0 || fe.resets_off_vga == 0 ||
+      fe.resets_off_offset == 0) {
     printf("frontend: stimulus missed a required case\n");
     bad++;
   }
@@ -920,6 +945,15 @@ int sp_fr_end(void) {
 
 /* ---- timing recovery ---- */
 
+/* a quiet window has N below the limit, so a marked one is split */
+enum { TR_GATE_FIT, TR_GATE_BLOCK0, TR_GATE_BLOCK1, TR_GATE_BLOCK11, TR_GATE_BLOCK12, TR_GATE_BLOCK21,
+       TR_GATE_SEVERAL, TR_GATE_LEARNED, TR_GATE_ERASED, TR_GATE_CASES };
+
+static const char *const tr_gate_names[TR_GATE_CASES] = {
+    "first-read fits",          "fits with block 0 marked alone", "fits with m_s 1", "fits with m_s 11",
+    "fits with m_s 12",         "fits with m_s 21", "fits with more marks", "learned loads",
+    "first reads without their fit"};
+
 static struct {
   run_t run;
   unit_rng_t rng;
@@ -944,12 +978,13 @@ static struct {
   int gap_words;            /* words left in a least gap with the adc paused, -1 with the adc running */
   int window_whole;         /* the last sector has no eos before its last window word */
   int window_first;         /* and was a first read by the settings of its sos word */
-  unit_rng_t mark_rng;      /* own generator for fe_afe_step and the window erasures */
+  unit_rng_t mark_rng;      /* own generator for fe_afe_step, the window erasures and the noise of a sector */
   int marks;                /* short sectors with dense markers, erased window words and zps_skip up to 2 */
   uint32_t mark_plan;       /* blocks -2 to 23 of the window to mark, block b in bit b + 2 */
   int window_marked;        /* a block from 1 to 21 of the open window was marked */
   int erase_block;          /* window block to erase, or -1 */
   int erase_lanes;
+  double noise_share;       /* part of the channel noise in the words of the open sector */
   int seq;
   uint32_t fields;
   int random_eq;
@@ -970,12 +1005,12 @@ static struct {
   int64_t tracking_lanes;
   int64_t marked_words;
   int64_t fit_splits[WRC_TR_WINDOW];  /* fits by m */
-  int64_t fit_block0;       /* fits with only block 0 of the window marked */
-  int64_t fit_multiple;     /* fits split at m with another block marked */
   int64_t fit_skips[4];     /* split fits by zps_skip */
-  int64_t learned_splits;   /* loads of a learned frequency from a split window */
-  int64_t erased_splits;    /* first reads without their fit from a split window */
+  int64_t gate[TR_GATE_CASES][2];     /* marked windows by case, quiet and noisy */
+  int64_t near[2];          /* marked first-read fits with N within a quarter of the limit, below and above */
   int64_t cut_marked;       /* sectors closed before their last window word after a marked block */
+  wrc_tr_out_t last_load;   /* the model's latest load, reported with the first mismatch */
+  int64_t last_load_cycle;
   int tr_index_seen[WRC_TR_LANES];
   int tr_mu_seen[WRC_TR_LANES];
 } tr;
@@ -1022,6 +1057,7 @@ int sp_tr_begin(int seed, int spacing_cuts, int marks) {
   tr.marks = marks;
   tr.gap_words = -1;
   tr.erase_block = -1;
+  tr.noise_share = 1.0;
   tr.run.unit = "timing";
   tr.rng.state = (uint64_t)seed * 0x100000001b3ULL + 17;
   tr.cut_rng.state = (uint64_t)seed * 0x100000001b3ULL + 29;
@@ -1168,6 +1204,13 @@ static void tr_next_inputs(int *zone_changed) {
     tr.cut_skip = tr.cfg.zps_skip & 3;
     tr.cut_words = 0;
 
+    /*
+     * the noiseless read-back gives quiet windows, a part of the noise gives windows on both sides of
+     * the quiet limit, and the channel at 20 dB is almost never quiet
+     */
+    double kind = uniform(&tr.mark_rng);
+    tr.noise_share = kind < 0.4 ? 0.0 : kind < 0.75 ? 0.05 + 0.3 * uniform(&tr.mark_rng) : 1.0;
+
     /* fe_afe_step on a few window blocks, half of them at the ends, the centre or the commit's block */
     tr.mark_plan = 0;
     tr.window_marked = 0;
@@ -1225,7 +1268,7 @@ static void tr_next_inputs(int *zone_changed) {
     tr.window_marked |= tr.fe.afe_step && block >= 1 && block < WRC_TR_WINDOW;
     int erased = tr.erasing && chance(&tr.rng, 0.005);
     for (int i = 0; i < WRC_LANES; i++) {
-      double v = 104.0 * cy.analog[i];
+      double v = 104.0 * (cy.clean[i] + tr.noise_share * (cy.analog[i] - cy.clean[i]));
       int code = (int)(v < 0 ? v - 0.5 : v + 0.5);
       int lane_erased = erased || (tr.erase_block >= 0 && block == tr.erase_block && ((tr.erase_lanes >> i) & 1));
       tr.fe.data[i] = lane_erased ? 0 : code < -128 ? -128 : code > 127 ? 127 : code;
@@ -1256,6 +1299,7 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
     memset(&no_te, 0, sizeof(no_te));
     wrc_tr_step(tr.model, tr.reset ? &idle : &tr.fe, tr.reset ? &no_te : &tr.te, tr.zone, &tr.cfg, &out);
     if (run->known) {
+      int64_t mismatches = run->mismatches;
       compare(run, "tr_valid", -1, out.word.valid, tr_valid);
       if (out.word.valid && tr_valid) {
         compare(run, "tr_count", -1, out.word.count, tr_count);
@@ -1290,14 +1334,37 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
       tr.wb_clamps += out.evt_wb_clamp;
       tr.freq_sat += out.evt_freq_sat;
       tr.phase_sat += out.evt_phase_sat;
+      if (out.load_valid) {
+        tr.last_load = out;
+        tr.last_load_cycle = run->cycle;
+      }
+      if (out.load_valid && out.load_marks > 0) {
+        int noisy = out.load_noise >= WRC_TR_QUIET_LIMIT;
+        int fit = out.load_fit && out.load_step > 0;
+        tr.gate[TR_GATE_FIT][noisy] += fit;
+        tr.gate[TR_GATE_BLOCK0][noisy] += out.load_fit && out.load_step == 0;
+        tr.gate[TR_GATE_BLOCK1][noisy] += fit && out.load_step == 1;
+        tr.gate[TR_GATE_BLOCK11][noisy] += fit && out.load_step == 11;
+        tr.gate[TR_GATE_BLOCK12][noisy] += fit && out.load_step == 12;
+        tr.gate[TR_GATE_BLOCK21][noisy] += fit && out.load_step == 21;
+        tr.gate[TR_GATE_SEVERAL][noisy] += fit && out.load_marks > 1;
+        tr.gate[TR_GATE_LEARNED][noisy] += !out.load_first_read && out.load_step > 0;
+        tr.gate[TR_GATE_ERASED][noisy] += out.load_first_read && !out.load_fit && out.load_step > 0;
+        int distance = out.load_noise - WRC_TR_QUIET_LIMIT;
+        tr.near[noisy] += fit && distance >= -WRC_TR_QUIET_LIMIT / 4 && distance < WRC_TR_QUIET_LIMIT / 4;
+      }
       if (out.load_valid && out.load_fit) {
         tr.fit_splits[out.load_split]++;
-        tr.fit_block0 += out.load_split == 0 && out.load_marks > 0;
-        tr.fit_multiple += out.load_split > 0 && out.load_marks > 1;
         tr.fit_skips[out.load_skip & 3] += out.load_split > 0;
-      } else if (out.load_valid) {
-        tr.erased_splits += out.load_first_read && out.load_split > 0;
-        tr.learned_splits += !out.load_first_read && out.load_split > 0;
+      }
+      if (mismatches == 0 && run->mismatches > 0) {
+        const wrc_tr_out_t *load = &tr.last_load;
+        printf("timing: the model's last load before the first mismatch was in cycle %lld, a %s with m %d, m_s %d, "
+               "N %d and %d marked blocks\n",
+               (long long)tr.last_load_cycle,
+               load->load_fit ? "first read with its fit" : load->load_first_read ? "first read without its fit"
+                                                                                  : "learned load",
+               load->load_split, load->load_step, load->load_noise, load->load_marks);
       }
     }
     if (tr.reset) {
@@ -1343,17 +1410,22 @@ int sp_tr_end(void) {
     printf(" %lld", (long long)tr.fit_splits[split]);
     splits_seen += tr.fit_splits[split] > 0;
   }
-  printf("; %lld with block 0 marked alone, %lld split with more marks, split fits at zps_skip 0, 1 and 2: %lld, "
-         "%lld and %lld; split windows of %lld learned loads and %lld first reads without their fit; %lld sectors "
-         "closed after a marked block and before their last window word\n",
-         (long long)tr.fit_block0, (long long)tr.fit_multiple, (long long)tr.fit_skips[0], (long long)tr.fit_skips[1],
-         (long long)tr.fit_skips[2], (long long)tr.learned_splits, (long long)tr.erased_splits,
+  printf("; split fits at zps_skip 0, 1 and 2: %lld, %lld and %lld; %lld sectors closed after a marked block and "
+         "before their last window word\n",
+         (long long)tr.fit_skips[0], (long long)tr.fit_skips[1], (long long)tr.fit_skips[2],
          (long long)tr.cut_marked);
-  int marked = tr.marked_words > 0;
+  printf("timing: marked windows, quiet and noisy:");
+  int gated = 1;
+  for (int c = 0; c < TR_GATE_CASES; c++) {
+    printf("%s %s %lld and %lld", c ? "," : "", tr_gate_names[c], (long long)tr.gate[c][0], (long long)tr.gate[c][1]);
+    gated = gated && tr.gate[c][0] > 0 && tr.gate[c][1] > 0;
+  }
+  printf("; marked fits with N within 4096 of the limit, below and above: %lld and %lld\n", (long long)tr.near[0],
+         (long long)tr.near[1]);
+  int marked = tr.marked_words > 0 && tr.gate[TR_GATE_FIT][0] >= 10 && tr.gate[TR_GATE_FIT][1] >= 10;
   if (tr.marks) {
-    marked = marked && splits_seen == WRC_TR_WINDOW && tr.fit_block0 > 0 && tr.fit_multiple > 0 &&
-             tr.fit_skips[0] > 0 && tr.fit_skips[1] > 0 && tr.fit_skips[2] > 0 && tr.learned_splits > 0 &&
-             tr.erased_splits > 0 && tr.cut_marked > 0;
+    marked = marked && gated && splits_seen == WRC_TR_WINDOW && tr.near[0] > 0 && tr.near[1] > 0 &&
+             tr.fit_skips[0] > 0 && tr.fit_skips[1] > 0 && tr.fit_skips[2] > 0 && tr.cut_marked > 0;
   }
   if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
       tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5 || !spaced ||

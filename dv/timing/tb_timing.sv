@@ -125,7 +125,7 @@ module tb_timing;
       .fe_data          (fe_data),
       .fe_erase         (fe_erase),
       .fe_sb            (fe_sb),
-      // the channel's codes come at one gain, so no word is marked
+      // the channel's words come at fixed afe codes, so no word is marked
       .fe_afe_step      (1'b0),
       .te_valid         (te_valid),
       .te_error         (te_error),
