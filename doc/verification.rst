@@ -458,21 +458,28 @@ After a reset cycle such a property expects the reset values.
      - interpolator and CORDIC against closed forms, ``K(m)`` from its
        formula against the chapter's table, the split fit of block angles on
        a line with a step at every ``m`` from 1 to 21 and the unsplit fit
-       against the unsplit formula, 2T windows with a phase step through the
+       against the unsplit formula, ``N`` and ``m`` of block angles given
+       directly against the rule (lines with a marked step and ``N`` of
+       exactly 16,380, 16,383 and 16,384, unmarked steps, a marked block 0,
+       random scatter and marks), 2T windows with a phase step through the
        timing model (fit, phase of the second segment, learned and erased
-       windows), ``fe_afe_step`` of every word against the VGA codes across
-       resets, the commit's marker at word ``s + 12`` and the split at block
-       ``12 - a`` in the closed loop, static equalizer against a direct
-       convolution, closed-loop model from the channel at -0.3 %, 0 and
-       +0.3 %: every sector found, alternate fallback, framer output aligned
-       to the true codeword
-     - reference model, alternate-mark fallback, gain step marker
+       windows, scattered windows on both sides of the quiet limit against
+       ``N`` from their own block values, a window taken whole loading as
+       without its marks), ``fe_afe_step`` of every word against the VGA and
+       offset codes across resets, the commit's marker at word ``s + 12`` and
+       the split at block ``12 - a`` in the noiseless closed loop, static
+       equalizer against a direct convolution, closed-loop model from the
+       channel at -0.3 %, 0 and +0.3 %: every sector found, alternate
+       fallback, framer output aligned to the true codeword
+     - reference model, alternate-mark fallback, code step marker, quiet
+       window split
      - passes
    * - ``unit_frontend``
      - front end: marking, SEQ, gap erasure, DC and asymmetry correction,
        AGC and DC loops on preamble errors and on random ``dd_*`` records,
        commit and write-back, freezes, random zone settings, resets,
-       ``fe_afe_step`` of every word
+       ``fe_afe_step`` of every word, at VGA code changes, at offset code
+       changes alone and after resets that found other codes than 64 and 0
      - Front end chapter
      - fails until the design drives ``fe_afe_step``
    * - ``unit_timing``
@@ -482,20 +489,26 @@ After a reset cycle such a property expects the reset values.
        learned-frequency record with its clamp and the erasure rule, latched
        globals, early gate falls, sectors cut 12 to 24 cycles after the gate
        rises with the next gate rise after the least gap, resets,
-       ``fe_afe_step`` on random words and window blocks
+       ``fe_afe_step`` on random words and window blocks, sectors read from
+       the noiseless read-back, from the read-back with a random part of the
+       noise and from the channel at 20 dB, so that at least 10 marked first
+       reads are split and 10 taken whole
      - Timing recovery chapter
-     - fails until the design splits the window at ``fe_afe_step``
+     - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``unit_timing_marks``
      - the ``unit_timing`` harness on seed 17 with codewords of up to 160
        bits, ``zps_skip`` 0 to 2 drawn for each sector, ``fe_afe_step`` on
        one to three window blocks of most sectors and erased lanes in a
        window block of some, until first reads have fitted every ``m`` from
-       0 to 21, a marked block 0 alone, several marked blocks and every
-       ``zps_skip``, and learned loads, erased first reads and early gate
-       falls have met split windows
+       0 to 21 and every ``zps_skip`` among the split ones, quiet and noisy
+       windows have each met first-read fits with ``m_s`` of 1, 11, 12 and
+       21, a marked block 0 alone, several marked blocks, learned loads and
+       erased first reads, marked fits have had ``N`` within 4,096 of the
+       limit on either side, and early gate falls have followed a marked
+       block
      - Timing recovery chapter (Window and block values, Frequency fit,
        Phase load)
-     - fails until the design splits the window at ``fe_afe_step``
+     - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``unit_timing_spacing``
      - the ``unit_timing`` harness on seed 16 with sectors cut from nine words
        before to three words after the last estimator window word, the ADC
@@ -503,19 +516,19 @@ After a reset cycle such a property expects the reset values.
        its SOS word, so that whole windows of learned frequencies and first
        reads are followed by the next window after 0 to 3 words
      - Timing recovery chapter (Window and block values)
-     - fails until the design splits the window at ``fe_afe_step``
+     - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``unit_timing_spacing_comp``
      - the same on seed 15, where the last acquisition errors of a cut sector
        reach the loop filter after the next sector's commit, with another
        ``acq_comp``
      - Timing recovery chapter (Loop filter)
-     - fails until the design splits the window at ``fe_afe_step``
+     - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``unit_timing_spacing_history``
      - the same on seed 102, where a cut sector with at most one word before
        the next SOS word also has its error history shifted after the next
        sector's commit
      - Timing recovery chapter (Loop filter)
-     - fails until the design splits the window at ``fe_afe_step``
+     - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``timing_acq``
      - timing unit and equalizer on the channel at 30 dB, 16 phases at
        -0.3 %, 0 and +0.3 %, learned frequency and first read: rms error over
