@@ -35,6 +35,12 @@ See the known-issues list below for what is missing or limited.
   complex 2T DFT values of 22 blocks before one arctangent and loads only the
   phase when the zone holds a learned frequency, or fits the frequency by
   least squares on unwrapped block angle differences on a zone's first read.
+  The front end marks the word from which the ADC quantizes with new AFE
+  codes, and when the estimator window holds such a step and its block
+  angles lie close to a line, as they do without noise, a first read fits one
+  slope with an offset on either side of the step and loads the phase of the
+  blocks after it, so that a VGA or offset code committed at the sector start
+  does not enter the fit.
   The learned frequency is written back after a clean sector and clamped to
   0.3% of the programmed word. Tracking runs on the equalizer's errors with a
   constant loop delay of 18 to 20 cycles and a gain normalized to the
