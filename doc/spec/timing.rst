@@ -402,13 +402,14 @@ The angle of a value ``(I, Q)`` with the scale ``c`` is computed by a
 #. The angle is ``Z`` modulo ``2^16``.
 
 ``Z(i)`` is the angle of block ``i`` with ``c = 32``, ``Zc`` the angle of
-the sums ``(SI, SQ)`` with ``c = 2`` and ``Zb`` the angle of ``(SIb, SQb)``
-with ``c = 2``. No intermediate leaves 18 bits.
+the sums ``(SI, SQ)``, ``Za`` the angle of the first segment's sums
+``(SI - SIb, SQ - SQb)`` and ``Zb`` the angle of ``(SIb, SQb)``, each with
+``c = 2``. No intermediate leaves 18 bits.
 Averaging the complex values before the one arctangent keeps the phase
 estimate free of the arctangent's wrap and of its bias at low SNR. With a
 constant frequency the phases of the blocks rise linearly, so ``Zc`` is the
-phase at the window centre, block 10.5, and ``Zb`` the phase at the centre of
-the second segment, block ``(m + 21) / 2``.
+phase at the window centre, block 10.5, and ``Za`` and ``Zb`` the phases at
+the centres of the segments, blocks ``(m - 1) / 2`` and ``(m + 21) / 2``.
 
 Frequency fit
 ~~~~~~~~~~~~~
@@ -491,15 +492,19 @@ by about 1/44 rad.
 Phase load
 ~~~~~~~~~~
 
-The load cycle is ``r = s + a + 14``. A first read that uses its fit loads
-``Fl = Ifit`` and the phase ``Zl = Zb`` of the second segment, with
-``h = 7 - m``. Every other sector loads ``Fl = 256 * freq_init`` (the
-committed word) and ``Zl = Zc``, with ``h = 7``. ``h`` is twice the number of
-words from the centre of the phase's blocks to the load cycle, and the
-phase is advanced by them:
+The load cycle is ``r = s + a + 14``. The frequency of the load is
+``Fl = Ifit`` on a first read that uses its fit and ``Fl = 256 * freq_init``
+(the committed word) otherwise. The phase at the window centre is ``Zl = Zc``
+in a window taken whole and, in a split window (``m > 0``),
 
-| ``adv = (h * -Fl) >>> 13`` (``h / 2`` words of ``-Fl``, from ``2^-28`` to
-  ``2^-16``)
+| ``d = Zb - Za``, modulo ``2^16`` and read as 16-bit two's complement
+| ``Zl = (Za + ((d * G(m) + 2048) >>> 12)) mod 2^16``, with
+  ``G(m) = floor(4096 * (22 - m) / 22 + 1/2)``
+
+whatever the kind of sector. It is advanced by the 3.5 words from block 10.5
+to the load cycle:
+
+| ``adv = (7 * -Fl) >>> 13`` (3.5 words of ``-Fl``, from ``2^-28`` to ``2^-16``)
 | ``Zr = (Zl + adv) mod 2^16``
 | ``U = (-Zr) mod 2^16`` (the pattern peak after lane 0 of word ``r``, in
   ``2^-14`` bit)
@@ -521,13 +526,16 @@ before ``r``. In the cycle after the load of a first read that uses its fit
 ``st_fit_valid`` is high with ``st_fit_freq = Ifit >>> 8``, and
 ``evt_fit_clamp`` goes with it.
 
-A first read that uses its fit takes the phase of the second segment. The
-fit gives each segment an offset of its own, and of the two the second one
-is read with the code of the rest of the preamble and lies closer to the
-load, so the slope's error grows the least on the way there. A sector that loads a learned frequency keeps ``Zc``.
-Its frequency is not taken from the window, so a step moves its phase only
-to a value between the phases of the two codes, and half a window would
-double the variance of its phase.
+``Zl`` of a split window is the mean of the two segments' phases with one
+weight per block. The segment centres lie 11 words apart whatever ``m`` is,
+and their mean with the weights ``m`` and ``22 - m`` is block 10.5, so ``Zl``
+is the phase at the window centre as ``Zc`` is, and the advance stays 3.5
+words. Unlike ``Zc`` it gives every block the same weight. The blocks on the
+two sides of a step can differ in magnitude, and the vector sum would move
+its centre towards the larger ones, by up to two words when the codes differ
+by 32 (0.02 T at 0.3 %). Each segment's angle also carries the rounding error
+of its own codes, and the mean keeps the code with the smaller samples, whose
+rounding error is the larger, from setting the phase alone.
 
 Noise bound
 ~~~~~~~~~~~
