@@ -8,6 +8,7 @@ module wrc_timing_zps (
     input wire [ 3:0] fe_erase,
     input wire        fe_sos,
     input wire        fe_eos,
+    input wire        fe_vga_step,
     input wire [ 1:0] cfg_zps_skip,
 
     // sector values latched at the commit
@@ -40,11 +41,16 @@ module wrc_timing_zps (
   localparam ANGLE_W = 16;
   localparam STAGES = 5;
   localparam ITERATIONS = 2 * STAGES;
-  localparam WEIGHT_W = 7;
+  localparam WEIGHT_W = 6;
   localparam PRODUCT_W = ANGLE_W + WEIGHT_W;
+  localparam RAMP_W = 24;
   localparam S_W = 28;
+  localparam SCALE_W = 16;
+  localparam SCALE_BYTE_W = 8;
+  localparam PART_W = S_W + SCALE_BYTE_W;
   localparam FIT_W = 30;
-  localparam WIDE_FIT_W = S_W + 14;
+  localparam WIDE_FIT_W = S_W + SCALE_W;
+  localparam HALF_WORDS_W = 5;
   localparam I_W = 24;
   localparam WINDOW_W = 26;
   localparam FRAC_W = 14;
@@ -73,11 +79,25 @@ module wrc_timing_zps (
     end
   endfunction
 
-  // least-squares weight i * (22 - i) of the difference ending at block i, below 128
-  function [WEIGHT_W-1:0] fit_weight;
-    input [BLOCK_W-1:0] block;
+  // 6 * 2^24 / D(m), rounded, for the last marked block m
+  function [SCALE_W-1:0] fit_scale;
+    input [BLOCK_W-1:0] split;
     begin
-      fit_weight = {2'b00, block} * (7'd22 - {2'b00, block});
+      case (split)
+        5'd1, 5'd21: fit_scale = 16'd10894;
+        5'd2, 5'd20: fit_scale = 16'd12605;
+        5'd3, 5'd19: fit_scale = 16'd14665;
+        5'd4, 5'd18: fit_scale = 16'd17137;
+        5'd5, 5'd17: fit_scale = 16'd20068;
+        5'd6, 5'd16: fit_scale = 16'd23465;
+        5'd7, 5'd15: fit_scale = 16'd27236;
+        5'd8, 5'd14: fit_scale = 16'd31127;
+        5'd9, 5'd13: fit_scale = 16'd34664;
+        5'd10, 5'd12: fit_scale = 16'd37200;
+        5'd11: fit_scale = 16'd38130;
+        // no split
+        default: fit_scale = 16'd9473;
+      endcase
     end
   endfunction
 
@@ -95,6 +115,7 @@ module wrc_timing_zps (
   wire    [INDEX_W-1:0] relative = word_index - {4'd0, skip};
   wire                  in_window = (word_index >= {4'd0, skip}) && (relative <= LAST_BLOCK);
   wire                  window_last = in_window && (relative == LAST_BLOCK);
+  wire                  block_marked = in_window && fe_vga_step;
 
   assign zps_ref = fe_valid && (word_index >= {4'd0, skip}) && (relative == LOAD_WORD);
 
@@ -179,8 +200,28 @@ module wrc_timing_zps (
     end
   end
 
+  // sums of the second segment, restarted at each marked block
+  reg signed [SUM_W-1:0] second_i_reg;
+  reg signed [SUM_W-1:0] second_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      second_i_reg <= {SUM_W{1'b0}};
+      second_q_reg <= {SUM_W{1'b0}};
+    end else if (fe_valid) begin
+      if (in_window && (relative == {INDEX_W{1'b0}} || block_marked)) begin
+        second_i_reg <= term_i;
+        second_q_reg <= term_q;
+      end else if (in_window) begin
+        second_i_reg <= second_i_reg + term_i;
+        second_q_reg <= second_q_reg + term_q;
+      end
+    end
+  end
+
   // cordic pre-rotation of a block as it arrives, scaled by 32
   reg pre_valid_reg;
+  reg pre_mark_reg;
   reg [BLOCK_W-1:0] pre_index_reg;
   reg signed [XY_W-1:0] pre_x_reg;
   reg signed [XY_W-1:0] pre_y_reg;
@@ -196,12 +237,14 @@ module wrc_timing_zps (
   always @(posedge clk) begin
     if (!rst_n) begin
       pre_valid_reg <= 1'b0;
+      pre_mark_reg  <= 1'b0;
       pre_index_reg <= {BLOCK_W{1'b0}};
       pre_x_reg     <= {XY_W{1'b0}};
       pre_y_reg     <= {XY_W{1'b0}};
       pre_z_reg     <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
       pre_valid_reg <= in_window;
+      pre_mark_reg  <= block_marked;
       pre_index_reg <= relative[BLOCK_W-1:0];
       if (!block_q_scaled[XY_W-1]) begin
         pre_x_reg <= block_q_scaled;
@@ -217,6 +260,7 @@ module wrc_timing_zps (
 
   // cordic iterations, two per stage; the last stage writes the block angle
   reg                      cordic_valid_reg[  0:STAGES-2];
+  reg                      cordic_mark_reg [  0:STAGES-2];
   reg        [BLOCK_W-1:0] cordic_index_reg[  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_x_reg    [  0:STAGES-2];
   reg signed [   XY_W-1:0] cordic_y_reg    [  0:STAGES-2];
@@ -265,6 +309,7 @@ module wrc_timing_zps (
     if (!rst_n) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= 1'b0;
+        cordic_mark_reg[stage]  <= 1'b0;
         cordic_index_reg[stage] <= {BLOCK_W{1'b0}};
         cordic_x_reg[stage]     <= {XY_W{1'b0}};
         cordic_y_reg[stage]     <= {XY_W{1'b0}};
@@ -273,6 +318,7 @@ module wrc_timing_zps (
     end else if (fe_valid) begin
       for (stage = 0; stage < STAGES - 1; stage = stage + 1) begin
         cordic_valid_reg[stage] <= (stage == 0) ? pre_valid_reg : cordic_valid_reg[stage-1];
+        cordic_mark_reg[stage]  <= (stage == 0) ? pre_mark_reg : cordic_mark_reg[stage-1];
         cordic_index_reg[stage] <= (stage == 0) ? pre_index_reg : cordic_index_reg[stage-1];
         cordic_x_reg[stage]     <= iter_x[2*stage+2];
         cordic_y_reg[stage]     <= iter_y[2*stage+2];
@@ -283,30 +329,34 @@ module wrc_timing_zps (
 
   // block angles
   wire               last_valid = cordic_valid_reg[STAGES-2];
+  wire               last_mark = cordic_mark_reg[STAGES-2];
   wire [BLOCK_W-1:0] last_index = cordic_index_reg[STAGES-2];
 
   reg                angle_valid_reg;
+  reg                angle_mark_reg;
   reg  [BLOCK_W-1:0] angle_index_reg;
   reg  [ANGLE_W-1:0] angle_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       angle_valid_reg <= 1'b0;
+      angle_mark_reg  <= 1'b0;
       angle_index_reg <= {BLOCK_W{1'b0}};
       angle_reg       <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
       angle_valid_reg <= last_valid;
       if (last_valid) begin
+        angle_mark_reg  <= last_mark;
         angle_index_reg <= last_index;
         angle_reg       <= iter_z[ITERATIONS];
       end
     end
   end
 
-  // angle of the sums, scaled by 2, on a cordic of its own with one iteration a step. the next
-  // window's first block can follow the last block directly, so the block cordic has no step for the
-  // sums. a window's sums come at most once in 22 steps, and the ten iterations end with a step to
-  // spare before the load phase reads the angle
+  // angles of the window sums and of the second segment's sums, scaled by 2, on cordics of their
+  // own with one iteration a step. the next window's first block can follow the last block directly,
+  // so the block cordic has no step for the sums. a window's sums come at most once in 22 steps, and
+  // the ten iterations end with a step to spare before the load phase reads the angle
   localparam ITERATION_W = 4;
   localparam [ITERATION_W-1:0] LAST_ITERATION = ITERATIONS - 1;
 
@@ -315,6 +365,9 @@ module wrc_timing_zps (
   reg signed [XY_W-1:0] centre_x_reg;
   reg signed [XY_W-1:0] centre_y_reg;
   reg [ANGLE_W-1:0] centre_z_reg;
+  reg signed [XY_W-1:0] second_x_reg;
+  reg signed [XY_W-1:0] second_y_reg;
+  reg [ANGLE_W-1:0] second_z_reg;
 
   wire signed [XY_W-1:0] sum_i_scaled = $signed(
       {{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0}
@@ -322,8 +375,16 @@ module wrc_timing_zps (
   wire signed [XY_W-1:0] sum_q_scaled = $signed(
       {{(XY_W - SUM_W - 1) {sum_q_reg[SUM_W-1]}}, sum_q_reg, 1'b0}
   );
+  wire signed [XY_W-1:0] second_i_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {second_i_reg[SUM_W-1]}}, second_i_reg, 1'b0}
+  );
+  wire signed [XY_W-1:0] second_q_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {second_q_reg[SUM_W-1]}}, second_q_reg, 1'b0}
+  );
   wire signed [XY_W-1:0] centre_x_shifted = centre_x_reg >>> centre_iteration_reg;
   wire signed [XY_W-1:0] centre_y_shifted = centre_y_reg >>> centre_iteration_reg;
+  wire signed [XY_W-1:0] second_x_shifted = second_x_reg >>> centre_iteration_reg;
+  wire signed [XY_W-1:0] second_y_shifted = second_y_reg >>> centre_iteration_reg;
   wire [ANGLE_W-1:0] centre_atan = atan_turns($signed({28'd0, centre_iteration_reg}));
   wire centre_start = fe_valid && sum_go_reg;
 
@@ -361,40 +422,124 @@ module wrc_timing_zps (
     end
   end
 
-  // differences of successive blocks, modulo one turn
-  reg                      delta_valid_reg;
-  reg        [BLOCK_W-1:0] delta_index_reg;
+  // the second segment's cordic runs in step with the centre cordic and shares its count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      second_x_reg <= {XY_W{1'b0}};
+      second_y_reg <= {XY_W{1'b0}};
+      second_z_reg <= {ANGLE_W{1'b0}};
+    end else if (centre_start) begin
+      if (!second_q_scaled[XY_W-1]) begin
+        second_x_reg <= second_q_scaled;
+        second_y_reg <= -second_i_scaled;
+        second_z_reg <= QUARTER_TURN;
+      end else begin
+        second_x_reg <= -second_q_scaled;
+        second_y_reg <= second_i_scaled;
+        second_z_reg <= -QUARTER_TURN;
+      end
+    end else if (fe_valid && centre_busy_reg) begin
+      if (!second_y_reg[XY_W-1]) begin
+        second_x_reg <= second_x_reg + second_y_shifted;
+        second_y_reg <= second_y_reg - second_x_shifted;
+        second_z_reg <= second_z_reg + centre_atan;
+      end else begin
+        second_x_reg <= second_x_reg - second_y_shifted;
+        second_y_reg <= second_y_reg + second_x_shifted;
+        second_z_reg <= second_z_reg - centre_atan;
+      end
+    end
+  end
+
+  // differences of successive blocks, modulo one turn, with the last marked block so far
+  reg delta_valid_reg;
+  reg delta_mark_reg;
+  reg [BLOCK_W-1:0] delta_index_reg;
+  reg [BLOCK_W-1:0] delta_split_reg;
   reg signed [ANGLE_W-1:0] delta_reg;
-  reg        [ANGLE_W-1:0] angle_before_reg;
+  reg [ANGLE_W-1:0] angle_before_reg;
+
+  // a step at block 0 lies before the window and splits nothing
+  wire [BLOCK_W-1:0] split_next = angle_mark_reg ? angle_index_reg :
+      (angle_index_reg == {BLOCK_W{1'b0}}) ? {BLOCK_W{1'b0}} : delta_split_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       delta_valid_reg  <= 1'b0;
+      delta_mark_reg   <= 1'b0;
       delta_index_reg  <= {BLOCK_W{1'b0}};
+      delta_split_reg  <= {BLOCK_W{1'b0}};
       delta_reg        <= {ANGLE_W{1'b0}};
       angle_before_reg <= {ANGLE_W{1'b0}};
     end else if (fe_valid) begin
       delta_valid_reg <= angle_valid_reg && angle_index_reg != {BLOCK_W{1'b0}};
       if (angle_valid_reg) begin
         angle_before_reg <= angle_reg;
+        delta_mark_reg   <= angle_mark_reg;
         delta_index_reg  <= angle_index_reg;
+        delta_split_reg  <= split_next;
         delta_reg        <= $signed(angle_reg - angle_before_reg);
       end
     end
   end
 
-  // weighted sum of the differences
+  // weighted sum of the differences as two running sums of running sums, one over the whole window
+  // and one from the last marked block on. at a marked block m the split sum takes the whole sum of
+  // the differences before m, which then carry the weights i * (m - i)
   reg product_valid_reg;
   reg product_first_reg;
   reg product_last_reg;
+  reg product_mark_reg;
+  reg [BLOCK_W-1:0] product_split_reg;
   reg signed [PRODUCT_W-1:0] product_reg;
+  reg signed [PRODUCT_W-1:0] split_product_reg;
+  reg signed [RAMP_W-1:0] whole_ramp_reg;
+  reg signed [S_W-1:0] whole_sum_reg;
+  reg signed [RAMP_W-1:0] split_ramp_reg;
   reg signed [S_W-1:0] slope_sum_reg;
   reg slope_done_reg;
+  reg [SCALE_W-1:0] fit_scale_reg;
+  reg [BLOCK_W-1:0] fit_split_reg;
 
+  // the weights are negated, so the sums are -S and the fit needs no negation
+  wire signed [WEIGHT_W-1:0] whole_weight = -$signed({1'b0, delta_index_reg});
+  wire signed [WEIGHT_W-1:0] split_weight = $signed(
+      {1'b0, delta_split_reg}
+  ) - $signed(
+      {1'b0, delta_index_reg}
+  );
   wire signed [PRODUCT_W-1:0] delta_wide = $signed({{WEIGHT_W{delta_reg[ANGLE_W-1]}}, delta_reg});
-  // the weights are negated, so the sum is -S and the fit needs no negation
-  wire signed [PRODUCT_W-1:0] weight_wide = -$signed(
-      {{ANGLE_W{1'b0}}, fit_weight(delta_index_reg)}
+  wire signed [PRODUCT_W-1:0] whole_weight_wide = $signed(
+      {{ANGLE_W{whole_weight[WEIGHT_W-1]}}, whole_weight}
+  );
+  wire signed [PRODUCT_W-1:0] split_weight_wide = $signed(
+      {{ANGLE_W{split_weight[WEIGHT_W-1]}}, split_weight}
+  );
+
+  localparam signed [RAMP_W-1:0] NO_RAMP = 0;
+  localparam signed [S_W-1:0] NO_SUM = 0;
+
+  wire signed [RAMP_W-1:0] whole_term = $signed(
+      {{(RAMP_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg}
+  );
+  wire signed [RAMP_W-1:0] split_term = $signed(
+      {{(RAMP_W - PRODUCT_W) {split_product_reg[PRODUCT_W-1]}}, split_product_reg}
+  );
+  wire signed [RAMP_W-1:0] whole_ramp_before = product_first_reg ? NO_RAMP : whole_ramp_reg;
+  wire signed [RAMP_W-1:0] split_ramp_before = product_first_reg ? NO_RAMP : split_ramp_reg;
+  wire signed [S_W-1:0] whole_sum_before = product_first_reg ? NO_SUM : whole_sum_reg;
+  wire signed [S_W-1:0] split_sum_before = product_first_reg ? NO_SUM : slope_sum_reg;
+  wire signed [S_W-1:0] whole_ramp_wide = $signed(
+      {{(S_W - RAMP_W) {whole_ramp_before[RAMP_W-1]}}, whole_ramp_before}
+  );
+  wire signed [S_W-1:0] split_ramp_wide = $signed(
+      {{(S_W - RAMP_W) {split_ramp_before[RAMP_W-1]}}, split_ramp_before}
+  );
+  wire signed [S_W-1:0] whole_term_wide = $signed(
+      {{(S_W - RAMP_W) {whole_term[RAMP_W-1]}}, whole_term}
+  );
+  wire signed [S_W-1:0] split_term_wide = $signed(
+      {{(S_W - RAMP_W) {split_term[RAMP_W-1]}}, split_term}
   );
 
   always @(posedge clk) begin
@@ -402,54 +547,84 @@ module wrc_timing_zps (
       product_valid_reg <= 1'b0;
       product_first_reg <= 1'b0;
       product_last_reg  <= 1'b0;
+      product_mark_reg  <= 1'b0;
+      product_split_reg <= {BLOCK_W{1'b0}};
       product_reg       <= {PRODUCT_W{1'b0}};
+      split_product_reg <= {PRODUCT_W{1'b0}};
+      whole_ramp_reg    <= {RAMP_W{1'b0}};
+      whole_sum_reg     <= {S_W{1'b0}};
+      split_ramp_reg    <= {RAMP_W{1'b0}};
       slope_sum_reg     <= {S_W{1'b0}};
       slope_done_reg    <= 1'b0;
+      fit_scale_reg     <= {SCALE_W{1'b0}};
+      fit_split_reg     <= {BLOCK_W{1'b0}};
     end else if (fe_valid) begin
       product_valid_reg <= delta_valid_reg;
       product_first_reg <= delta_index_reg == 5'd1;
       product_last_reg  <= delta_index_reg == LAST_BLOCK[BLOCK_W-1:0];
-      product_reg       <= delta_wide * weight_wide;
+      product_mark_reg  <= delta_mark_reg;
+      product_split_reg <= delta_split_reg;
+      product_reg       <= delta_wide * whole_weight_wide;
+      split_product_reg <= delta_wide * split_weight_wide;
       slope_done_reg    <= product_valid_reg && product_last_reg;
       if (product_valid_reg) begin
-        if (product_first_reg)
-          slope_sum_reg <= $signed({{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg});
-        else
-          slope_sum_reg <= slope_sum_reg + $signed(
-              {{(S_W - PRODUCT_W) {product_reg[PRODUCT_W-1]}}, product_reg}
-          );
+        whole_ramp_reg <= whole_ramp_before + whole_term;
+        whole_sum_reg  <= whole_sum_before + whole_ramp_wide + whole_term_wide;
+        if (product_mark_reg) begin
+          split_ramp_reg <= {RAMP_W{1'b0}};
+          slope_sum_reg  <= whole_sum_before;
+        end else begin
+          split_ramp_reg <= split_ramp_before + split_term;
+          slope_sum_reg  <= split_sum_before + split_ramp_wide + split_term_wide;
+        end
+      end
+      // the split of the window, kept until the next window ends
+      if (product_valid_reg && product_last_reg) begin
+        fit_scale_reg <= fit_scale(product_split_reg);
+        fit_split_reg <= product_split_reg;
       end
     end
   end
 
-  // frequency fit, -S * 9473 / 2^12 with 9473 = 2^13 + 2^10 + 2^8 + 1, in two adds
+  // frequency fit, -S * K(m) / 2^12, with the products by the two bytes of K(m) in the first step
   reg fit_half_valid_reg;
-  reg signed [WIDE_FIT_W-1:0] fit_high_part_reg;
-  reg signed [WIDE_FIT_W-1:0] fit_low_part_reg;
+  reg signed [PART_W-1:0] fit_high_part_reg;
+  reg signed [PART_W-1:0] fit_low_part_reg;
   reg fit_raw_valid_reg;
   reg signed [FIT_W-1:0] fit_raw_reg;
 
-  wire signed [WIDE_FIT_W-1:0] slope_wide = $signed(
-      {{(WIDE_FIT_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg}
+  wire signed [PART_W-1:0] slope_wide = $signed(
+      {{(PART_W - S_W) {slope_sum_reg[S_W-1]}}, slope_sum_reg}
   );
-  // the fit of a 28-bit sum fits 30 bits
+  wire signed [PART_W-1:0] scale_high = $signed(
+      {{(PART_W - SCALE_BYTE_W) {1'b0}}, fit_scale_reg[SCALE_W-1:SCALE_BYTE_W]}
+  );
+  wire signed [PART_W-1:0] scale_low = $signed(
+      {{(PART_W - SCALE_BYTE_W) {1'b0}}, fit_scale_reg[SCALE_BYTE_W-1:0]}
+  );
+  wire signed [WIDE_FIT_W-1:0] fit_product = $signed(
+      {fit_high_part_reg, {SCALE_BYTE_W{1'b0}}}
+  ) + $signed(
+      {{(WIDE_FIT_W - PART_W) {fit_low_part_reg[PART_W-1]}}, fit_low_part_reg}
+  );
+  // the fit fits 29 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [WIDE_FIT_W-1:0] fit_shifted = (fit_high_part_reg + fit_low_part_reg) >>> 12;
+  wire signed [WIDE_FIT_W-1:0] fit_shifted = fit_product >>> 12;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fit_half_valid_reg <= 1'b0;
-      fit_high_part_reg  <= {WIDE_FIT_W{1'b0}};
-      fit_low_part_reg   <= {WIDE_FIT_W{1'b0}};
+      fit_high_part_reg  <= {PART_W{1'b0}};
+      fit_low_part_reg   <= {PART_W{1'b0}};
       fit_raw_valid_reg  <= 1'b0;
       fit_raw_reg        <= {FIT_W{1'b0}};
     end else if (fe_valid) begin
       fit_half_valid_reg <= slope_done_reg;
       fit_raw_valid_reg  <= fit_half_valid_reg;
       if (slope_done_reg) begin
-        fit_high_part_reg <= (slope_wide <<< 13) + (slope_wide <<< 10);
-        fit_low_part_reg  <= (slope_wide <<< 8) + slope_wide;
+        fit_high_part_reg <= slope_wide * scale_high;
+        fit_low_part_reg  <= slope_wide * scale_low;
       end
       if (fit_half_valid_reg) fit_raw_reg <= $signed(fit_shifted[FIT_W-1:0]);
     end
@@ -504,37 +679,50 @@ module wrc_timing_zps (
   reg fit_clamped_reg;
   reg signed [I_W-1:0] fit_freq_reg;
   reg signed [I_W-1:0] load_freq_reg;
+  reg load_second_reg;
+  reg [HALF_WORDS_W-1:0] advance_factor_reg;
   reg freq_ready_reg;
+
+  // the advance factor is -h, so that the advance needs no negation
+  localparam [HALF_WORDS_W-1:0] CENTRE_HALF_WORDS = 7;
+  wire [HALF_WORDS_W-1:0] split_factor = fit_split_reg - CENTRE_HALF_WORDS;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fit_ready_reg   <= 1'b0;
-      fit_clamped_reg <= 1'b0;
-      fit_freq_reg    <= {I_W{1'b0}};
-      load_freq_reg   <= {I_W{1'b0}};
-      freq_ready_reg  <= 1'b0;
+      fit_ready_reg      <= 1'b0;
+      fit_clamped_reg    <= 1'b0;
+      fit_freq_reg       <= {I_W{1'b0}};
+      load_freq_reg      <= {I_W{1'b0}};
+      load_second_reg    <= 1'b0;
+      advance_factor_reg <= {HALF_WORDS_W{1'b0}};
+      freq_ready_reg     <= 1'b0;
     end else if (fe_valid) begin
       freq_ready_reg <= fit_raw_valid_reg;
       // held to the load step, which the sector logic also uses for the fit status
       if (fit_raw_valid_reg) fit_ready_reg <= result_ok_reg && fit_used;
       else if (load_ready_reg) fit_ready_reg <= 1'b0;
       if (fit_raw_valid_reg) begin
-        fit_clamped_reg <= fit_below || fit_above;
-        fit_freq_reg    <= fit_saturated;
-        load_freq_reg   <= fit_used ? fit_saturated : sector_freq;
+        fit_clamped_reg    <= fit_below || fit_above;
+        fit_freq_reg       <= fit_saturated;
+        load_freq_reg      <= fit_used ? fit_saturated : sector_freq;
+        load_second_reg    <= fit_used;
+        advance_factor_reg <= fit_used ? split_factor : -CENTRE_HALF_WORDS;
       end
     end
   end
 
-  // phase advance by 3.5 words to the load cycle
-  reg                       adv_ready_reg;
-  reg         [ANGLE_W-1:0] adv_reg;
+  // phase advance by h / 2 words to the load cycle
+  reg adv_ready_reg;
+  reg [ANGLE_W-1:0] adv_reg;
 
-  wire signed [    I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
-  wire signed [    I_W+3:0] advance_wide = freq_wide - (freq_wide <<< 3);
+  wire signed [I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
+  wire signed [I_W+3:0] factor_wide = $signed(
+      {{(I_W + 4 - HALF_WORDS_W) {advance_factor_reg[HALF_WORDS_W-1]}}, advance_factor_reg}
+  );
+  wire signed [I_W+3:0] advance_wide = freq_wide * factor_wide;
   // the advance is taken modulo one turn
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [    I_W+3:0] advance_shifted = advance_wide >>> 13;
+  wire signed [I_W+3:0] advance_shifted = advance_wide >>> 13;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -548,7 +736,7 @@ module wrc_timing_zps (
   end
 
   // first bit instant after lane 0 of the load word: f = (-Zr - 8192) mod 2^14
-  wire [ANGLE_W-1:0] angle_load = centre_z_reg + adv_reg;
+  wire [ANGLE_W-1:0] angle_load = (load_second_reg ? second_z_reg : centre_z_reg) + adv_reg;
   wire [ANGLE_W-1:0] peak = -angle_load;
   wire [ FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
   wire [        1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);
