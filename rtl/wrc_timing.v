@@ -7,7 +7,7 @@ module wrc_timing (
     input wire [31:0] fe_data,
     input wire [ 3:0] fe_erase,
     input wire [21:0] fe_sb,
-    input wire        fe_vga_step,
+    input wire        fe_afe_step,
 
     // tracking error records of the equalizer
     input wire        te_valid,
@@ -108,7 +108,7 @@ module wrc_timing (
       .fe_erase    (fe_erase),
       .fe_sos      (fe_sb[WRC_SB_SOS]),
       .fe_eos      (fe_sb[WRC_SB_EOS]),
-      .fe_vga_step (fe_vga_step),
+      .fe_afe_step (fe_afe_step),
       .cfg_zps_skip(cfg_zps_skip),
       .sector_fit  (sector_fit),
       .sector_freq (sector_freq),

@@ -8,7 +8,7 @@ module wrc_timing_zps (
     input wire [ 3:0] fe_erase,
     input wire        fe_sos,
     input wire        fe_eos,
-    input wire        fe_vga_step,
+    input wire        fe_afe_step,
     input wire [ 1:0] cfg_zps_skip,
 
     // sector values latched at the commit
@@ -115,7 +115,7 @@ module wrc_timing_zps (
   wire    [INDEX_W-1:0] relative = word_index - {4'd0, skip};
   wire                  in_window = (word_index >= {4'd0, skip}) && (relative <= LAST_BLOCK);
   wire                  window_last = in_window && (relative == LAST_BLOCK);
-  wire                  block_marked = in_window && fe_vga_step;
+  wire                  block_marked = in_window && fe_afe_step;
 
   assign zps_ref = fe_valid && (word_index >= {4'd0, skip}) && (relative == LOAD_WORD);
 
