@@ -360,7 +360,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:283``
+     - ``wrc_timing_zps.v:253``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -368,7 +368,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:298``
+     - ``wrc_timing_zps.v:268``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -384,7 +384,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:239``
+     - ``wrc_timing_zps.v:209``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -728,7 +728,7 @@ numbers below are those of the current RTL.
    * - M36
      - timing-estimator
      - data
-     - ``wrc_timing_zps.v:563``
+     - ``wrc_timing_zps_fit.v:165``
      - ``product_first_reg <= delta_index_reg == 5'd1;``
      - ``product_first_reg <= delta_index_reg != 5'd1;``
      - ``test-timing_acq``
@@ -752,7 +752,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:749``
+     - ``wrc_timing_zps.v:558``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``

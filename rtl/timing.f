@@ -1,5 +1,6 @@
 wrc_timing.v
 wrc_timing_zps.v
+wrc_timing_zps_fit.v
 wrc_nco.v
 wrc_farrow_coef.v
 wrc_farrow_lane.v
