@@ -728,7 +728,7 @@ numbers below are those of the current RTL.
    * - M36
      - timing-estimator
      - data
-     - ``wrc_timing_zps_fit.v:165``
+     - ``wrc_timing_zps_fit.v:206``
      - ``product_first_reg <= delta_index_reg == 5'd1;``
      - ``product_first_reg <= delta_index_reg != 5'd1;``
      - ``test-timing_acq``
@@ -752,7 +752,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:558``
+     - ``wrc_timing_zps.v:559``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``

@@ -495,6 +495,7 @@ module wrc_timing_zps (
   // the advance factor is -h, so that the advance needs no negation
   localparam [HALF_WORDS_W-1:0] CENTRE_HALF_WORDS = 7;
   wire [HALF_WORDS_W-1:0] split_factor = fit_split - CENTRE_HALF_WORDS;
+  wire split_taken = fit_split != {BLOCK_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -514,7 +515,7 @@ module wrc_timing_zps (
         fit_clamped_reg    <= fit_below || fit_above;
         fit_freq_reg       <= fit_saturated;
         load_freq_reg      <= fit_used ? fit_saturated : sector_freq;
-        load_second_reg    <= fit_used;
+        load_second_reg    <= fit_used && split_taken;
         advance_factor_reg <= fit_used ? split_factor : -CENTRE_HALF_WORDS;
       end
     end

@@ -18,6 +18,8 @@ module wrc_timing_zps_fit (
   localparam BLOCK_W = 5;
   localparam [BLOCK_W-1:0] LAST_BLOCK = 21;
   localparam ANGLE_W = 16;
+  localparam BEND_W = ANGLE_W + 1;
+  localparam BEND_SUM_W = 21;
   localparam WEIGHT_W = 6;
   localparam PRODUCT_W = ANGLE_W + WEIGHT_W;
   localparam RAMP_W = 24;
@@ -28,6 +30,7 @@ module wrc_timing_zps_fit (
   localparam FIT_W = 30;
   localparam WIDE_FIT_W = S_W + SCALE_W;
 
+  localparam [BEND_SUM_W-1:0] QUIET_LIMIT = 21'd16384;
   localparam [SCALE_W-1:0] WHOLE_SCALE = 16'd9473;
 
   // 6 * 2^24 / D(m), rounded, for the last marked block m
@@ -58,6 +61,8 @@ module wrc_timing_zps_fit (
   reg [BLOCK_W-1:0] delta_split_reg;
   reg signed [ANGLE_W-1:0] delta_reg;
   reg [ANGLE_W-1:0] angle_before_reg;
+  reg signed [ANGLE_W-1:0] delta_before_reg;
+  reg mark_before_reg;
 
   // a step at block 0 lies before the window and splits nothing
   wire [BLOCK_W-1:0] split_next = angle_mark ? angle_index :
@@ -71,6 +76,8 @@ module wrc_timing_zps_fit (
       delta_split_reg  <= {BLOCK_W{1'b0}};
       delta_reg        <= {ANGLE_W{1'b0}};
       angle_before_reg <= {ANGLE_W{1'b0}};
+      delta_before_reg <= {ANGLE_W{1'b0}};
+      mark_before_reg  <= 1'b0;
     end else if (step) begin
       delta_valid_reg <= angle_valid && angle_index != {BLOCK_W{1'b0}};
       if (angle_valid) begin
@@ -79,7 +86,41 @@ module wrc_timing_zps_fit (
         delta_index_reg  <= angle_index;
         delta_split_reg  <= split_next;
         delta_reg        <= $signed(angle - angle_before_reg);
+        delta_before_reg <= delta_reg;
+        mark_before_reg  <= delta_mark_reg;
       end
+    end
+  end
+
+  // quiet test, the sum of |Delta(i) - Delta(i-1)| over the pairs of unmarked blocks
+  reg bend_valid_reg;
+  reg bend_first_reg;
+  reg [BEND_W-1:0] bend_reg;
+  reg [BEND_SUM_W-1:0] bend_sum_reg;
+
+  wire signed [BEND_W-1:0] delta_wide = $signed({delta_reg[ANGLE_W-1], delta_reg});
+  wire signed [BEND_W-1:0] delta_before_wide = $signed(
+      {delta_before_reg[ANGLE_W-1], delta_before_reg}
+  );
+  wire signed [BEND_W-1:0] bend_up = delta_wide - delta_before_wide;
+  wire signed [BEND_W-1:0] bend_down = delta_before_wide - delta_wide;
+  wire bend_kept = !delta_mark_reg && !mark_before_reg;
+  wire [BEND_SUM_W-1:0] bend_sum_before = bend_first_reg ? {BEND_SUM_W{1'b0}} : bend_sum_reg;
+  wire [BEND_SUM_W-1:0] bend_term = {{(BEND_SUM_W - BEND_W) {1'b0}}, bend_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bend_valid_reg <= 1'b0;
+      bend_first_reg <= 1'b0;
+      bend_reg       <= {BEND_W{1'b0}};
+      bend_sum_reg   <= {BEND_SUM_W{1'b0}};
+    end else if (step) begin
+      bend_valid_reg <= delta_valid_reg && delta_index_reg >= 5'd2;
+      bend_first_reg <= delta_index_reg == 5'd2;
+      if (!bend_kept) bend_reg <= {BEND_W{1'b0}};
+      else if (bend_up[BEND_W-1]) bend_reg <= $unsigned(bend_down);
+      else bend_reg <= $unsigned(bend_up);
+      if (bend_valid_reg) bend_sum_reg <= bend_sum_before + bend_term;
     end
   end
 
@@ -187,6 +228,11 @@ module wrc_timing_zps_fit (
     end
   end
 
+  // split or whole window, chosen once the quiet test of the window is complete
+  wire split_taken = (marked_split_reg != {BLOCK_W{1'b0}}) && (bend_sum_reg < QUIET_LIMIT);
+  wire signed [S_W-1:0] slope_sum = split_taken ? split_sum_reg : whole_sum_reg;
+  wire [SCALE_W-1:0] slope_scale = split_taken ? marked_scale_reg : WHOLE_SCALE;
+
   // frequency fit, -S * K(m) / 2^12, with the products by the two bytes of K(m) in the first step
   reg fit_half_valid_reg;
   reg signed [PART_W-1:0] fit_high_part_reg;
@@ -195,14 +241,12 @@ module wrc_timing_zps_fit (
   reg fit_raw_valid_reg;
   reg signed [FIT_W-1:0] fit_raw_reg;
 
-  wire signed [PART_W-1:0] slope_wide = $signed(
-      {{(PART_W - S_W) {split_sum_reg[S_W-1]}}, split_sum_reg}
-  );
+  wire signed [PART_W-1:0] slope_wide = $signed({{(PART_W - S_W) {slope_sum[S_W-1]}}, slope_sum});
   wire signed [PART_W-1:0] scale_high = $signed(
-      {{(PART_W - SCALE_BYTE_W) {1'b0}}, marked_scale_reg[SCALE_W-1:SCALE_BYTE_W]}
+      {{(PART_W - SCALE_BYTE_W) {1'b0}}, slope_scale[SCALE_W-1:SCALE_BYTE_W]}
   );
   wire signed [PART_W-1:0] scale_low = $signed(
-      {{(PART_W - SCALE_BYTE_W) {1'b0}}, marked_scale_reg[SCALE_BYTE_W-1:0]}
+      {{(PART_W - SCALE_BYTE_W) {1'b0}}, slope_scale[SCALE_BYTE_W-1:0]}
   );
   wire signed [WIDE_FIT_W-1:0] fit_product = $signed(
       {fit_high_part_reg, {SCALE_BYTE_W{1'b0}}}
@@ -228,7 +272,7 @@ module wrc_timing_zps_fit (
       if (slope_done_reg) begin
         fit_high_part_reg <= slope_wide * scale_high;
         fit_low_part_reg  <= slope_wide * scale_low;
-        fit_split_reg     <= marked_split_reg;
+        fit_split_reg     <= split_taken ? marked_split_reg : {BLOCK_W{1'b0}};
       end
       if (fit_half_valid_reg) fit_raw_reg <= $signed(fit_shifted[FIT_W-1:0]);
     end
