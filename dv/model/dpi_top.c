@@ -22,6 +22,7 @@ typedef struct {
   int64_t words;
   int64_t compared;
   int64_t mismatches;
+  int64_t marked;           /* fe_ words that the design marked with fe_afe_step */
 } stream_stat_t;
 
 /* one sector as the rtl framer sent it */
@@ -175,7 +176,7 @@ static void check(int stream, const char *field, int lane, long long expected, l
   }
 }
 
-enum { F_ERASE = 1, F_DEC = 2, F_DESC = 4, F_COUNT = 8, F_TRACK = 16 };
+enum { F_ERASE = 1, F_DEC = 2, F_DESC = 4, F_COUNT = 8, F_TRACK = 16, F_STEP = 32 };
 
 static void compare_word(int stream, const wrc_word_t *model, const wrc_word_t *rtl, int fields) {
   check(stream, "valid", -1, model->valid, rtl->valid);
@@ -204,6 +205,10 @@ static void compare_word(int stream, const wrc_word_t *model, const wrc_word_t *
     }
   }
   check(stream, "sb", -1, model->sb, rtl->sb);
+  if (fields & F_STEP) {
+    check(stream, "afe_step", -1, model->afe_step, rtl->afe_step);
+    top.stat[top.mode][stream].marked += rtl->afe_step != 0;
+  }
   if (fields & F_DESC) {
     check(stream, "desc", -1, (long long)model->desc, (long long)rtl->desc);
   }
@@ -732,18 +737,19 @@ static int slip_report(void) {
 }
 
 void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sector_tag, int sector_zone,
-                  int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb, int tr_valid,
-                  int tr_count, long long tr_data, int tr_erase, int tr_track, int tr_sb, int eq_valid, int eq_count,
-                  long long eq_data, int eq_dec, int eq_sb, long long eq_desc, int te_valid, int te_seq,
-                  int te_error, int te_count, int dd_valid, int dd_seq, int dd_dc_error, int dd_agc_error,
-                  int al_valid, int al_data, int al_dec, int al_sb, long long al_desc, int fr_valid, int fr_data,
-                  int fr_sb, long long fr_desc, int psel, int penable, int pwrite, int paddr, int pwdata, int pstrb,
-                  int pready, int prdata, int pslverr, int irq) {
+                  int vga_code, int offset_code, int fe_valid, int fe_data, int fe_erase, int fe_sb,
+                  int fe_afe_step, int tr_valid, int tr_count, long long tr_data, int tr_erase, int tr_track,
+                  int tr_sb, int eq_valid, int eq_count, long long eq_data, int eq_dec, int eq_sb, long long eq_desc,
+                  int te_valid, int te_seq, int te_error, int te_count, int dd_valid, int dd_seq, int dd_dc_error,
+                  int dd_agc_error, int al_valid, int al_data, int al_dec, int al_sb, long long al_desc,
+                  int fr_valid, int fr_data, int fr_sb, long long fr_desc, int psel, int penable, int pwrite,
+                  int paddr, int pwdata, int pstrb, int pready, int prdata, int pslverr, int irq) {
   if (!top.started) {
     return;
   }
   wrc_word_t fe_rtl, tr_rtl, eq_rtl, al_rtl, fr_rtl;
   unpack(&fe_rtl, fe_valid, (unsigned)fe_data, WRC_LANES, fe_erase, fe_sb, 0);
+  fe_rtl.afe_step = fe_afe_step & 1;
   unpack(&tr_rtl, tr_valid, tr_data, WRC_TR_LANES, tr_erase, tr_sb, 0);
   tr_rtl.count = tr_count;
   unpack(&eq_rtl, eq_valid, eq_data, WRC_TR_LANES, 0, eq_sb, eq_desc);
@@ -798,8 +804,6 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
   /* mode a */
   wrc_fe_out_t fe_out;
   wrc_fe_step(top.fe, &adc, &dd_rtl, set->fe_zone, &set->fe, reset, &fe_out);
-  /* fe_afe_step of the front-end model, whose codes are compared with the design's in every cycle */
-  fe_rtl.afe_step = fe_out.word.afe_step;
   wrc_tr_out_t tr_out;
   wrc_tr_step(top.tr, reset ? &idle : &fe_rtl, reset ? &no_te : &te_rtl, set->tr_zone, &set->tr, &tr_out);
   wrc_eq_out_t eq_out;
@@ -884,7 +888,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     top.mode = MODE_UNIT;
     check(S_AFE, "vga_code", -1, fe_out.vga_code, vga_code);
     check(S_AFE, "offset_code", -1, fe_out.offset_code, wrc_signed((uint32_t)offset_code, 7));
-    compare_word(S_FE, &fe_out.word, &fe_rtl, F_ERASE);
+    compare_word(S_FE, &fe_out.word, &fe_rtl, F_ERASE | F_STEP);
     int64_t tr_before = top.stat[MODE_UNIT][S_TR].mismatches;
     compare_word(S_TR, &tr_out.word, &tr_rtl, F_ERASE | F_COUNT | F_TRACK);
     if (top.stat[MODE_UNIT][S_TR].mismatches > tr_before && tr_rtl.valid) {
@@ -898,7 +902,7 @@ void sp_top_cycle(int rst_n, int adc_valid, int adc_data, int read_gate, int sec
     top.mode = MODE_LOOP;
     check(S_AFE, "vga_code", -1, loop.fe.vga_code, vga_code);
     check(S_AFE, "offset_code", -1, loop.fe.offset_code, wrc_signed((uint32_t)offset_code, 7));
-    compare_word(S_FE, &loop.fe.word, &fe_rtl, F_ERASE);
+    compare_word(S_FE, &loop.fe.word, &fe_rtl, F_ERASE | F_STEP);
     compare_word(S_TR, &loop.tr.word, &tr_rtl, F_ERASE | F_COUNT | F_TRACK);
     compare_word(S_EQ, &loop.eq.word, &eq_rtl, F_COUNT | F_DEC | F_DESC);
     compare_records(&loop.eq, &te_rtl, &dd_rtl);
@@ -964,8 +968,12 @@ static int stream_summary(void) {
         continue;
       }
       const stream_stat_t *stat = &top.stat[mode][s];
-      printf("%s %-3s: %lld words, %lld fields compared, %lld mismatches\n", mode_names[mode], stream_names[s],
+      printf("%s %-3s: %lld words, %lld fields compared, %lld mismatches", mode_names[mode], stream_names[s],
              (long long)stat->words, (long long)stat->compared, (long long)stat->mismatches);
+      if (s == S_FE) {
+        printf(", %lld words with fe_afe_step", (long long)stat->marked);
+      }
+      printf("\n");
       if (stat->mismatches) {
         bad++;
       }

@@ -40,6 +40,7 @@ module tb_top;
     input int fe_data,
     input int fe_erase,
     input int fe_sb,
+    input int fe_afe_step,
     input int tr_valid,
     input int tr_count,
     input longint tr_data,
@@ -480,17 +481,17 @@ module tb_top;
                        int'(dut.evt_ns_withheld), int'(dut.evt_ta));
       sp_top_cycle(int'(rst_n), int'(adc_valid), int'(adc_data), int'(read_gate), int'(sector_tag),
                    int'(sector_zone), int'(afe_vga_code), int'(afe_offset_code), int'(dut.fe_valid),
-                   int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb), int'(dut.tr_valid),
-                   int'(dut.tr_count), longint'(dut.tr_data), int'(dut.tr_erase), int'(dut.tr_track),
-                   int'(dut.tr_sb), int'(dut.eq_valid), int'(dut.eq_count), longint'(dut.eq_data),
-                   int'(dut.eq_dec), int'(dut.eq_sb), longint'(dut.eq_desc), int'(dut.te_valid),
-                   int'(dut.te_seq), int'(dut.te_error), int'(dut.te_count), int'(dut.dd_valid),
-                   int'(dut.dd_seq), int'(dut.dd_dc_error), int'(dut.dd_agc_error), int'(dut.al_valid),
-                   int'(dut.al_data), int'(dut.al_dec), int'(dut.al_sb), longint'(dut.al_desc),
-                   int'(dut.fr_valid), int'(dut.fr_data), int'(dut.fr_sb), longint'(dut.fr_desc),
-                   int'(s_apb_psel), int'(s_apb_penable), int'(s_apb_pwrite), int'(s_apb_paddr),
-                   int'(s_apb_pwdata), int'(s_apb_pstrb), int'(s_apb_pready), int'(s_apb_prdata),
-                   int'(s_apb_pslverr), int'(irq));
+                   int'(dut.fe_data), int'(dut.fe_erase), int'(dut.fe_sb), int'(dut.fe_afe_step),
+                   int'(dut.tr_valid), int'(dut.tr_count), longint'(dut.tr_data), int'(dut.tr_erase),
+                   int'(dut.tr_track), int'(dut.tr_sb), int'(dut.eq_valid), int'(dut.eq_count),
+                   longint'(dut.eq_data), int'(dut.eq_dec), int'(dut.eq_sb), longint'(dut.eq_desc),
+                   int'(dut.te_valid), int'(dut.te_seq), int'(dut.te_error), int'(dut.te_count),
+                   int'(dut.dd_valid), int'(dut.dd_seq), int'(dut.dd_dc_error), int'(dut.dd_agc_error),
+                   int'(dut.al_valid), int'(dut.al_data), int'(dut.al_dec), int'(dut.al_sb),
+                   longint'(dut.al_desc), int'(dut.fr_valid), int'(dut.fr_data), int'(dut.fr_sb),
+                   longint'(dut.fr_desc), int'(s_apb_psel), int'(s_apb_penable), int'(s_apb_pwrite),
+                   int'(s_apb_paddr), int'(s_apb_pwdata), int'(s_apb_pstrb), int'(s_apb_pready),
+                   int'(s_apb_prdata), int'(s_apb_pslverr), int'(irq));
       sp_top_instants(int'(rst_n), int'(dut.tr_valid), int'(dut.tr_count), int'(dut.tr_index),
                       longint'(dut.tr_mu), int'(dut.tr_sb));
       sp_top_pool_event(int'(rst_n), int'(dut.evt_pool_exhausted), int'(dut.evt_pool_tag));
