@@ -48,6 +48,12 @@ TESTS += unit_timing_marks
 .PHONY: test-unit_timing_marks
 $(eval $(call sp_unit_test,unit_timing_marks,tb_unit_tr,timing,17,200000,+marks=1))
 
+# directed windows whose N lies at the quiet limit, each with one marked block and loaded as a first
+# read with its fit at zps_skip 0 and 1, so that the split or whole-window choice is compared there
+TESTS += unit_timing_gate
+.PHONY: test-unit_timing_gate
+$(eval $(call sp_unit_test,unit_timing_gate,tb_unit_tr,timing,18,60000,+gate=1))
+
 # on seed 102 a cut sector with at most one word before the next sos word also shifts the loop's
 # error history with the next sector's acq_comp
 TESTS += unit_timing_spacing_history

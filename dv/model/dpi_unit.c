@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -954,6 +955,21 @@ static const char *const tr_gate_names[TR_GATE_CASES] = {
     "fits with m_s 12",         "fits with m_s 21", "fits with more marks", "learned loads",
     "first reads without their fit"};
 
+/* a directed window at the quiet limit, whose one marked block is m_s */
+#define TR_GATE_WINDOWS 3
+
+typedef struct {
+  int noise;                /* N of its block values */
+  int step;                 /* m_s */
+  int i[WRC_TR_WINDOW];
+  int q[WRC_TR_WINDOW];
+  int64_t fit_split;        /* Ifit0 split at m_s and taken whole */
+  int64_t fit_whole;
+  int64_t compared[2];      /* first-read fits compared, by zps_skip */
+  int64_t matched;          /* of them with the design's st_fit_freq equal to the model's */
+  int split;                /* m of the model's loads */
+} tr_gate_window_t;
+
 static struct {
   run_t run;
   unit_rng_t rng;
@@ -1009,6 +1025,11 @@ static struct {
   int64_t gate[TR_GATE_CASES][2];     /* marked windows by case, quiet and noisy */
   int64_t near[2];          /* marked first-read fits with N within a quarter of the limit, below and above */
   int64_t cut_marked;       /* sectors closed before their last window word after a marked block */
+  int at_limit;             /* every sector carries one of the directed windows in turn */
+  tr_gate_window_t gate_window[TR_GATE_WINDOWS];
+  int gate_next;
+  int gate_open;            /* directed window of the open sector, or -1 */
+  int64_t gate_wrong;       /* loads of a directed sector that were not its intended first-read fit */
   wrc_tr_out_t last_load;   /* the model's latest load, reported with the first mismatch */
   int64_t last_load_cycle;
   int tr_index_seen[WRC_TR_LANES];
@@ -1039,11 +1060,11 @@ static void tr_add_sectors(int count) {
   for (int i = 0; i < count; i++) {
     wrc_sector_cfg_t sec;
     wrc_sector_defaults(&sec);
-    sec.cw_len = between(&tr.rng, 1, tr.marks ? 160 : 3000);
+    sec.cw_len = tr.at_limit ? between(&tr.rng, 200, 800) : between(&tr.rng, 1, tr.marks ? 160 : 3000);
     sec.gap_bits = between(&tr.rng, 64, tr.marks ? 160 : 400);
     sec.tag = below(&tr.rng, 256);
     sec.zone = below(&tr.rng, 4);
-    if (chance(&tr.rng, 0.1)) {
+    if (!tr.at_limit && chance(&tr.rng, 0.1)) {
       sec.drop_bit = between(&tr.rng, -150, sec.cw_len);
     }
     wrc_channel_add_sector(tr.channel, &sec);
@@ -1051,10 +1072,180 @@ static void tr_add_sectors(int count) {
   }
 }
 
-int sp_tr_begin(int seed, int spacing_cuts, int marks) {
+/*
+ * the gate's own reference from the timing chapter (Arctangent, Window and
+ * block values), independent of the model. every CORDIC angle is even, because
+ * the six odd entries of A always enter with a sign, so N is even and the
+ * values next to the limit are 16,382, 16,384 and 16,386
+ */
+static int gate_angle(int i_value, int q_value) {
+  static const int table[10] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20};
+  int x = q_value >= 0 ? 32 * q_value : -32 * q_value;
+  int y = q_value >= 0 ? -32 * i_value : 32 * i_value;
+  int z = q_value >= 0 ? 16384 : -16384;
+  for (int k = 0; k < 10; k++) {
+    int x_old = x;
+    if (y >= 0) {
+      x += y >> k;
+      y -= x_old >> k;
+      z += table[k];
+    } else {
+      x -= y >> k;
+      y += x_old >> k;
+      z -= table[k];
+    }
+  }
+  return z & 0xffff;
+}
+
+static int gate_delta(int later, int earlier) { return (int)(int16_t)(uint16_t)(later - earlier); }
+
+static int gate_noise(const int angle[WRC_TR_WINDOW], int step) {
+  int noise = 0;
+  for (int k = 2; k < WRC_TR_WINDOW; k++) {
+    if (k == step || k - 1 == step) {
+      continue;
+    }
+    noise += abs(gate_delta(angle[k], angle[k - 1]) - gate_delta(angle[k - 1], angle[k - 2]));
+  }
+  return noise;
+}
+
+static void gate_point(double turns, double radius, int *i_value, int *q_value) {
+  *i_value = (int)lround(radius * cos(2.0 * M_PI * turns));
+  *q_value = (int)lround(radius * sin(2.0 * M_PI * turns));
+}
+
+/*
+ * blocks on a line of `slope` turns a word, block 5 pushed off it by about
+ * N / 4, and blocks 0 and 21, which enter N once each, moved until N is
+ * exactly the target. the split and the whole window must give different
+ * st_fit_freq, so that the design's choice shows
+ */
+static int tr_gate_search(tr_gate_window_t *w, double phase, double slope) {
+  const double radius = 96.0;
+  const int pushed = 5;
+  const int last = WRC_TR_WINDOW - 1;
+  const int reach = 6;
+  int angle[WRC_TR_WINDOW];
+  for (int b = 0; b < WRC_TR_WINDOW; b++) {
+    gate_point(phase + slope * b, radius, &w->i[b], &w->q[b]);
+    angle[b] = gate_angle(w->i[b], w->q[b]);
+  }
+  int first_i = w->i[0];
+  int first_q = w->q[0];
+  int last_i = w->i[last];
+  int last_q = w->q[last];
+  for (int push = 0; push < 100; push++) {
+    double off = (double)w->noise / 4.0 / 65536.0 + (push % 2 ? -1.0 : 1.0) * (push / 2) * 0.0005;
+    gate_point(phase + slope * pushed + off, radius, &w->i[pushed], &w->q[pushed]);
+    angle[pushed] = gate_angle(w->i[pushed], w->q[pushed]);
+    for (int first = 0; first < (2 * reach + 1) * (2 * reach + 1); first++) {
+      w->i[0] = first_i + first % (2 * reach + 1) - reach;
+      w->q[0] = first_q + first / (2 * reach + 1) - reach;
+      angle[0] = gate_angle(w->i[0], w->q[0]);
+      for (int end = 0; end < (2 * reach + 1) * (2 * reach + 1); end++) {
+        w->i[last] = last_i + end % (2 * reach + 1) - reach;
+        w->q[last] = last_q + end / (2 * reach + 1) - reach;
+        angle[last] = gate_angle(w->i[last], w->q[last]);
+        if (gate_noise(angle, w->step) != w->noise) {
+          continue;
+        }
+        w->fit_split = wrc_tr_fit_raw(angle, w->step);
+        w->fit_whole = wrc_tr_fit_raw(angle, 0);
+        if (llabs(w->fit_split) < 4000000 && llabs(w->fit_whole) < 4000000 &&
+            w->fit_split >> 8 != w->fit_whole >> 8) {
+          return 0;
+        }
+      }
+    }
+  }
+  return -1;
+}
+
+static int tr_gate_begin(void) {
+  const int noise[TR_GATE_WINDOWS] = {WRC_TR_QUIET_LIMIT - 2, WRC_TR_QUIET_LIMIT, WRC_TR_QUIET_LIMIT + 2};
+  const int step[TR_GATE_WINDOWS] = {12, 11, 13};
+  const double slope[TR_GATE_WINDOWS] = {0.0015, -0.001, 0.0005};
+  tr.gate_open = -1;
+  for (int k = 0; k < TR_GATE_WINDOWS; k++) {
+    tr_gate_window_t *w = &tr.gate_window[k];
+    w->noise = noise[k];
+    w->step = step[k];
+    w->split = -1;
+    /* the CORDIC has few distinct angles, so some lines reach only N near the target */
+    int tries = 0;
+    while (tr_gate_search(w, 0.13 + 0.29 * k + 0.0137 * tries, slope[k]) != 0) {
+      if (++tries == 40) {
+        printf("TIMING GATE: no window found with N %d and m_s %d\n", w->noise, w->step);
+        return -1;
+      }
+    }
+  }
+  return 0;
+}
+
+/* every sector a first read that uses its fit, with the clamp wide open */
+static void tr_gate_settings(void) {
+  for (int z = 0; z < WRC_ZONES; z++) {
+    tr.zone[z].freq_learned = 0;
+  }
+  tr.cfg.fit_en = 1;
+  tr.cfg.freq_clamp = 65535;
+}
+
+static void tr_gate_load(const wrc_tr_out_t *out, int fit_valid, int fit_freq) {
+  tr_gate_window_t *w = tr.gate_open >= 0 ? &tr.gate_window[tr.gate_open] : NULL;
+  int split = w && w->noise < WRC_TR_QUIET_LIMIT ? w->step : 0;
+  if (!w || !out->load_fit || out->load_noise != w->noise || out->load_step != w->step || out->load_marks != 1 ||
+      out->load_split != split) {
+    if (++tr.gate_wrong > REPORT_LIMIT) {
+      return;
+    }
+    printf("TIMING GATE: cycle %lld: load of %s, intended N %d and m %d, model N %d, m_s %d, m %d, %d marked "
+           "blocks, fit used %d\n",
+           (long long)tr.run.cycle, w ? "a directed window" : "no directed window", w ? w->noise : -1, split,
+           out->load_noise, out->load_step, out->load_split, out->load_marks, out->load_fit);
+    return;
+  }
+  int seen = fit_valid ? wrc_signed((uint32_t)fit_freq, 16) : -1000000;
+  int skip = out->load_skip & 1;
+  if (w->compared[skip] == 0) {
+    printf("timing gate: cycle %lld: N %d, m_s %d, zps_skip %d: model m %d and st_fit_freq %d, design %d (split "
+           "%lld, whole %lld)\n",
+           (long long)tr.run.cycle, w->noise, w->step, out->load_skip, out->load_split, out->fit_freq, seen,
+           (long long)(w->fit_split >> 8), (long long)(w->fit_whole >> 8));
+  }
+  w->compared[skip]++;
+  w->matched += fit_valid && seen == out->fit_freq;
+  w->split = out->load_split;
+}
+
+static int tr_gate_report(void) {
+  int bad = tr.gate_wrong > 0;
+  for (int k = 0; k < TR_GATE_WINDOWS; k++) {
+    const tr_gate_window_t *w = &tr.gate_window[k];
+    printf("timing gate: N %d, m_s %d: %lld and %lld first-read fits compared at zps_skip 0 and 1, model m %d, "
+           "design's st_fit_freq equal to the model's in %lld\n",
+           w->noise, w->step, (long long)w->compared[0], (long long)w->compared[1], w->split,
+           (long long)w->matched);
+    if (w->compared[0] == 0 || w->compared[1] == 0) {
+      printf("TIMING GATE: the window with N %d was not compared at both zps_skip values\n", w->noise);
+      bad++;
+    }
+  }
+  if (tr.gate_wrong) {
+    printf("TIMING GATE: %lld loads of directed sectors were not their intended first-read fit\n",
+           (long long)tr.gate_wrong);
+  }
+  return bad;
+}
+
+int sp_tr_begin(int seed, int spacing_cuts, int marks, int gate) {
   memset(&tr, 0, sizeof(tr));
   tr.spacing_cuts = spacing_cuts;
   tr.marks = marks;
+  tr.at_limit = gate;
   tr.gap_words = -1;
   tr.erase_block = -1;
   tr.noise_share = 1.0;
@@ -1075,6 +1266,12 @@ int sp_tr_begin(int seed, int spacing_cuts, int marks) {
     tr_random_zone(&tr.zone[z]);
   }
   wrc_tr_cfg_reset_values(&tr.cfg);
+  if (tr.at_limit) {
+    tr_gate_settings();
+    if (tr_gate_begin() != 0) {
+      return -1;
+    }
+  }
   tr_add_sectors(4);
   tr.reset_left = 4;
   return tr.model && tr.channel ? 0 : -1;
@@ -1161,6 +1358,9 @@ static void tr_next_inputs(int *zone_changed) {
   if (chance(&tr.rng, 0.0005)) {
     wrc_channel_set_offset(tr.channel, (double)between(&tr.rng, -40, 40) / 10000.0);
   }
+  if (tr.at_limit) {
+    tr_gate_settings();
+  }
 
   /*
    * some sectors are cut 12 to 24 cycles after the gate rises and the gate rises again after the
@@ -1191,6 +1391,11 @@ static void tr_next_inputs(int *zone_changed) {
   if (gate && !tr.gate_previous) {
     if (tr.marks) {
       tr.cfg.zps_skip = below(&tr.mark_rng, 3);
+    }
+    if (tr.at_limit) {
+      tr.gate_open = tr.gate_next % TR_GATE_WINDOWS;
+      tr.cfg.zps_skip = (tr.gate_next / TR_GATE_WINDOWS) & 1;
+      tr.gate_next++;
     }
 
     /* words between the last window word of the previous sector and the first of this one */
@@ -1223,6 +1428,9 @@ static void tr_next_inputs(int *zone_changed) {
     }
     tr.erase_block = tr.marks && chance(&tr.mark_rng, 0.15) ? below(&tr.mark_rng, WRC_TR_WINDOW) : -1;
     tr.erase_lanes = between(&tr.mark_rng, 1, 15);
+    if (tr.at_limit) {
+      tr.cut_open = 0;
+    }
     if (tr.cut_open && tr.spacing_cuts) {
       int last = tr.cut_skip + WRC_TR_WINDOW - 1;
       tr.cut_target = chance(&tr.cut_rng, 0.5) ? last : last + between(&tr.cut_rng, -9, 3);
@@ -1241,7 +1449,7 @@ static void tr_next_inputs(int *zone_changed) {
     tr.fields = wrc_sb_sector(tr.seq, cy.zone, cy.tag);
     tr.seq = (tr.seq + 1) & 7;
     tr.random_eq = chance(&tr.rng, 0.5);
-    tr.erasing = chance(&tr.rng, 0.3);
+    tr.erasing = !tr.at_limit && chance(&tr.rng, 0.3);
   }
   int adc = chance(&tr.rng, 0.97);
   if (paused) {
@@ -1263,7 +1471,12 @@ static void tr_next_inputs(int *zone_changed) {
     tr.fe.valid = 1;
     tr.fe.sb = tr.fields | ((uint32_t)sos << WRC_SB_SOS) | ((uint32_t)eos << WRC_SB_EOS);
     int planned = block >= -2 && block <= 23 && ((tr.mark_plan >> (block + 2)) & 1);
-    tr.fe.afe_step = planned || chance(&tr.mark_rng, tr.marks ? 0.02 : 0.005);
+    const tr_gate_window_t *directed = tr.at_limit && tr.gate_open >= 0 ? &tr.gate_window[tr.gate_open] : NULL;
+    if (directed) {
+      tr.fe.afe_step = block == directed->step;
+    } else {
+      tr.fe.afe_step = planned || chance(&tr.mark_rng, tr.marks ? 0.02 : 0.005);
+    }
     tr.marked_words += tr.fe.afe_step;
     tr.window_marked |= tr.fe.afe_step && block >= 1 && block < WRC_TR_WINDOW;
     int erased = tr.erasing && chance(&tr.rng, 0.005);
@@ -1273,6 +1486,14 @@ static void tr_next_inputs(int *zone_changed) {
       int lane_erased = erased || (tr.erase_block >= 0 && block == tr.erase_block && ((tr.erase_lanes >> i) & 1));
       tr.fe.data[i] = lane_erased ? 0 : code < -128 ? -128 : code > 127 ? 127 : code;
       tr.fe.erase[i] = lane_erased;
+    }
+
+    /* directed block values, with I = x0 - x2 and Q = x3 - x1 */
+    if (directed && block >= 0 && block < WRC_TR_WINDOW) {
+      tr.fe.data[0] = directed->i[block] - (directed->i[block] >> 1);
+      tr.fe.data[2] = -(directed->i[block] >> 1);
+      tr.fe.data[3] = directed->q[block] - (directed->q[block] >> 1);
+      tr.fe.data[1] = -(directed->q[block] >> 1);
     }
   }
 
@@ -1337,6 +1558,9 @@ void sp_tr_cycle(int tr_valid, int tr_count, long long tr_data, int tr_erase, in
       if (out.load_valid) {
         tr.last_load = out;
         tr.last_load_cycle = run->cycle;
+      }
+      if (out.load_valid && tr.at_limit) {
+        tr_gate_load(&out, fit_valid, fit_freq);
       }
       if (out.load_valid && out.load_marks > 0) {
         int noisy = out.load_noise >= WRC_TR_QUIET_LIMIT;
@@ -1427,7 +1651,9 @@ int sp_tr_end(void) {
     marked = marked && gated && splits_seen == WRC_TR_WINDOW && tr.near[0] > 0 && tr.near[1] > 0 &&
              tr.fit_skips[0] > 0 && tr.fit_skips[1] > 0 && tr.fit_skips[2] > 0 && tr.cut_marked > 0;
   }
-  if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
+  if (tr.at_limit) {
+    bad += tr_gate_report();
+  } else if (tr.writebacks < 10 || tr.fives == 0 || tr.threes == 0 || tr.resets == 0 || tr.fits < 5 ||
       tr.fit_clamps == 0 || tr.wb_clamps == 0 || tr.tracking_lanes == 0 || tr.cuts_after_load < 5 || !spaced ||
       !marked) {
     printf("timing: stimulus missed a required case\n");

@@ -3,7 +3,8 @@ module tb_unit_tr;
   import "DPI-C" function int sp_tr_begin(
     input int seed,
     input int spacing_cuts,
-    input int marks
+    input int marks,
+    input int gate
   );
   import "DPI-C" function int sp_tr_end();
   import "DPI-C" function int sp_tr_zone_field(
@@ -157,6 +158,7 @@ module tb_unit_tr;
   int seed;
   int spacing_cuts;
   int marks;
+  int gate;
   int count = 0;
 
   task automatic load_settings();
@@ -194,7 +196,8 @@ module tb_unit_tr;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("spacing_cuts=%d", spacing_cuts)) spacing_cuts = 0;
     if (!$value$plusargs("marks=%d", marks)) marks = 0;
-    if (sp_tr_begin(seed, spacing_cuts, marks) != 0) $fatal(1, "timing model did not start");
+    if (!$value$plusargs("gate=%d", gate)) gate = 0;
+    if (sp_tr_begin(seed, spacing_cuts, marks, gate) != 0) $fatal(1, "timing model did not start");
   end
 
   always @(posedge clk) begin
