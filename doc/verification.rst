@@ -117,8 +117,8 @@ The testbench compares the design in two ways.
      - end-to-end check of every stream and the AFE codes
 
 Both modes compare every valid word of ``fe_*``, ``tr_*``, ``eq_*``,
-``al_*`` and ``fr_*`` field by field (``tr_track``, ``eq_count`` and the
-decisions included), every ``te_*`` and ``dd_*`` record of the equalizer, and
+``al_*`` and ``fr_*`` field by field (``fe_afe_step``, ``tr_track``,
+``eq_count`` and the decisions included), every ``te_*`` and ``dd_*`` record of the equalizer, and
 the AFE codes in every cycle, from the first cycle after the first reset. Sector outcomes are also checked
 against the channel: a sector with an intact mark must leave the framer as
 ``9 + floor((L + 63) / 4)`` words and as a packet of ``ceil(L / 4)`` beats on
@@ -520,6 +520,18 @@ After a reset cycle such a property expects the reset values.
        block
      - Timing recovery chapter (Window and block values, Frequency fit,
        Phase load)
+     - fails until the design splits quiet windows at ``fe_afe_step``
+   * - ``unit_timing_gate``
+     - the ``unit_timing`` harness on seed 18 with every sector a first read
+       that uses its fit and carries in turn one of three directed windows,
+       each with one marked block and ``N`` of 16,382, 16,384 and 16,386
+       (every CORDIC angle is even, so ``N`` is even), at ``zps_skip`` 0 and
+       1, whose split and whole-window fits differ in ``st_fit_freq``. It
+       fails unless every directed sector loads with the intended ``N``,
+       ``m_s`` and ``m`` and each window was compared at both ``zps_skip``
+       values
+     - Timing recovery chapter (Window and block values, Arctangent,
+       Frequency fit)
      - fails until the design splits quiet windows at ``fe_afe_step``
    * - ``unit_timing_spacing``
      - the ``unit_timing`` harness on seed 16 with sectors cut from nine words
