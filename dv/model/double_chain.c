@@ -148,7 +148,7 @@ struct wrc_dchain {
   int est_marked;
   double est_quiet;
   double est_zc;
-  double est_zb;
+  double est_zl;
   double est_slope;
   int est_ok;
   int est_erased;
@@ -646,7 +646,13 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       ch->est_marked = marked;
       ch->est_quiet = quiet;
       ch->est_zc = angle(si, sq);
-      ch->est_zb = angle(sib, sqb);
+      ch->est_zl = ch->est_zc;
+      /* split window: segment phases weighted by their block counts, which places the mean at block 10.5 */
+      if (split > 0) {
+        double za = angle(si - sib, sq - sqb);
+        double zb = angle(sib, sqb);
+        ch->est_zl = za + (double)(WINDOW_BLOCKS - split) / WINDOW_BLOCKS * wrap_turn(zb - za);
+      }
       ch->est_slope = 6.0 * slope / norm;
       ch->est_ok = 1;
     }
@@ -717,13 +723,10 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
   double psi = ch->phi + ch->corr_p[slot];
   int q = ch->q;
   if (ch->open && m == ch->load_cycle && ch->est_ok) {
-    /* a fit loads the second segment's phase, advanced from its centre at block (m + 21) / 2 */
+    /* phase at block 10.5, advanced by 3.5 words to the load cycle */
     double fl = ch->zone_freq;
-    double zl = ch->est_zc;
-    double h = 7.0;
+    double zl = ch->est_zl;
     if (ch->first_read && !ch->est_erased) {
-      zl = ch->est_zb;
-      h = 7.0 - ch->est_split;
       double lo = (cfg->freq_prog - cfg->freq_clamp) * pow2(-20);
       double hi = (cfg->freq_prog + cfg->freq_clamp) * pow2(-20);
       fl = clampd(-ch->est_slope, lo, hi);
@@ -753,7 +756,7 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       rec->fit = -ch->est_slope;
       ch->window_tail = next;
     }
-    double zr = zl - h / 2.0 * fl;
+    double zr = zl - 3.5 * fl;
     double turns = -zr - floor(-zr);
     double v = 4.0 * turns - 0.5;
     psi = (v - floor(v)) * (1.0 + fl);
