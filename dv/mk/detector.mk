@@ -28,8 +28,9 @@ test-det_sova_model:
 	$(DET_BUILD)/sova_model_test
 
 # the double-precision chain decodes clean sectors at three offsets without a slip, and without noise
-# marks the commit's code step on its block and fits across it, with a held vga code near 68 and near 80,
-# and with an offset step alone
+# marks the commit's code step on its block, fits across it and meets the bound at preamble bit 80, with a
+# held vga code near 68 and near 80, with an offset step alone, and with learned frequencies after the first
+# sectors
 test-det_double_model: det-double
 	$(DET_BUILD)/double_main -snr 30 -sectors 3 -length 4096 -offset 0 -max-ber 0
 	$(DET_BUILD)/double_main -snr 30 -sectors 3 -length 4096 -offset 0.003 -phase 0.4 -max-ber 0
@@ -39,6 +40,8 @@ test-det_double_model: det-double
 		-vga-init 80 -check-step 1
 	$(DET_BUILD)/double_main -snr 300 -sectors 4 -length 4096 -offset 0.003 -phase 0.4 -vga-init 71 \
 		-offset-init 8 -check-step 1
+	$(DET_BUILD)/double_main -snr 300 -sectors 4 -length 4096 -offset 0.003 -phase 0.4 -lsb 18.6 -vga-init 80 \
+		-wb 2 -check-step 1
 
 # the c side is built by gcc; the binary is removed first because verilator
 # does not relink when only a user object changes

@@ -742,6 +742,12 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
                 ch->trace_clamped);
       }
     }
+    double zr = zl - 3.5 * fl;
+    double turns = -zr - floor(-zr);
+    double v = 4.0 * turns - 0.5;
+    psi = (v - floor(v)) * (1.0 + fl);
+    q = (int)(((-(int)floor(v)) % 4 + 4) % 4);
+
     int next = (ch->window_tail + 1) % WINDOW_QUEUE;
     if (next != ch->window_head) {
       wrc_dchain_window_t *rec = &ch->windows[ch->window_tail];
@@ -754,13 +760,13 @@ static void timing_step(wrc_dchain_t *ch, int64_t u, const word_t *in) {
       rec->first_read = ch->first_read;
       rec->fit_used = ch->first_read && !ch->est_erased;
       rec->fit = -ch->est_slope;
+      rec->load_error = 0.0;
+      if (adc_m >= 0) {
+        double t = ch->time0[adc_m & RING_MASK] + psi * ch->period[adc_m & RING_MASK];
+        rec->load_error = t - floor(t + 0.5);
+      }
       ch->window_tail = next;
     }
-    double zr = zl - 3.5 * fl;
-    double turns = -zr - floor(-zr);
-    double v = 4.0 * turns - 0.5;
-    psi = (v - floor(v)) * (1.0 + fl);
-    q = (int)(((-(int)floor(v)) % 4 + 4) % 4);
     ch->est_ok = 0;
   }
 

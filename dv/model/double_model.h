@@ -114,6 +114,7 @@ typedef struct {
   int first_read;
   int fit_used;
   double fit;               /* before the clamp, samples per bit minus one */
+  double load_error;        /* the first loaded instant from its nearest bit, in T */
 } wrc_dchain_window_t;
 
 typedef struct wrc_dchain wrc_dchain_t;

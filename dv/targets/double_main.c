@@ -380,9 +380,10 @@ int main(int argc, char **argv) {
           used += snprintf(seen + used, sizeof(seen) - (size_t)used, "%s%d (cycle %lld)", used ? ", " : "", i,
                            (long long)(window.first_cycle + i));
       printf("double model: sector %d window from cycle %lld, held vga %d offset %d, zone vga %d offset %d, "
-             "marked blocks %s, n %.4f turn (bound 0.25)%s, m %d, expected %s%d",
+             "marked blocks %s, n %.4f turn (bound 0.25)%s, m %d, expected %s%d, %s, load error %+.4f T",
              s, (long long)window.first_cycle, held_code[s], held_offset[s], cfg.vga_init, zone_offset, seen,
-             window.quiet, quiet ? "" : " over", window.split, step ? "block " : "none, m ", step ? block : 0);
+             window.quiet, quiet ? "" : " over", window.split, step ? "block " : "none, m ", step ? block : 0,
+             window.fit_used ? "fit" : "no fit", window.load_error);
       if (window.fit_used && step) {
         double error = window.fit - true_word;
         int fit_ok = fabs(error) <= 3e-4;
@@ -495,6 +496,18 @@ int main(int argc, char **argv) {
   printf("double model: timing error at preamble bit 80 at most %.4f T over %d first reads, %.4f T over %d sectors "
          "with a learned frequency\n",
          bit80_worst[0], bit80_sectors[0], bit80_worst[1], bit80_sectors[1]);
+
+  /* without noise every sector, split or whole, stays within the timing chapter's 0.04 T at preamble bit 80 */
+  int bit80_failures = 0;
+  for (int s = 0; s < sectors && check_step; s++) {
+    if (bit80_seen[s] && bit80_error[s] < 0.04) continue;
+    if (bit80_seen[s])
+      printf("double model: sector %d timing error at preamble bit 80 %.4f T (bound 0.04 T): FAIL\n", s,
+             bit80_error[s]);
+    else
+      printf("double model: sector %d has no instant at preamble bit 80: FAIL\n", s);
+    bit80_failures++;
+  }
   for (int s = 0; s < sectors; s++) {
     if (acq_count[s] == 0) continue;
     printf("double model: sector %d acquisition %s, rms %.4f T over %d instants, phase %.4f\n", s,
@@ -522,10 +535,11 @@ int main(int argc, char **argv) {
   wrc_channel_free(channel);
   /* a check that saw no step or no fit across one has checked nothing */
   if (check_step) {
-    int ok = step_failures == 0 && step_windows > 0 && fits_checked > 0;
+    int ok = step_failures == 0 && bit80_failures == 0 && step_windows > 0 && fits_checked > 0;
     printf("double model: code step check %s, %d windows with a step (%d with the offset code's alone), %d "
-           "without, %d fits across a step, %d failed\n",
-           ok ? "PASS" : "FAIL", step_windows, offset_windows, plain_windows, fits_checked, step_failures);
+           "without, %d fits across a step, %d failed, %d sectors over the bound at preamble bit 80\n",
+           ok ? "PASS" : "FAIL", step_windows, offset_windows, plain_windows, fits_checked, step_failures,
+           bit80_failures);
     if (!ok) return 1;
   }
   /* a self-check: every sector decoded, no slip, ber at most max_ber */
