@@ -360,7 +360,7 @@ numbers below are those of the current RTL.
    * - M05
      - timing
      - control
-     - ``wrc_timing_zps.v:253``
+     - ``wrc_timing_zps.v:263``
      - ``if (step == 0) begin``
      - ``if (step != 0) begin``
      - ``test-unit_timing``
@@ -368,7 +368,7 @@ numbers below are those of the current RTL.
    * - M06
      - timing
      - control
-     - ``wrc_timing_zps.v:268``
+     - ``wrc_timing_zps.v:278``
      - ``iter_y[step+1] = start_y - (start_x >>> step);``
      - ``iter_y[step+1] = start_y + (start_x >>> step);``
      - ``test-unit_timing``
@@ -384,7 +384,7 @@ numbers below are those of the current RTL.
    * - M08
      - timing
      - data
-     - ``wrc_timing_zps.v:209``
+     - ``wrc_timing_zps.v:219``
      - ``pre_valid_reg <= 1'b0;``
      - ``pre_valid_reg <= 1'b1;``
      - ``test-unit_timing``
@@ -752,7 +752,7 @@ numbers below are those of the current RTL.
    * - M39
      - timing-estimator
      - control
-     - ``wrc_timing_zps.v:559``
+     - ``wrc_timing_zps_load.v:139``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-timing_acq``

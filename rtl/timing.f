@@ -1,6 +1,7 @@
 wrc_timing.v
 wrc_timing_zps.v
 wrc_timing_zps_fit.v
+wrc_timing_zps_load.v
 wrc_nco.v
 wrc_farrow_coef.v
 wrc_farrow_lane.v

@@ -42,13 +42,8 @@ module wrc_timing_zps (
   localparam STAGES = 5;
   localparam ITERATIONS = 2 * STAGES;
   localparam FIT_W = 30;
-  localparam HALF_WORDS_W = 5;
   localparam I_W = 24;
   localparam WINDOW_W = 26;
-  localparam FRAC_W = 14;
-  localparam STEP_FRAC_W = 20;
-  localparam FW_W = FRAC_W + STEP_FRAC_W + 1;
-  localparam PHI_W = 25;
 
   localparam [ANGLE_W-1:0] QUARTER_TURN = 16'd16384;
 
@@ -189,6 +184,21 @@ module wrc_timing_zps (
     end
   end
 
+  // sums of the first segment, the blocks before the last marked block. a marked block 0 takes the
+  // last window's sums, which no load uses, because that block splits nothing
+  reg signed [SUM_W-1:0] first_i_reg;
+  reg signed [SUM_W-1:0] first_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_i_reg <= {SUM_W{1'b0}};
+      first_q_reg <= {SUM_W{1'b0}};
+    end else if (fe_valid && block_marked) begin
+      first_i_reg <= sum_i_reg;
+      first_q_reg <= sum_q_reg;
+    end
+  end
+
   // cordic pre-rotation of a block as it arrives, scaled by 32
   reg pre_valid_reg;
   reg pre_mark_reg;
@@ -323,10 +333,10 @@ module wrc_timing_zps (
     end
   end
 
-  // angles of the window sums and of the second segment's sums, scaled by 2, on cordics of their
-  // own with one iteration a step. the next window's first block can follow the last block directly,
-  // so the block cordic has no step for the sums. a window's sums come at most once in 22 steps, and
-  // the ten iterations end with a step to spare before the load phase reads the angle
+  // angles of the window sums and of the two segments' sums, scaled by 2, on cordics of their own
+  // with one iteration a step. the next window's first block can follow the last block directly, so
+  // the block cordic has no step for the sums. a window's sums come at most once in 22 steps, and the
+  // ten iterations end in the step before the mean of the segment phases reads the angles
   localparam ITERATION_W = 4;
   localparam [ITERATION_W-1:0] LAST_ITERATION = ITERATIONS - 1;
 
@@ -337,7 +347,10 @@ module wrc_timing_zps (
   reg [ANGLE_W-1:0] centre_z_reg;
   reg signed [XY_W-1:0] second_x_reg;
   reg signed [XY_W-1:0] second_y_reg;
-  reg [ANGLE_W-1:0] second_z_reg;
+  reg signed [XY_W-1:0] first_x_reg;
+  reg signed [XY_W-1:0] first_y_reg;
+  reg [ANGLE_W-1:0] first_z_reg;
+  reg [ANGLE_W-1:0] span_reg;
 
   wire signed [XY_W-1:0] sum_i_scaled = $signed(
       {{(XY_W - SUM_W - 1) {sum_i_reg[SUM_W-1]}}, sum_i_reg, 1'b0}
@@ -351,10 +364,18 @@ module wrc_timing_zps (
   wire signed [XY_W-1:0] second_q_scaled = $signed(
       {{(XY_W - SUM_W - 1) {second_q_reg[SUM_W-1]}}, second_q_reg, 1'b0}
   );
+  wire signed [XY_W-1:0] first_i_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {first_i_reg[SUM_W-1]}}, first_i_reg, 1'b0}
+  );
+  wire signed [XY_W-1:0] first_q_scaled = $signed(
+      {{(XY_W - SUM_W - 1) {first_q_reg[SUM_W-1]}}, first_q_reg, 1'b0}
+  );
   wire signed [XY_W-1:0] centre_x_shifted = centre_x_reg >>> centre_iteration_reg;
   wire signed [XY_W-1:0] centre_y_shifted = centre_y_reg >>> centre_iteration_reg;
   wire signed [XY_W-1:0] second_x_shifted = second_x_reg >>> centre_iteration_reg;
   wire signed [XY_W-1:0] second_y_shifted = second_y_reg >>> centre_iteration_reg;
+  wire signed [XY_W-1:0] first_x_shifted = first_x_reg >>> centre_iteration_reg;
+  wire signed [XY_W-1:0] first_y_shifted = first_y_reg >>> centre_iteration_reg;
   wire [ANGLE_W-1:0] centre_atan = atan_turns($signed({28'd0, centre_iteration_reg}));
   wire centre_start = fe_valid && sum_go_reg;
 
@@ -392,32 +413,74 @@ module wrc_timing_zps (
     end
   end
 
-  // the second segment's cordic runs in step with the centre cordic and shares its count
+  // the segments' cordics run in step with the centre cordic and share its count
   always @(posedge clk) begin
     if (!rst_n) begin
       second_x_reg <= {XY_W{1'b0}};
       second_y_reg <= {XY_W{1'b0}};
-      second_z_reg <= {ANGLE_W{1'b0}};
     end else if (centre_start) begin
       if (!second_q_scaled[XY_W-1]) begin
         second_x_reg <= second_q_scaled;
         second_y_reg <= -second_i_scaled;
-        second_z_reg <= QUARTER_TURN;
       end else begin
         second_x_reg <= -second_q_scaled;
         second_y_reg <= second_i_scaled;
-        second_z_reg <= -QUARTER_TURN;
       end
     end else if (fe_valid && centre_busy_reg) begin
       if (!second_y_reg[XY_W-1]) begin
         second_x_reg <= second_x_reg + second_y_shifted;
         second_y_reg <= second_y_reg - second_x_shifted;
-        second_z_reg <= second_z_reg + centre_atan;
       end else begin
         second_x_reg <= second_x_reg - second_y_shifted;
         second_y_reg <= second_y_reg + second_x_shifted;
-        second_z_reg <= second_z_reg - centre_atan;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_x_reg <= {XY_W{1'b0}};
+      first_y_reg <= {XY_W{1'b0}};
+      first_z_reg <= {ANGLE_W{1'b0}};
+    end else if (centre_start) begin
+      if (!first_q_scaled[XY_W-1]) begin
+        first_x_reg <= first_q_scaled;
+        first_y_reg <= -first_i_scaled;
+        first_z_reg <= QUARTER_TURN;
+      end else begin
+        first_x_reg <= -first_q_scaled;
+        first_y_reg <= first_i_scaled;
+        first_z_reg <= -QUARTER_TURN;
+      end
+    end else if (fe_valid && centre_busy_reg) begin
+      if (!first_y_reg[XY_W-1]) begin
+        first_x_reg <= first_x_reg + first_y_shifted;
+        first_y_reg <= first_y_reg - first_x_shifted;
+        first_z_reg <= first_z_reg + centre_atan;
+      end else begin
+        first_x_reg <= first_x_reg - first_y_shifted;
+        first_y_reg <= first_y_reg + first_x_shifted;
+        first_z_reg <= first_z_reg - centre_atan;
+      end
+    end
+  end
+
+  // the second segment's angle is kept as its difference from the first one's, Zb - Za, so that
+  // the mean of the two needs no subtraction in the step after the last iteration
+  localparam [ANGLE_W-1:0] HALF_TURN = 16'd32768;
+
+  wire second_rises = !second_y_reg[XY_W-1];
+  wire first_rises = !first_y_reg[XY_W-1];
+  wire [ANGLE_W-1:0] span_step = (second_rises == first_rises) ? {ANGLE_W{1'b0}} :
+      second_rises ? {centre_atan[ANGLE_W-2:0], 1'b0} : -{centre_atan[ANGLE_W-2:0], 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      span_reg <= {ANGLE_W{1'b0}};
+    end else if (centre_start) begin
+      span_reg <= (second_q_scaled[XY_W-1] == first_q_scaled[XY_W-1]) ? {ANGLE_W{1'b0}} : HALF_TURN;
+    end else if (fe_valid && centre_busy_reg) begin
+      span_reg <= span_reg + span_step;
     end
   end
 
@@ -484,151 +547,46 @@ module wrc_timing_zps (
   wire signed [I_W-1:0] fit_saturated = $signed(fit_windowed[I_W-1:0]);
 
   reg fit_ready_reg;
-  reg load_ready_reg;
   reg fit_clamped_reg;
   reg signed [I_W-1:0] fit_freq_reg;
-  reg signed [I_W-1:0] load_freq_reg;
-  reg load_second_reg;
-  reg [HALF_WORDS_W-1:0] advance_factor_reg;
-  reg freq_ready_reg;
-
-  // the advance factor is -h, so that the advance needs no negation
-  localparam [HALF_WORDS_W-1:0] CENTRE_HALF_WORDS = 7;
-  wire [HALF_WORDS_W-1:0] split_factor = fit_split - CENTRE_HALF_WORDS;
-  wire split_taken = fit_split != {BLOCK_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fit_ready_reg      <= 1'b0;
-      fit_clamped_reg    <= 1'b0;
-      fit_freq_reg       <= {I_W{1'b0}};
-      load_freq_reg      <= {I_W{1'b0}};
-      load_second_reg    <= 1'b0;
-      advance_factor_reg <= {HALF_WORDS_W{1'b0}};
-      freq_ready_reg     <= 1'b0;
+      fit_ready_reg   <= 1'b0;
+      fit_clamped_reg <= 1'b0;
+      fit_freq_reg    <= {I_W{1'b0}};
     end else if (fe_valid) begin
-      freq_ready_reg <= fit_raw_valid;
       // held to the load step, which the sector logic also uses for the fit status
       if (fit_raw_valid) fit_ready_reg <= result_ok_reg && fit_used;
-      else if (load_ready_reg) fit_ready_reg <= 1'b0;
+      else if (load_ready) fit_ready_reg <= 1'b0;
       if (fit_raw_valid) begin
-        fit_clamped_reg    <= fit_below || fit_above;
-        fit_freq_reg       <= fit_saturated;
-        load_freq_reg      <= fit_used ? fit_saturated : sector_freq;
-        load_second_reg    <= fit_used && split_taken;
-        advance_factor_reg <= fit_used ? split_factor : -CENTRE_HALF_WORDS;
+        fit_clamped_reg <= fit_below || fit_above;
+        fit_freq_reg    <= fit_saturated;
       end
     end
   end
 
-  // phase advance by h / 2 words to the load cycle
-  reg adv_ready_reg;
-  reg [ANGLE_W-1:0] adv_reg;
+  // load phase from the angles of the sums
+  wire signed [I_W-1:0] load_freq = fit_used ? fit_saturated : sector_freq;
 
-  wire signed [I_W+3:0] freq_wide = $signed({{4{load_freq_reg[I_W-1]}}, load_freq_reg});
-  wire signed [I_W+3:0] factor_wide = $signed(
-      {{(I_W + 4 - HALF_WORDS_W) {advance_factor_reg[HALF_WORDS_W-1]}}, advance_factor_reg}
+  wrc_timing_zps_load u_load (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (fe_valid),
+      .start       (fit_raw_valid),
+      .freq        (load_freq),
+      .split       (fit_split),
+      .window_ok   (result_ok_reg),
+      .centre_angle(centre_z_reg),
+      .first_angle (first_z_reg),
+      .span        (span_reg),
+      .load_ready  (load_ready),
+      .load_phi    (load_phi),
+      .load_q      (load_q)
   );
-  wire signed [I_W+3:0] advance_wide = freq_wide * factor_wide;
-  // the advance is taken modulo one turn
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [I_W+3:0] advance_shifted = advance_wide >>> 13;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      adv_ready_reg <= 1'b0;
-      adv_reg       <= {ANGLE_W{1'b0}};
-    end else if (fe_valid) begin
-      adv_ready_reg <= freq_ready_reg;
-      if (freq_ready_reg) adv_reg <= advance_shifted[ANGLE_W-1:0];
-    end
-  end
-
-  // first bit instant after lane 0 of the load word: f = (-Zr - 8192) mod 2^14
-  wire [ANGLE_W-1:0] angle_load = (load_second_reg ? second_z_reg : centre_z_reg) + adv_reg;
-  wire [ANGLE_W-1:0] peak = -angle_load;
-  wire [ FRAC_W-1:0] first_fraction = {~peak[13], peak[12:0]};
-  wire [        1:0] first_q = peak[13] ? -peak[15:14] : -(peak[15:14] - 2'd1);
-
-  reg                frac_ready_reg;
-  reg  [ FRAC_W-1:0] frac_reg;
-  reg  [        1:0] q_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frac_ready_reg <= 1'b0;
-      frac_reg       <= {FRAC_W{1'b0}};
-      q_reg          <= 2'd0;
-    end else if (fe_valid) begin
-      frac_ready_reg <= adv_ready_reg;
-      if (adv_ready_reg) begin
-        frac_reg <= first_fraction;
-        q_reg    <= first_q;
-      end
-    end
-  end
-
-  // distance in bits times the step in samples, in two steps
-  reg fw_ready_reg;
-  reg signed [FW_W-1:0] fw_reg;
-  reg [FRAC_W-1:0] fw_frac_reg;
-  reg [1:0] fw_q_reg;
-
-  wire signed [FW_W-1:0] frac_signed = $signed({{(FW_W - FRAC_W) {1'b0}}, frac_reg});
-  wire signed [FW_W-1:0] step_fraction = $signed(
-      {{(FW_W - STEP_FRAC_W) {load_freq_reg[I_W-1]}}, load_freq_reg[I_W-1:4]}
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fw_ready_reg <= 1'b0;
-      fw_reg       <= {FW_W{1'b0}};
-      fw_frac_reg  <= {FRAC_W{1'b0}};
-      fw_q_reg     <= 2'd0;
-    end else if (fe_valid) begin
-      fw_ready_reg <= frac_ready_reg;
-      if (frac_ready_reg) begin
-        fw_reg      <= frac_signed * step_fraction;
-        fw_frac_reg <= frac_reg;
-        fw_q_reg    <= q_reg;
-      end
-    end
-  end
-
-  // the phase is positive and below the step, so 25 bits hold it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FW_W-1:0] fw_shifted = fw_reg >>> FRAC_W;
-  wire signed [PHI_W:0] phi_sum = $signed(
-      {2'b00, fw_frac_reg, 10'd0}
-  ) + $signed(
-      fw_shifted[PHI_W:0]
-  );
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [PHI_W-1:0] load_phi_reg;
-  reg [1:0] load_q_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_ready_reg <= 1'b0;
-      load_phi_reg   <= {PHI_W{1'b0}};
-      load_q_reg     <= 2'd0;
-    end else if (fe_valid) begin
-      // high only in the nco step before the load cycle
-      load_ready_reg <= fw_ready_reg && result_ok_reg;
-      if (fw_ready_reg) begin
-        load_phi_reg <= phi_sum[PHI_W-1:0];
-        load_q_reg   <= fw_q_reg;
-      end
-    end
-  end
 
   assign fit_ready   = fit_ready_reg;
   assign fit_freq    = fit_freq_reg;
   assign fit_clamped = fit_clamped_reg;
-  assign load_ready  = load_ready_reg;
-  assign load_phi    = load_phi_reg;
-  assign load_q      = load_q_reg;
 
 endmodule

@@ -273,5 +273,5 @@ bind wrc_timing_zps wrc_timing_zps_checker #(
     .centre_busy     (centre_busy_reg),
     .centre_iteration(centre_iteration_reg),
     .slope_done      (u_fit.slope_done_reg),
-    .centre_read     (adv_ready_reg)
+    .centre_read     (u_load.freq_ready_reg)
 );
