@@ -49,6 +49,7 @@ typedef struct {
   int valid;
   int64_t r;
   int zc;
+  int za;
   int zb;
   int split;                /* m */
   int step;                 /* m_s */
@@ -302,6 +303,16 @@ int wrc_tr_window_split(const int angle[WRC_TR_WINDOW], uint32_t marked) {
   return step > 0 && wrc_tr_window_noise(angle, marked) < WRC_TR_QUIET_LIMIT ? step : 0;
 }
 
+/* G(m), the weight of the second segment in 2^-12, rounded half up in integers */
+int wrc_tr_phase_gain(int split) {
+  return (int)((2LL * 4096 * (WRC_TR_WINDOW - split) + WRC_TR_WINDOW) / (2 * WRC_TR_WINDOW));
+}
+
+int wrc_tr_split_phase(int za, int zb, int split) {
+  int64_t d = wrap16((int64_t)zb - za);
+  return (int)mod(za + shr(d * wrc_tr_phase_gain(split) + 2048, 12), 65536);
+}
+
 /* the window's 22 block values, ahead of the delay line */
 static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *word, const wrc_tr_cfg_t *cfg) {
   if (wrc_sb_flag(word->sb, WRC_SB_SOS)) {
@@ -360,6 +371,7 @@ static void estimator_take(wrc_tr_model_t *m, int64_t index, const tr_input_t *w
   m->estimate.erased = m->est_erased;
   m->estimate.r = m->est_start + m->est_skip + 14;
   m->estimate.zc = wrc_tr_cordic(si, sq, 2);
+  m->estimate.za = wrc_tr_cordic(si - si_second, sq - sq_second, 2);
   m->estimate.zb = wrc_tr_cordic(si_second, sq_second, 2);
   m->estimate.split = split;
   m->estimate.step = window_step(m->est_marked);
@@ -476,8 +488,7 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   const tr_estimate_t *est = &m->estimate;
   int64_t fl;
   int64_t fit = 0;
-  int64_t zl = est->zc;
-  int64_t h = 7;
+  int64_t zl = est->split > 0 ? wrc_tr_split_phase(est->za, est->zb, est->split) : est->zc;
   int use_fit = m->first_read && !est->erased;
   if (use_fit) {
     int64_t fit0 = est->fit;
@@ -487,15 +498,13 @@ static void load(wrc_tr_model_t *m, int64_t r) {
     int unused = 0;
     fit = sat24(clamp(fit0, low, high, &clamped), &unused);
     fl = fit;
-    zl = est->zb;
-    h = 7 - est->split;
     m->next.fit_valid = 1;
     m->next.fit_freq = (int)shr(fit, 8);
     m->next.evt_fit_clamp = clamped;
   } else {
     fl = 256LL * m->gains.freq_init;
   }
-  int64_t adv = shr(h * -fl, 13);
+  int64_t adv = shr(7 * -fl, 13);
   int64_t zr = mod(zl + adv, 65536);
   int64_t u = mod(-zr, 65536);
   int64_t v = u - 8192;
@@ -515,6 +524,7 @@ static void load(wrc_tr_model_t *m, int64_t r) {
   m->next.load_fit = use_fit;
   m->next.load_first_read = m->first_read;
   m->next.load_split = est->split;
+  m->next.load_phase = (int)zl;
   m->next.load_step = est->step;
   m->next.load_noise = est->noise;
   m->next.load_marks = est->marks;

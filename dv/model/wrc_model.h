@@ -394,6 +394,7 @@ typedef struct {
   int load_fit;             /* a first read that uses its fit */
   int load_first_read;
   int load_split;           /* m of its window */
+  int load_phase;           /* Zl */
   int load_step;            /* m_s, the last marked block from 1 to 21, or 0 */
   int load_noise;           /* N of its window */
   int load_marks;           /* window blocks with fe_afe_step, block 0 included */
@@ -422,6 +423,9 @@ int64_t wrc_tr_fit_raw(const int angle[WRC_TR_WINDOW], int split);
 /* N and m of a window from its block angles, with block i marked in bit i of `marked` */
 int wrc_tr_window_noise(const int angle[WRC_TR_WINDOW], uint32_t marked);
 int wrc_tr_window_split(const int angle[WRC_TR_WINDOW], uint32_t marked);
+/* G(m), and Zl of a window split at m from the phases Za and Zb of its segments */
+int wrc_tr_phase_gain(int split);
+int wrc_tr_split_phase(int za, int zb, int split);
 /* loop state of the cycle the nco handled last, for the timing targets */
 int wrc_tr_integrator(const wrc_tr_model_t *m);
 
