@@ -306,176 +306,6 @@ static void check_fit_split(void) {
   check(unsplit_errors == 0, "without a split, S and Ifit0 equal the unsplit formula", unsplit_errors, 0);
 }
 
-/*
- * A 2T preamble with the phase ramp of a frequency error e, a phase step at
- * window block m and an optional scatter of each block's phase, through the
- * timing model. Words are numbered from the model's reset, the SOS word is
- * word 30 and the window starts one word later. marks lists the marked
- * window blocks.
- */
-#define SYNTH_SOS 30
-
-typedef struct {
-  int fit_valid;
-  int fit_freq;
-  int load_valid;
-  int load_fit;
-  int load_split;
-  int load_step;
-  int load_noise;
-  int f;                    /* distance from lane 0 of word r to its first bit instant, 2^-14 bit */
-} synth_result_t;
-
-static double synth_angle(int64_t word, double slope, double start, int split, double step, const double *scatter) {
-  int block = (int)(word - SYNTH_SOS - 1);
-  int inside = block >= 0 && block < WRC_TR_WINDOW;
-  return start + slope * (double)word + (block >= 0 && block >= split ? step : 0.0) +
-         (scatter && inside ? scatter[block] : 0.0);
-}
-
-static void synth_data(int64_t word, double slope, double start, int split, double step, const double *scatter,
-                       int data[WRC_LANES]) {
-  double theta = synth_angle(word, slope, start, split, step, scatter);
-  for (int lane = 0; lane < WRC_LANES; lane++) {
-    data[lane] = (int)floor(100.0 * cos(2.0 * M_PI * (lane / 4.0 + theta)) + 0.5);
-  }
-}
-
-static void synth_scattered(double slope, double start, int split, double step, const double *scatter,
-                            const int *marks, int mark_count, int learned, int erased_block, synth_result_t *res) {
-  wrc_tr_model_t *m = wrc_tr_new();
-  wrc_tr_zone_t zone[WRC_ZONES];
-  for (int z = 0; z < WRC_ZONES; z++) {
-    wrc_tr_zone_reset_values(&zone[z]);
-    zone[z].freq_learned = learned;
-    zone[z].freq_init = learned ? (int)floor(-slope * 1048576.0 + 0.5) : 0;
-  }
-  wrc_tr_cfg_t cfg;
-  wrc_tr_cfg_reset_values(&cfg);
-  wrc_te_t te;
-  memset(&te, 0, sizeof(te));
-  memset(res, 0, sizeof(*res));
-  int64_t r = SYNTH_SOS + cfg.zps_skip + 14;
-  int64_t outputs = 0;
-  for (int64_t word = 0; word < r + 40; word++) {
-    wrc_word_t in;
-    memset(&in, 0, sizeof(in));
-    in.valid = 1;
-    in.sb = wrc_sb_sector(1, 0, 7) | (word == SYNTH_SOS ? 1u << WRC_SB_SOS : 0);
-    synth_data(word, slope, start, split, step, scatter, in.data);
-    int block = (int)(word - SYNTH_SOS - cfg.zps_skip);
-    for (int k = 0; k < mark_count; k++) {
-      in.afe_step |= block == marks[k];
-    }
-    if (block == erased_block) {
-      in.data[1] = 0;
-      in.erase[1] = 1;
-    }
-    wrc_tr_out_t out;
-    wrc_tr_step(m, &in, &te, zone, &cfg, &out);
-    if (out.fit_valid) {
-      res->fit_valid = 1;
-      res->fit_freq = out.fit_freq;
-    }
-    if (out.load_valid) {
-      res->load_valid = 1;
-      res->load_fit = out.load_fit;
-      res->load_split = out.load_split;
-      res->load_step = out.load_step;
-      res->load_noise = out.load_noise;
-    }
-    if (out.word.valid && outputs++ == r) {
-      int64_t position = 256LL * out.index[0] + out.mu[0];
-      double fl = res->fit_valid ? 256.0 * res->fit_freq : 256.0 * zone[0].freq_init;
-      res->f = (int)floor(position * 64.0 / (1.0 + fl / 268435456.0) + 0.5);
-    }
-  }
-  wrc_tr_free(m);
-}
-
-static void synth_window(double slope, double start, int split, double step, const int *marks, int mark_count,
-                         int learned, int erased_block, synth_result_t *res) {
-  synth_scattered(slope, start, split, step, NULL, marks, mark_count, learned, erased_block, res);
-}
-
-/* circular distance of the loaded instant from the one of phase theta at the load word, in 2^-14 bit */
-static int synth_phase_error(const synth_result_t *res, double theta) {
-  double u = -theta * 65536.0;
-  double want = fmod(fmod(u - 8192.0, 16384.0) + 16384.0, 16384.0);
-  double d = fmod(res->f - want + 3.0 * 16384.0 + 8192.0, 16384.0) - 8192.0;
-  return (int)fabs(d);
-}
-
-static void check_split_window(void) {
-  const double slopes[2] = {0.002, -0.0015};
-  const double step = 0.1;
-  int fit_errors = 0;
-  int phase_errors = 0;
-  int learned_errors = 0;
-  int same_errors = 0;
-  int worst_fit = 0;
-  int worst_phase = 0;
-  for (int split = 1; split < WRC_TR_WINDOW; split++) {
-    for (int n = 0; n < 2; n++) {
-      double slope = slopes[n];
-      double start = 0.37 + 0.05 * split;
-      int64_t r = SYNTH_SOS + 1 + 14;
-      double after = synth_angle(r, slope, start, 0, step, NULL);
-      synth_result_t fit;
-      int marks[2] = {split, 0};
-      synth_window(slope, start, split, step, marks, 1, 0, -1, &fit);
-      int want_freq = (int)floor(-slope * 1048576.0 + 0.5);
-      int fit_error = abs(fit.fit_freq - want_freq);
-      int phase_error = synth_phase_error(&fit, after);
-      worst_fit = fit_error > worst_fit ? fit_error : worst_fit;
-      worst_phase = phase_error > worst_phase ? phase_error : worst_phase;
-      fit_errors += !fit.fit_valid || !fit.load_fit || fit.load_split != split || fit_error > 100;
-      phase_errors += phase_error > 150;
-
-      /* a marked block 0 and an earlier marked block change nothing */
-      synth_result_t more;
-      int more_marks[2] = {0, split > 1 ? split - 1 : 0};
-      int both[2] = {more_marks[1], split};
-      synth_window(slope, start, split, step, both, 2, 0, -1, &more);
-      same_errors += more.fit_freq != fit.fit_freq || more.f != fit.f || more.load_split != split;
-      synth_window(slope, start, 0, 0.0, more_marks, 1, 0, -1, &more);
-      synth_result_t plain;
-      synth_window(slope, start, 0, 0.0, NULL, 0, 0, -1, &plain);
-      same_errors += more.fit_freq != plain.fit_freq || more.f != plain.f || more.load_split != 0;
-
-      /* a learned frequency keeps the phase of the whole window, between those of the two codes */
-      synth_result_t learned;
-      synth_window(slope, start, split, step, marks, 1, 1, -1, &learned);
-      double before = synth_angle(r, slope, start, WRC_TR_WINDOW, step, NULL);
-      int from_before = synth_phase_error(&learned, before);
-      int from_after = synth_phase_error(&learned, after);
-      int span = (int)(step * 65536.0);
-      learned_errors += learned.fit_valid || learned.load_fit || !learned.load_valid ||
-                        abs(from_before + from_after - span) > 150 ||
-                        abs(from_after - span * split / WRC_TR_WINDOW) > 150;
-
-      /* an erased window word loads like a learned frequency, from freq_init, without a fit */
-      synth_result_t erased;
-      synth_window(slope, start, split, step, marks, 1, 0, 5, &erased);
-      learned_errors += erased.fit_valid || erased.load_fit || !erased.load_valid || erased.load_split != split;
-    }
-  }
-  printf("     split windows: worst fit error %d of 2^-20, worst phase error %d of 2^-14 bit\n", worst_fit,
-         worst_phase);
-  check(fit_errors == 0, "a first read split at m fits the ramp for every m from 1 to 21", fit_errors, 0);
-  check(phase_errors == 0, "a first read split at m loads the phase of the second segment", phase_errors, 0);
-  check(same_errors == 0, "a marked block 0 and an earlier marked block leave the fit and load as they are",
-        same_errors, 0);
-  check(learned_errors == 0, "learned and erased windows load the phase of the whole window without a fit",
-        learned_errors, 0);
-
-  /* the same window without its marker reads the step as frequency */
-  synth_result_t blind;
-  synth_window(0.002, 0.37, 11, step, NULL, 0, 0, -1, &blind);
-  int blind_error = abs(blind.fit_freq - (int)floor(-0.002 * 1048576.0 + 0.5));
-  check(blind_error > 400, "an unmarked step moves the fit", blind_error, 400);
-}
-
 /* N of the timing chapter, over the differences of two Deltas whose blocks were not marked */
 static int expected_noise(const int angle[WRC_TR_WINDOW], uint32_t marked) {
   int delta[WRC_TR_WINDOW] = {0};
@@ -496,6 +326,372 @@ static int expected_split(const int angle[WRC_TR_WINDOW], uint32_t marked) {
     last = (marked >> i) & 1 ? i : 0;
   }
   return expected_noise(angle, marked) < 16384 ? last : 0;
+}
+
+/* G(m) of the timing chapter, in floating point */
+static int expected_phase_gain(int split) {
+  return (int)floor(4096.0 * (WRC_TR_WINDOW - split) / WRC_TR_WINDOW + 0.5);
+}
+
+/* Zl of a window split at m, from the chapter's formula */
+static int expected_split_phase(int za, int zb, int split) {
+  int64_t d = wrap_angle((int64_t)zb - za);
+  int64_t zl = za + floor_shift(d * expected_phase_gain(split) + 2048, 12);
+  return (int)(((zl % 65536) + 65536) % 65536);
+}
+
+/* G(m) against the chapter's values, and Zl of phases given directly */
+static void check_split_phase(void) {
+  int gain_errors = wrc_tr_phase_gain(1) != 3910 || wrc_tr_phase_gain(11) != 2048 || wrc_tr_phase_gain(21) != 186;
+  for (int split = 1; split < WRC_TR_WINDOW; split++) {
+    gain_errors += wrc_tr_phase_gain(split) != expected_phase_gain(split);
+  }
+  check(gain_errors == 0, "G(m) is 3910, 2048 and 186 at m of 1, 11 and 21 and follows its formula", gain_errors, 0);
+
+  srand(37);
+  int phase_errors = 0;
+  int wrapped = 0;
+  for (int trial = 0; trial < 20000; trial++) {
+    int za = rand() % 65536;
+    int zb = trial % 4 == 0 ? (za + 32768 + rand() % 3 - 1) % 65536 : rand() % 65536;
+    int split = 1 + rand() % 21;
+    phase_errors += wrc_tr_split_phase(za, zb, split) != expected_split_phase(za, zb, split);
+    wrapped += za + wrap_angle((int64_t)zb - za) < 0 || za + wrap_angle((int64_t)zb - za) >= 65536;
+  }
+  /* equal phases, and phases half a turn apart, where d is read as -32768 */
+  for (int split = 1; split < WRC_TR_WINDOW; split++) {
+    phase_errors += wrc_tr_split_phase(1000, 1000, split) != 1000;
+    int half = ((1000 - 8 * expected_phase_gain(split)) % 65536 + 65536) % 65536;
+    phase_errors += wrc_tr_split_phase(1000, 33768, split) != half;
+  }
+  check(phase_errors == 0 && wrapped > 1000, "Zl of two segment phases follows the formula, across the wrap too",
+        phase_errors, 0);
+}
+
+/*
+ * A 2T preamble with the phase ramp of a frequency error e, a phase step and
+ * a change of amplitude at window block m, and an optional scatter of each
+ * block's phase, through the timing model. Words are numbered from the
+ * model's reset, the SOS word is word 30 and the window starts one word later
+ * (zps_skip 1). marks lists the marked window blocks.
+ */
+#define SYNTH_SOS 30
+#define SYNTH_LOAD (SYNTH_SOS + 1 + 14)
+
+typedef struct {
+  double slope;             /* turns a word */
+  double start;
+  int split;                /* block of the step */
+  double step;              /* turns */
+  double before;            /* amplitude before and from the step */
+  double after;
+  const double *scatter;
+  const int *marks;
+  int mark_count;
+  int learned;
+  int erased_block;         /* lane 1 of this window block erased, or -1 */
+} synth_t;
+
+typedef struct {
+  int fit_valid;
+  int fit_freq;
+  int load_valid;
+  int load_fit;
+  int load_split;
+  int load_step;
+  int load_noise;
+  int load_phase;
+  int position;             /* first instant of the load word, 1/256 sample */
+  int f;                    /* distance from lane 0 of the load word to its first bit instant, 2^-14 bit */
+} synth_result_t;
+
+static synth_t synth_line(double slope, double start, int split, double step) {
+  synth_t s = {slope, start, split, step, 100.0, 100.0, NULL, NULL, 0, 0, -1};
+  return s;
+}
+
+static double synth_angle(const synth_t *s, int64_t word) {
+  int block = (int)(word - SYNTH_SOS - 1);
+  int inside = block >= 0 && block < WRC_TR_WINDOW;
+  return s->start + s->slope * (double)word + (block >= s->split ? s->step : 0.0) +
+         (s->scatter && inside ? s->scatter[block] : 0.0);
+}
+
+static int synth_freq_init(const synth_t *s) { return s->learned ? (int)floor(-s->slope * 1048576.0 + 0.5) : 0; }
+
+static void synth_data(const synth_t *s, int64_t word, int data[WRC_LANES], int erase[WRC_LANES]) {
+  double theta = synth_angle(s, word);
+  double amplitude = word - SYNTH_SOS - 1 >= s->split ? s->after : s->before;
+  for (int lane = 0; lane < WRC_LANES; lane++) {
+    data[lane] = (int)floor(amplitude * cos(2.0 * M_PI * (lane / 4.0 + theta)) + 0.5);
+    erase[lane] = 0;
+  }
+  if (word - SYNTH_SOS - 1 == s->erased_block) {
+    data[1] = 0;
+    erase[1] = 1;
+  }
+}
+
+static uint32_t synth_marked(const synth_t *s) {
+  uint32_t marked = 0;
+  for (int k = 0; k < s->mark_count; k++) {
+    marked |= 1u << s->marks[k];
+  }
+  return marked;
+}
+
+static void synth_run(const synth_t *s, synth_result_t *res) {
+  wrc_tr_model_t *m = wrc_tr_new();
+  wrc_tr_zone_t zone[WRC_ZONES];
+  for (int z = 0; z < WRC_ZONES; z++) {
+    wrc_tr_zone_reset_values(&zone[z]);
+    zone[z].freq_learned = s->learned;
+    zone[z].freq_init = synth_freq_init(s);
+  }
+  wrc_tr_cfg_t cfg;
+  wrc_tr_cfg_reset_values(&cfg);
+  wrc_te_t te;
+  memset(&te, 0, sizeof(te));
+  memset(res, 0, sizeof(*res));
+  int64_t outputs = 0;
+  uint32_t marked = synth_marked(s);
+  for (int64_t word = 0; word < SYNTH_LOAD + 40; word++) {
+    wrc_word_t in;
+    memset(&in, 0, sizeof(in));
+    in.valid = 1;
+    in.sb = wrc_sb_sector(1, 0, 7) | (word == SYNTH_SOS ? 1u << WRC_SB_SOS : 0);
+    synth_data(s, word, in.data, in.erase);
+    int block = (int)(word - SYNTH_SOS - cfg.zps_skip);
+    in.afe_step = block >= 0 && block < WRC_TR_WINDOW && ((marked >> block) & 1);
+    wrc_tr_out_t out;
+    wrc_tr_step(m, &in, &te, zone, &cfg, &out);
+    if (out.fit_valid) {
+      res->fit_valid = 1;
+      res->fit_freq = out.fit_freq;
+    }
+    if (out.load_valid) {
+      res->load_valid = 1;
+      res->load_fit = out.load_fit;
+      res->load_split = out.load_split;
+      res->load_step = out.load_step;
+      res->load_noise = out.load_noise;
+      res->load_phase = out.load_phase;
+    }
+    if (out.word.valid && outputs++ == SYNTH_LOAD) {
+      res->position = 256 * out.index[0] + out.mu[0];
+      double fl = res->fit_valid ? 256.0 * res->fit_freq : 256.0 * zone[0].freq_init;
+      res->f = (int)floor(res->position * 64.0 / (1.0 + fl / 268435456.0) + 0.5);
+    }
+  }
+  wrc_tr_free(m);
+}
+
+/*
+ * the load of a window from the timing chapter, independent of the model
+ * apart from its CORDIC: Zl, the fit, the first instant of the load word,
+ * and for comparison the phases Zc and Zb advanced as Zl is
+ */
+typedef struct {
+  int split;
+  int noise;
+  int fit;                  /* a first read that uses its fit */
+  int fit_freq;
+  int zl;
+  int position;
+  int zc;
+  int zb;
+} synth_expected_t;
+
+static void synth_expect(const synth_t *s, synth_expected_t *e) {
+  int block_i[WRC_TR_WINDOW];
+  int block_q[WRC_TR_WINDOW];
+  int angle[WRC_TR_WINDOW];
+  int erased = 0;
+  for (int i = 0; i < WRC_TR_WINDOW; i++) {
+    int x[WRC_LANES];
+    int erase[WRC_LANES];
+    synth_data(s, SYNTH_SOS + 1 + i, x, erase);
+    erased |= erase[0] | erase[1] | erase[2] | erase[3];
+    block_i[i] = x[0] - x[2];
+    block_q[i] = x[3] - x[1];
+    angle[i] = wrc_tr_cordic(block_i[i], block_q[i], 32);
+  }
+  uint32_t marked = synth_marked(s);
+  e->noise = expected_noise(angle, marked);
+  e->split = expected_split(angle, marked);
+  int si = 0;
+  int sq = 0;
+  int sib = 0;
+  int sqb = 0;
+  for (int i = 0; i < WRC_TR_WINDOW; i++) {
+    si += block_i[i];
+    sq += block_q[i];
+    sib += i >= e->split ? block_i[i] : 0;
+    sqb += i >= e->split ? block_q[i] : 0;
+  }
+  e->zc = wrc_tr_cordic(si, sq, 2);
+  e->zb = wrc_tr_cordic(sib, sqb, 2);
+  int za = wrc_tr_cordic(si - sib, sq - sqb, 2);
+  e->zl = e->split > 0 ? expected_split_phase(za, e->zb, e->split) : e->zc;
+
+  /* Ifit of the reset clamp, 3146 around a zero freq_prog */
+  e->fit = !s->learned && !erased;
+  int64_t fl = 256LL * synth_freq_init(s);
+  if (e->fit) {
+    int64_t sum = 0;
+    for (int i = 1; i < WRC_TR_WINDOW; i++) {
+      int64_t weight = i < e->split ? i * (e->split - i) : i == e->split ? 0 : (i - e->split) * (WRC_TR_WINDOW - i);
+      sum += weight * wrap_angle((int64_t)angle[i] - angle[i - 1]);
+    }
+    int split = e->split;
+    int64_t fit0 = floor_shift(-sum * chapter_gain[split <= 11 ? split : WRC_TR_WINDOW - split], 12);
+    fl = fit0 < -256LL * 3146 ? -256LL * 3146 : fit0 > 256LL * 3146 ? 256LL * 3146 : fit0;
+    e->fit_freq = (int)floor_shift(fl, 8);
+  }
+  int64_t zr = ((e->zl + floor_shift(-7 * fl, 13)) % 65536 + 65536) % 65536;
+  int64_t v = (65536 - zr) % 65536 - 8192;
+  int64_t f = ((v % 16384) + 16384) % 16384;
+  int64_t phi = floor_shift(f * ((1LL << 24) + floor_shift(fl, 4)), 14);
+  e->position = (int)floor_shift(phi, 16);
+
+  /* Zc advanced as Zl is, and Zb from the second segment's centre, to show what the checks tell apart */
+  int64_t adv_b = floor_shift((7 - e->split) * -fl, 13);
+  e->zc = (int)(((e->zc + floor_shift(-7 * fl, 13)) % 65536 + 65536) % 65536);
+  e->zb = (int)(((e->zb + adv_b) % 65536 + 65536) % 65536);
+}
+
+/* circular distance of the loaded instant from the one of phase theta at the load word, in 2^-14 bit */
+static int synth_phase_error(const synth_result_t *res, double theta) {
+  double u = -theta * 65536.0;
+  double want = fmod(fmod(u - 8192.0, 16384.0) + 16384.0, 16384.0);
+  double d = fmod(res->f - want + 3.0 * 16384.0 + 8192.0, 16384.0) - 8192.0;
+  return (int)fabs(d);
+}
+
+/* circular distance of a phase zr at the load word from theta, in 2^-16 turn */
+static int synth_angle_error(int zr, double theta) {
+  double d = fmod(zr - theta * 65536.0 + 3.0 * 65536.0 + 32768.0, 65536.0) - 32768.0;
+  return (int)fabs(d);
+}
+
+/* the model's load against the expected one, exact */
+static int synth_exact(const synth_result_t *res, const synth_expected_t *e) {
+  return !res->load_valid || res->load_split != e->split || res->load_noise != e->noise ||
+         res->load_fit != e->fit || res->fit_valid != e->fit || (e->fit && res->fit_freq != e->fit_freq) ||
+         res->load_phase != e->zl || res->position != e->position;
+}
+
+static void check_split_window(void) {
+  const double slopes[2] = {0.002, -0.0015};
+  const double levels[3][2] = {{100.0, 100.0}, {100.0, 60.0}, {64.0, 120.0}};
+  const double step = 0.1;
+  int exact_errors[3] = {0, 0, 0};
+  int fit_errors = 0;
+  int phase_errors[3] = {0, 0, 0};
+  int same_errors = 0;
+  int worst_fit = 0;
+  int worst_phase[3] = {0, 0, 0};
+  int worst_whole = 0;
+  int worst_second = 0;
+  for (int split = 1; split < WRC_TR_WINDOW; split++) {
+    for (int n = 0; n < 2; n++) {
+      for (int level = 0; level < 3; level++) {
+        synth_t s = synth_line(slopes[n], 0.37 + 0.05 * split, split, step);
+        s.before = levels[level][0];
+        s.after = levels[level][1];
+        int marks[2] = {split, 0};
+        s.marks = marks;
+        s.mark_count = 1;
+
+        /* the block-weighted mean of the two segments, at the load word and at the window centre */
+        double mean = step * (WRC_TR_WINDOW - split) / WRC_TR_WINDOW;
+        synth_t line = synth_line(s.slope, s.start, WRC_TR_WINDOW, 0.0);
+        double at_load = synth_angle(&line, SYNTH_LOAD) + mean;
+        double at_centre = s.start + s.slope * (SYNTH_SOS + 1 + 10.5) + mean;
+
+        /* a first read, a learned frequency and an erased window word, each split at m */
+        for (int kind = 0; kind < 3; kind++) {
+          s.learned = kind == 1;
+          s.erased_block = kind == 2 ? 0 : -1;
+          synth_result_t res;
+          synth_expected_t e;
+          synth_run(&s, &res);
+          synth_expect(&s, &e);
+          exact_errors[kind] += synth_exact(&res, &e) || e.split != split;
+          int error = synth_phase_error(&res, kind == 2 ? at_centre : at_load);
+          worst_phase[kind] = error > worst_phase[kind] ? error : worst_phase[kind];
+          phase_errors[kind] += error > (kind == 2 ? 400 : 150);
+          if (kind == 0) {
+            int want_freq = (int)floor(-s.slope * 1048576.0 + 0.5);
+            int fit_error = abs(res.fit_freq - want_freq);
+            worst_fit = fit_error > worst_fit ? fit_error : worst_fit;
+            fit_errors += !res.fit_valid || fit_error > 100;
+          }
+          if (kind < 2 && level > 0) {
+            int whole = synth_angle_error(e.zc, at_load);
+            worst_whole = whole > worst_whole ? whole : worst_whole;
+          }
+          if (kind == 0) {
+            int second = synth_angle_error(e.zb, at_load);
+            worst_second = second > worst_second ? second : worst_second;
+          }
+        }
+
+        /* a marked block 0 and an earlier marked block change nothing */
+        if (level == 0) {
+          synth_result_t fit;
+          s.learned = 0;
+          s.erased_block = -1;
+          synth_run(&s, &fit);
+          synth_result_t more;
+          int more_marks[2] = {0, split > 1 ? split - 1 : 0};
+          int both[2] = {more_marks[1], split};
+          s.marks = both;
+          s.mark_count = 2;
+          synth_run(&s, &more);
+          same_errors += more.fit_freq != fit.fit_freq || more.position != fit.position ||
+                         more.load_phase != fit.load_phase || more.load_split != split;
+          synth_t unmarked = synth_line(s.slope, s.start, 0, 0.0);
+          synth_result_t plain;
+          synth_run(&unmarked, &plain);
+          unmarked.marks = more_marks;
+          unmarked.mark_count = 1;
+          synth_run(&unmarked, &more);
+          same_errors += more.fit_freq != plain.fit_freq || more.position != plain.position ||
+                         more.load_phase != plain.load_phase || more.load_split != 0;
+        }
+      }
+    }
+  }
+  printf("     split windows: worst fit error %d of 2^-20, worst phase error %d, %d and %d of 2^-14 bit for first "
+         "reads, learned and erased windows\n",
+         worst_fit, worst_phase[0], worst_phase[1], worst_phase[2]);
+  printf("     split windows with a gain step: the phase of the whole window would be up to %d of 2^-16 turn off the "
+         "segments' mean, that of the second segment up to %d\n",
+         worst_whole, worst_second);
+  check(fit_errors == 0, "a first read split at m fits the ramp for every m from 1 to 21", fit_errors, 0);
+  check(exact_errors[0] == 0, "a first read split at m loads Zl and its instant as the chapter's formula",
+        exact_errors[0], 0);
+  check(exact_errors[1] == 0, "a learned frequency split at m loads Zl and its instant as the chapter's formula",
+        exact_errors[1], 0);
+  check(exact_errors[2] == 0, "an erased window split at m loads Zl and its instant without a fit", exact_errors[2],
+        0);
+  check(phase_errors[0] == 0 && phase_errors[1] == 0,
+        "first reads and learned frequencies split at m load the block-weighted mean of the segments' phases",
+        phase_errors[0] + phase_errors[1], 0);
+  check(phase_errors[2] == 0, "an erased window split at m loads the mean at the window centre without an advance",
+        phase_errors[2], 0);
+  check(worst_whole > 400 && worst_second > 400, "the mean is told apart from the whole window and the second segment",
+        worst_whole < worst_second ? worst_whole : worst_second, 400);
+  check(same_errors == 0, "a marked block 0 and an earlier marked block leave the fit and load as they are",
+        same_errors, 0);
+
+  /* the same window without its marker reads the step as frequency */
+  synth_t blind = synth_line(0.002, 0.37, 11, step);
+  synth_result_t res;
+  synth_run(&blind, &res);
+  int blind_error = abs(res.fit_freq - (int)floor(-0.002 * 1048576.0 + 0.5));
+  check(blind_error > 400, "an unmarked step moves the fit", blind_error, 400);
 }
 
 /* block angles on a line from start, with a step at each of the given blocks */
@@ -602,6 +798,7 @@ static void check_gate_window(void) {
   int same_errors = 0;
   int outcomes[2] = {0, 0};
   int near[2] = {0, 0};
+  int kinds[3] = {0, 0, 0};
   for (int trial = 0; trial < 300; trial++) {
     double slope = (rand() % 4001 - 2000) * 1e-6;
     double start = (rand() % 1000) / 1000.0;
@@ -613,42 +810,43 @@ static void check_gate_window(void) {
       scatter[i] = spread * ((rand() % 2001) / 1000.0 - 1.0);
     }
     int marks[2] = {split, rand() % split};
-    int mark_count = 1 + rand() % 2;
+    synth_t s = synth_line(slope, start, split, step);
+    s.after = 100.0 * (0.6 + 0.1 * (trial % 7));
+    s.scatter = scatter;
+    s.marks = marks;
+    s.mark_count = 1 + rand() % 2;
+    int kind = trial % 3;
+    s.learned = kind == 1;
+    s.erased_block = kind == 2 ? 5 : -1;
 
-    /* the expected N from the window's own block values */
-    int angle[WRC_TR_WINDOW];
-    uint32_t marked = 0;
-    for (int i = 0; i < WRC_TR_WINDOW; i++) {
-      int x[WRC_LANES];
-      synth_data(SYNTH_SOS + 1 + i, slope, start, split, step, scatter, x);
-      angle[i] = wrc_tr_cordic(x[0] - x[2], x[3] - x[1], 32);
-    }
-    for (int k = 0; k < mark_count; k++) {
-      marked |= 1u << marks[k];
-    }
-    int noise = expected_noise(angle, marked);
-    int want = expected_split(angle, marked);
-
+    /* N, m and the load from the window's own block values */
+    synth_expected_t e;
+    synth_expect(&s, &e);
     synth_result_t res;
-    synth_scattered(slope, start, split, step, scatter, marks, mark_count, 0, -1, &res);
-    errors += !res.load_valid || !res.load_fit || res.load_noise != noise || res.load_split != want ||
-              res.load_step != split;
-    outcomes[want > 0]++;
-    near[want > 0] += abs(noise - 16384) <= 4096;
+    synth_run(&s, &res);
+    errors += synth_exact(&res, &e) || res.load_step != split;
+    outcomes[e.split > 0]++;
+    near[e.split > 0] += abs(e.noise - 16384) <= 4096;
+    kinds[kind] += e.split > 0;
 
     /* a window taken whole loads as the same window without marks */
-    if (want == 0) {
+    if (e.split == 0) {
       synth_result_t plain;
-      synth_scattered(slope, start, split, step, scatter, NULL, 0, 0, -1, &plain);
-      same_errors += plain.fit_freq != res.fit_freq || plain.f != res.f || plain.load_split != 0;
+      s.mark_count = 0;
+      synth_run(&s, &plain);
+      same_errors += plain.fit_freq != res.fit_freq || plain.position != res.position ||
+                     plain.load_phase != res.load_phase || plain.load_split != 0;
     }
   }
-  printf("     gate windows: %d taken whole and %d split, %d and %d of them with N within 4096 of 16384\n",
-         outcomes[0], outcomes[1], near[0], near[1]);
-  check(errors == 0, "the timing model splits a marked 2T window when its N is below 16384", errors, 0);
+  printf("     gate windows: %d taken whole and %d split (%d, %d and %d of them first reads, learned and erased), %d "
+         "and %d with N within 4096 of 16384\n",
+         outcomes[0], outcomes[1], kinds[0], kinds[1], kinds[2], near[0], near[1]);
+  check(errors == 0, "the timing model splits a marked 2T window when its N is below 16384 and loads it exactly",
+        errors, 0);
   check(same_errors == 0, "a marked window taken whole fits and loads as without its marks", same_errors, 0);
-  check(outcomes[0] > 50 && outcomes[1] > 50 && near[0] > 10 && near[1] > 10,
-        "gate windows on both sides of the limit", near[0] < near[1] ? near[0] : near[1], 10);
+  check(outcomes[0] > 50 && outcomes[1] > 50 && near[0] > 10 && near[1] > 10 && kinds[0] > 10 && kinds[1] > 10 &&
+            kinds[2] > 10,
+        "gate windows of every kind, on both sides of the limit", near[0] < near[1] ? near[0] : near[1], 10);
 }
 
 /*
@@ -1067,6 +1265,7 @@ int main(void) {
   check_interpolator();
   check_cordic();
   check_fit_split();
+  check_split_phase();
   check_split_window();
   check_quiet_gate();
   check_gate_window();
