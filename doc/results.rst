@@ -1064,7 +1064,7 @@ whose state reads "not run" were not run on this revision, for lack of
 machine time, and the state of an unfinished run is the last stage it
 completed.
 
-.. list-table:: make pnr on the final revision, slack in ps from the sign-off
+.. list-table:: make pnr, slack in ps from the sign-off, on RTL equal to the final revision's unless the row says otherwise
    :header-rows: 1
 
    * - run
@@ -1159,44 +1159,44 @@ completed.
      - passed, every net routed, no DRC violation
    * - ``wrc_timing_zps``
      - whole
-     - 11,065
-     - 10,561
-     - 0
-     - 152.0
-     - 27.6
-     - 487.4
-     - 26.1
-     - passed, every net routed, no DRC violation
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - started on the RTL with the split window near the end of the session and not finished; passed on the estimator before it with 152.0 ps WC setup
    * - ``wrc_frontend``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 10,964
+     - 11,410
+     - 0
+     - 168.6
+     - 24.2
+     - 739.7
+     - 23.7
+     - passed, every net routed, no DRC violation, on the RTL with the code step marker
    * - ``wrc_framer``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 8,341
+     - 8,296
+     - 0
+     - 443.0
+     - 21.8
+     - 864.8
+     - 22.2
+     - passed, every net routed, no DRC violation
    * - ``wrc_aligner``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 21,296
+     - 21,035
+     - 0
+     - 579.3
+     - 65.8
+     - 992.1
+     - 37.0
+     - passed, every net routed, no DRC violation
    * - ``wrc_ext_in``
      - whole
      - 2,057
@@ -1219,14 +1219,14 @@ completed.
      - clock tree and global routing passed; detailed routing ended for lack of memory
    * - ``wrc_noise_stats_update``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 19,085
+     - 20,676
+     - 0
+     - 155.9
+     - 29.8
+     - 706.0
+     - 22.4
+     - passed, every net routed, no DRC violation
    * - ``wrc_sova_acs``
      - whole
      - 24,998
@@ -1239,24 +1239,24 @@ completed.
      - passed, every net routed, no DRC violation
    * - ``wrc_equalizer_lms``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 22,692
+     - 25,023
+     - 0
+     - 154.3
+     - 48.7
+     - 733.4
+     - 27.5
+     - passed, every net routed, no DRC violation
    * - ``wrc_equalizer_error``
      - whole
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - 7,679
+     - 7,528
+     - 0
+     - 131.5
+     - 16.9
+     - 715.5
+     - 24.5
+     - passed, every net routed, no DRC violation
    * - ``wrc_table_pool``
      - whole
      - 16,356
@@ -1359,14 +1359,14 @@ completed.
      - passed, every net routed, no DRC violation
    * - ``wrc_timing_glue``
      - whole
-     - 10,390
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - clock tree and global routing passed with no violation; detailed routing not finished
+     - 10,535
+     - 11,927
+     - 0
+     - 196.6
+     - 21.6
+     - 446.3
+     - 21.8
+     - passed, every net routed, no DRC violation, on the RTL with the code step marker
    * - ``wrc_noise_stats_glue``
      - whole
      - 18,247

@@ -579,6 +579,19 @@ the timing error at preamble bit 80 without noise is below 0.04 T (the unit
 testbench measures at most 0.028 T rms over bits 80 to 95). A phase that wraps
 in the fit or a load that is not advanced gives 0.10 T and more there.
 
+A first read whose zone's codes differ from the codes held since the sector
+before sees the commit's code step in its window. Without noise the window is
+quiet, so it is split, and the fit and the load see no step. Over 96 such
+first reads on a channel whose AGC holds code 80 (16 phases at -0.3 %, 0 and
++0.3 %, VGA_INIT at the held code and 32 codes below it), the rms error over
+bits 80 to 95 is at most 0.0228 T from the held code and 0.0195 T from 32
+codes below it, and TR_LAST_FIT equals the model's fit (``make
+test-top_acq_vga_step``). A split window costs noise: the slope of two
+segments has four times the variance of the slope of one, so with the step
+at block 11 the first-read bound would be 0.074 T at 18.17 dB and 0.038 T
+at 24 dB (a factor 11.9 instead of 3.7) and the rms of the fit would double,
+which is why a noisy window is taken whole.
+
 Acquisition detector
 --------------------
 

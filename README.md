@@ -127,13 +127,13 @@ flow for `make synth`. The test command is `make test`.
 
 ### Layout runs
 
-`make pnr` covers every module of `wrc_top` in 30 runs (`PNR_RUNS` in
+`make pnr` covers every module of `wrc_top` in 31 runs (`PNR_RUNS` in
 `dv/mk/pnr.mk`), each with the top-level SDC on its own ports:
 
 - whole: the front end, aligner, framer, sample buffer, extrinsic input, the
   timing unit's submodules other than its sector logic (`wrc_timing_dd`,
   `wrc_farrow_lane`, which stands for its five instances, `wrc_timing_loop`,
-  `wrc_nco`, `wrc_farrow_coef`, `wrc_timing_zps`), the equalizer's LMS and error units,
+  `wrc_nco`, `wrc_farrow_coef`, `wrc_timing_zps` with its fit and load submodules), the equalizer's LMS and error units,
   the register block's zone banks, the noise statistics' bit and update
   units, the engine's add-compare-select unit, and the detector bank's table
   pool, reassembler, line FIFO and replay unit;
@@ -177,7 +177,7 @@ Figures come from the make target named beside them. The results document
 | replay time | one-iteration replay within 1.8 sector times (16,718 cycles) under continuous reading | met: at most 15,948 cycles over 8 replays; 15,955 cycles in `top_replay_time` | `make target-replay`, `make test-top_replay_time` |
 | noise statistics from far-off predictors | within the chapter's tolerance from the 39th sector, bit-exact with the detector model | met with the reset gears, measured before the first-read change was merged: within tolerance from the 32nd sector, 0 of 423,936 LLR and decision beats differ | `make target-ns-converge-far` |
 | timing at 575 MHz, slow corner, before placement | no negative slack | met on the final revision in one plain `make synth` run (51 minutes): every unit and the linked whole design (1,275,824 cells, 72 macros) with no failing path, worst slack 162.7 ps in the detector bank's window loader and scheduler, the tightest other unit the front end (141.2 ps) | `make synth` |
-| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met: `make pnr` fails. Of its 30 runs on the final revision, 17 pass with every net routed, no DRC violation and no negative slack at either corner, among them the detector bank's own logic with its window loader and scheduler (51.3 ps setup at WC, where the scheduler laid out alone had failed with -51.2 ps); `wrc_sample_buffer` (four attempts; best +0.7 ps WC setup and -38.7 ps BC hold after the clock tree step, its global routing not converged) and `wrc_sova_engine_glue` (two attempts; -76.6 ps hold when the resizer reached its buffer limit) miss; 6 runs passed the clock tree step and global routing with no violation and did not finish detailed routing in the session; 6 were not run on this revision; `wrc_top` holds no logic of its own (`make pnr-no-logic`) | `make pnr`, `make pnr-summary` |
+| layout at 575 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | not met: `make pnr` fails. Of its 31 runs, 23 pass with every net routed, no DRC violation and no negative slack at either corner on RTL equal to the final revision's, among them the front end (168.6 ps WC setup, 23.7 ps BC hold) and the timing unit's own logic (196.6 ps, 21.6 ps), laid out again after the code step marker; `wrc_timing_zps`, whose estimator changed, was started again on the final RTL and had not finished when the session ended; `wrc_sample_buffer` (four attempts; best +0.7 ps WC setup and -38.7 ps BC hold after the clock tree step, its global routing not converged) and `wrc_sova_engine_glue` (two attempts; -76.6 ps hold when the resizer reached its buffer limit) miss; 5 runs passed the clock tree step and global routing with no violation and did not finish detailed routing; `wrc_top` holds no logic of its own (`make pnr-no-logic`, not rerun) | `make pnr`, `make pnr-summary` |
 | line and branch coverage | at least 90% of lines and of branches of the shipped RTL | met: 99.6% of line points (2,716 of 2,726) and 99.5% of branch points (1,222 of 1,228) over the tests of `make test`, every unit at 98.2% or above, no file under 90%; 100 lines and 4 branches excluded, each with its reason | `make coverage` |
 | cover points | every point of the test plan reached | not met: 111 of 112 reached, the table pool at its most of 14 sets listed with its reason | `make coverage` |
 | formal proofs | ordering, exclusive ownership, nothing lost or duplicated, progress within a bound, path-metric spread | seven proofs pass (line FIFO and replay FIFO unbounded by PDR, slot ownership unbounded, replay dispatch by 3-induction, reassembler order bounded at 14 steps, the line-window progress of rule 1 bounded at a small size, 24 and 36 steps); the path-metric spread closes as 139 one-step checks outside `make formal` (about 28 minutes on 2 cores, not yet run in one piece); not met for progress: the progress proofs cover windows at the codeword spacing only, not the windows due every 52 cycles after short reads, and the replay progress bound is not proved | `make formal` |
@@ -188,15 +188,34 @@ Figures come from the make target named beside them. The results document
 
 Not built or not run:
 
-- Layout (`make pnr`): not run on the final revision, for lack of machine
-  time: `wrc_frontend`, `wrc_framer`, `wrc_aligner`, `wrc_noise_stats_update`, `wrc_equalizer_lms`, `wrc_equalizer_error`. The front end,
-  framer and aligner passed on an earlier revision with the same RTL and
-  settings. Not finished: these passed the clock tree step and global
-  routing with no violation, and their detailed routing did not end in the
-  session: `wrc_sova_bm_lane`, `wrc_sova_survivor_part`, `wrc_table_pool`, `wrc_timing_glue`, `wrc_noise_stats_glue`, `wrc_regs_zones`. `wrc_sova_bm_lane` needs about 11 GB in
-  detailed routing and was ended twice for lack of memory,
-  `wrc_regs_zones` once, and the others were held back or ended to give the
-  memory to other runs (results document, Layout).
+- Layout (`make pnr`): `wrc_timing_zps`, the one run whose RTL changed
+  with the estimator's split window, was started on the final RTL near the
+  end of the session and did not finish; its last pass was on the estimator
+  before the split (152.0 ps WC setup). Not finished: these passed the clock
+  tree step and global routing with no violation, and their detailed routing
+  did not end in an earlier session: `wrc_sova_bm_lane`,
+  `wrc_sova_survivor_part`, `wrc_table_pool`, `wrc_noise_stats_glue`,
+  `wrc_regs_zones`. `wrc_sova_bm_lane` needs about 11 GB in detailed routing
+  and was ended twice for lack of memory, `wrc_regs_zones` once, and the
+  others were held back or ended to give the memory to other runs (results
+  document, Layout). `make pnr-no-logic` was not rerun after the new
+  `fe_afe_step` wire between the front end and the timing unit.
+- Synthesis (`make synth`): only the front end and the timing unit, whose
+  RTL changed, were synthesized again (`make synth-wrc_frontend`, `make
+  synth-wrc_timing`, no failing path); the linked whole design was not
+  timed again on the final RTL.
+- The double-precision model drives a new AFE code one cycle earlier than
+  the front-end chapter's loop timing (its AGC loop has 24 cycles instead of
+  25), so its commit step reaches block 11 - ZPS_SKIP of the estimator
+  window and not 12 - ZPS_SKIP.
+- The AGC and DC loops apply the preamble errors of the sector's first words,
+  which were quantized with the codes held before the commit, to the state
+  that the commit loaded, so a zone whose VGA_INIT is right after a sector
+  that held another code is first pushed away from it (about half of the
+  difference over the preamble). After reset, a first SOS within
+  `PRE_WORDS` emitted words of the release lets the words before it give
+  preamble errors, and a reset shorter than nine cycles leaves the change
+  from the codes before it unmarked (front-end chapter, Code step marker).
 - Layout weaknesses: the reduced-size runs of the branch-metric unit, the
   equalizer's filter and the survivor unit also lower the fanout of the nets
   that the dropped copies share, so their timing estimates the full unit's
